@@ -1,0 +1,1029 @@
+Umbriel-LLRF interface specification
+====================================
+
+Umbriel-LLRF is one synchronous block on ``clk_i`` (80 MHz). Each converter
+port carries two samples per clock, so the sample rate is 160 MS/s. Every input
+is mixed to baseband, decimated by 8 and compensated. The reference input locks
+a PLL, a rational synthesizer derives each channel's carrier exactly from the
+PLL phase, and each channel closes a feedback loop from its cavity pickup to its
+drive output. This document states what is seen at the ports and registers. It
+is the reference for the testbench and the reference model, and where the RTL
+and this document disagree, this document decides.
+
+Builds and ports
+----------------
+
+We ship two builds of the parameterized top level ``ub_llrf``. Any other value
+of ``NUM_CHANNELS`` stops elaboration.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - top module
+     - ``NUM_CHANNELS``
+     - inputs
+     - file list
+   * - small
+     - ``ub_llrf_small``
+     - 3
+     - 7
+     - ``rtl/ub_llrf_small.f``
+   * - large
+     - ``ub_llrf_large``
+     - 6
+     - 13
+     - ``rtl/ub_llrf_large.f``
+
+Input 0 is the reference. Input 1 + 2k is the cavity pickup of channel k and
+input 2 + 2k is its forward sample.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - description
+   * - ``clk_i``
+     - in
+     - 1
+     - 80 MHz clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - asynchronous assert, synchronous release, active low
+   * - ``adc_data_i``
+     - in
+     - ``sample_pair_t [NUM_INPUTS]``
+     - signed 16-bit words, ``s0`` is the older sample
+   * - ``dac_data_o``
+     - out
+     - ``sample_pair_t [NUM_CHANNELS]``
+     - signed 16-bit words, registered, ``s0`` is the older sample
+   * - ``interlock_ni``
+     - in
+     - ``NUM_CHANNELS``
+     - asynchronous, low trips the channel
+   * - ``trip_o``
+     - out
+     - ``NUM_CHANNELS``
+     - high while the channel is tripped
+   * - ``tuner_step_o``
+     - out
+     - ``NUM_CHANNELS``
+     - step pulse to the motor driver
+   * - ``tuner_dir_o``
+     - out
+     - ``NUM_CHANNELS``
+     - direction, high moves towards the upper limit
+   * - ``tuner_limit_ni``
+     - in
+     - ``[NUM_CHANNELS][2]``
+     - asynchronous end-of-travel switches, low at the limit, index 0 is the
+       lower and index 1 the upper limit
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - in
+     - 1
+     - APB4 control
+   * - ``paddr_i``
+     - in
+     - 18
+     - byte address, bits 1:0 are ignored
+   * - ``pwdata_i``, ``prdata_o``
+     - in, out
+     - 32
+     - APB4 data
+   * - ``pstrb_i``
+     - in
+     - 4
+     - write strobes
+   * - ``pprot_i``
+     - in
+     - 3
+     - accepted and ignored
+   * - ``pready_o``, ``pslverr_o``
+     - out
+     - 1
+     - APB4 response
+   * - ``irq_o``
+     - out
+     - 1
+     - level, high while any enabled status bit is set
+
+``sample_pair_t`` is the packed pair ``{s1, s0}`` of ``ub_pkg``, so ``s0``
+occupies bits 15:0 of each 32-bit element.
+
+Clock, reset and timing
+-----------------------
+
+There is one clock domain and one reset. While ``rst_ni`` is low every register
+is at its reset value, ``dac_data_o`` is zero, ``trip_o`` is low, the tuner
+outputs are low, ``irq_o`` is low and ``pready_o`` is low, so no APB transfer
+completes. A transfer in progress when reset asserts is abandoned and has no
+effect. The integrator releases ``rst_ni`` synchronously to ``clk_i``.
+
+We number clocks from the release. Clock 0 is the first clock period with
+``rst_ni`` high, and edge c is the rising edge that ends clock c. The
+timestamp counter reads c during clock c. The frame phase is ``c mod 4`` and
+the slot phase is ``c mod 16``, so a testbench finds both phases by counting
+clocks from the release, or by reading ``TIMESTAMP_LO``, which returns the
+count of the clock in which the access phase completes.
+
+The ADC word registered at edge c holds samples ``n = 2c`` (``s0``) and
+``n = 2c + 1`` (``s1``). Decimation frame m holds samples ``8m`` to ``8m + 7``,
+which are registered at edges ``4m`` to ``4m + 3``. Update slot j covers clocks
+``16j`` to ``16j + 15`` and samples ``32j`` to ``32j + 31``. The slot boundary
+of slot j is edge ``16j - 1``, the edge that ends the last clock of slot j - 1.
+Bank copies and every synthesizer state change happen at slot boundaries.
+
+An APB access in the first clock after reset is released completes normally.
+The setup phase may be in clock 0 and the access completes in clock 1.
+
+Signal conventions
+------------------
+
+Phases
+~~~~~~
+
+Phase accumulators are 48-bit and a full turn is 2^48. Detector phases are
+18-bit and a full turn is 2^18. ``ub_sincos`` takes the top 20 bits of a phase
+and returns 18-bit signed cosine and sine of amplitude 2^17 - 1. Each output is
+within 2 LSB of ``round((2^17 - 1) * cos(2 pi x / 2^20))`` for every 20-bit
+phase x, and likewise for the sine. The table holds a quarter wave and the
+output is interpolated to first order.
+
+Receive and transmit mixing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A receive input at sample n is multiplied by ``exp(-j theta(n))``, where theta
+is the channel phase (for inputs 1 + 2k and 2 + 2k) or the PLL phase ``P`` (for
+input 0) at the same sample n. So an input ``A cos(theta(n) + phi)`` gives a
+baseband value of phase ``phi``.
+
+The DAC word loaded at edge c carries, for sample ``n = 2c + s``,
+
+``dac(n) = sat16(round((I cos(theta(n - 18)) - Q sin(theta(n - 18))) / 2^19))``
+
+where I and Q are the drive components, cos and sin are the ``ub_sincos``
+outputs and the lag of 18 samples is ``2 * TX_PHASE_LAG`` of ``ub_pkg``. The
+lag exists because the cavity mixer, the forward mixer and the upconverter of a
+channel use the same sine and cosine values. A drive of magnitude 2^17 - 1
+gives a DAC amplitude of about 2^15 - 1.
+
+Front end
+~~~~~~~~~
+
+Each input is trimmed per sample as
+``y = sat16(round((x - offset) * gain / 2^15))``, where ``offset`` is signed
+and ``gain`` unsigned (0x8000 is unity) from the input's ``FE_TRIM`` register.
+A sample is flagged as overrange when the ADC word is -32768 or 32767, or when
+the trimmed result saturated. A flagged sample of input i sets bit i of
+``OVR_STATUS``.
+
+DDC
+~~~
+
+For input x the DDC forms ``v(n) = y(n) exp(-j theta(n))``, then the
+third-order CIC response ``h`` of length 22 (the coefficients of
+``(1 + z^-1 + ... + z^-7)^3``, divided by 512) gives one value per frame
+
+``c(m) = sum_{k=0}^{21} h(k) v(8m + 7 - k)``
+
+and the compensator gives the DDC output
+
+``z(m) = sat18(8 * (t0 c(m) + t1 c(m - 1) + t2 c(m - 2)))``
+
+where ``t0``, ``t1`` and ``t2`` are the input's complex taps (18-bit signed
+components, 2^16 is unity). With taps of 1, 0 and 0, an input of amplitude A at
+the channel's carrier gives ``|z| = 4 A`` (apart from the CIC droop and the
+folded image), so a full-scale input gives about 2^17. The host computes the
+taps to correct the CIC droop at the carrier and to place a zero at the folded
+mixing image (the input's carrier at minus twice its frequency, folded into
+the 20 MS/s band). Outputs are rounded, not truncated.
+
+Detector
+~~~~~~~~
+
+The vectoring CORDIC (14 iterations) turns a DDC output z into an amplitude
+and a phase:
+
+- ``amp = G |z|`` with ``G = K / 2 = 0.823380...``, where ``K`` is the product
+  of ``sqrt(1 + 2^-2i)`` for i = 0 to 13, as 18-bit unsigned;
+- ``phase = atan2(Im z, Re z) * 2^18 / (2 pi)`` modulo 2^18.
+
+Amplitudes everywhere else in the block (setpoints, thresholds, limits in
+amplitude/phase mode) are in these detector units. The DDC and detector
+together must match the floating-point model within 0.02% of full scale
+(2^17) in amplitude and 0.02 degree in phase for inputs above -20 dBFS.
+
+Polar to I/Q
+~~~~~~~~~~~~
+
+``ub_polar_to_iq`` inverts the detector scaling. An amplitude a and phase p
+give ``I = round(a cos(p) / G)`` and ``Q = round(a sin(p) / G)``, with cos and
+sin from ``ub_sincos``, saturated to 18 bits.
+
+Channel controller
+------------------
+
+Setpoints
+~~~~~~~~~
+
+The host gives the setpoint as an amplitude and a phase in both modes. The
+loop uses a ramped setpoint that moves once per frame towards the committed
+target by at most ``RAMP_AMP_STEP`` in amplitude and ``RAMP_PHASE_STEP`` in
+phase. A step of zero makes the ramped value follow the target at once. The
+phase moves the shorter way round. A difference of exactly half a turn moves in
+the negative direction. After reset and after a re-arm the ramped amplitude and
+phase start from zero.
+
+I/Q mode
+~~~~~~~~
+
+I/Q mode is the default (``CH_CTRL.mode`` = 0). With ``z(m)`` the cavity DDC
+output of frame m and ``s(m)`` the ramped setpoint in I/Q form
+(``ub_polar_to_iq``), the error is ``e(m) = s(m) - z(m)`` and the drive is
+
+``u(m) = clamp(Kp e(m) + I(m), OUT_LIMIT)``
+
+``I(m + 1) = clamp(I(m) + Ki e(m), INT_LIMIT)``
+
+with ``Kp = (KP_RE + j KP_IM) / 2^10`` and ``Ki = (KI_RE + j KI_IM) / 2^16``.
+Clamps act on each component separately, symmetric about zero. Anti-windup: a
+component of I does not move further in the direction in which the same
+component of u is clamped. Because the integrator of frame m is formed from
+the error of frame m - 1, it never waits for the measurement of frame m.
+
+Amplitude/phase mode
+~~~~~~~~~~~~~~~~~~~~
+
+With the cavity detector output ``(A(m), phi(m))`` and the ramped setpoint
+``(a(m), p(m))``:
+
+- ``ea(m) = a(m) - A(m)`` and ``ep(m) = wrap(p(m) - phi(m))`` in
+  ``[-2^17, 2^17)``;
+- drive amplitude ``ua(m) = clamp(AP_KP_AMP ea(m) / 2^10 + Ia(m), 0, OUT_LIMIT)``;
+- drive phase ``up(m) = (AP_KP_PHASE ep(m) / 2^10 + Ip(m)) mod 2^18``;
+- ``Ia(m + 1) = clamp(Ia(m) + AP_KI_AMP ea(m) / 2^16, 0, INT_LIMIT)`` with the
+  same anti-windup as in I/Q mode;
+- ``Ip(m + 1) = (Ip(m) + AP_KI_PHASE ep(m) / 2^16) mod 2^18``.
+
+The phase integrator and phase output wrap modulo a full turn and are never
+clamped, so repeated phase moves in one direction never stall the loop.
+``INT_LIMIT`` and ``OUT_LIMIT`` are in detector amplitude units in this mode.
+The drive is ``ub_polar_to_iq(ua, up)``.
+
+Mode switch
+~~~~~~~~~~~
+
+A commit that changes ``CH_CTRL.mode`` is bumpless in both directions. In the
+first frame of the new mode its integrators are loaded from the drive of the
+frame before: the I/Q integrator takes the last drive I/Q, and the
+amplitude/phase integrators take the detector amplitude and phase of the last
+drive. Every drive carries the tag of the mode that produced it, and drives of
+the old mode still in the pipeline are dropped. With the loop settled, the
+first drive of the new mode differs from the last drive of the old mode by no
+more than the new mode's proportional term plus 0.1% of full scale.
+
+Trip input
+~~~~~~~~~~
+
+While the channel is tripped, its integrators and ramped setpoints are held at
+zero on every clock. This overrides a bumpless load in the same clock. After
+re-arm both modes start from zero and the setpoints ramp up from zero.
+
+Upconverter
+~~~~~~~~~~~
+
+The upconverter applies a drive on the clock it arrives and holds it until the
+next one, so no wait for a frame boundary is added. Its trip gate forces zero
+into the DAC output register.
+
+Latency
+-------
+
+Latency is counted from the edge that registers the last ADC sample of a frame
+(edge ``4m + 3`` for frame m) to the edge that loads the first DAC word whose
+value depends on that frame. It is fixed, the same for every channel and the
+same in both builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - limit
+   * - cavity input to DAC, I/Q mode
+     - 32 clocks
+   * - cavity input to DAC, amplitude/phase mode
+     - 64 clocks
+   * - trip source to DAC zero
+     - 4 clocks, counting the start edge as the first
+
+For an interlock input the start edge is the first edge at which the low input
+meets setup at the first synchronizer flop. For the collapse and forward
+sources it is the edge that registers the detector output that completes the
+trip condition. The DAC register holds zero from the fourth edge counted this
+way, that is from start edge + 3, until re-arm.
+
+Reference PLL
+-------------
+
+Detector and loop filter
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reference is mixed with ``P`` and passes the same front end and DDC as
+every input, with the ``REF_TAP`` taps. With ``(I, Q)`` its DDC output, the
+phase detector output of frame m is
+
+- ``D = Q`` while ``I >= 0``;
+- ``D = +(2^17 - 1)`` while ``I < 0`` and ``Q >= 0``;
+- ``D = -(2^17 - 1)`` while ``I < 0`` and ``Q < 0``.
+
+So the characteristic has one stable zero crossing in a full turn, at zero
+phase, and a reference 180 degrees away starts the loop moving at once. A
+positive D (reference ahead of ``P``) raises the frequency. Once per frame the
+PI filter forms
+
+``Ipll(m + 1) = clamp(Ipll(m) + PLL_KI D(m), L)``
+
+``corr(m) = clamp(PLL_KP D(m) 2^8 + Ipll(m), L)``
+
+with ``L = PLL_CORR_LIMIT * 2^8``, in frequency-word LSBs, and with the same
+anti-windup as the channel controller. While ``CTRL.pll_enable`` is low,
+``Ipll`` and ``corr`` are zero and the synthesizer runs open loop on the
+nominal word. The word applied in slot j is ``FREQ + corr`` sampled during
+slot j - 1.
+
+Lock
+~~~~
+
+``PLL_STATE.locked`` is set after 256 consecutive frames with ``I > 0`` and
+``|D| <= PLL_LOCK_THRESHOLD`` while the PLL is enabled and not in hold, and
+clears in the first frame that breaks the condition. Its falling edge sets
+``STATUS.pll_unlock``.
+
+Monitor and track-and-hold
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The monitor compares the reference power ``(I^2 + Q^2) / 2^4`` (readable as
+``REF_POWER``) with ``MON_LOW`` and ``MON_HIGH``. Loss is declared in the frame
+the power falls below ``MON_LOW``. Return needs ``MON_DEBOUNCE`` consecutive
+frames above ``MON_HIGH``. Hold acts only while the PLL is enabled.
+
+- Hold entry is one update at the first slot boundary after loss. ``P``, ``B``
+  and every channel switch to a saved set of frequency word, integrator and
+  per-channel steps.
+- A set is saved at a slot boundary only after ``|D|`` has stayed within
+  ``PLL_LOCK_THRESHOLD`` for ``HOLD_QUALIFY`` frames. Hold restores the set
+  saved ``HOLD_HISTORY`` slots before the loss, or the newest saved set if
+  fewer have been saved since qualification. So a loss during a re-lock
+  restores the last set from a settled loop, never a transient one.
+- A channel ratio load discards every older set of that channel and recomputes
+  the stored steps for the new ratio. Hold therefore never restores steps that
+  belong to an earlier ratio.
+- From entry until return the integrator, the frequency word, every step, the
+  rotator and all ratio state are frozen. Synthesizer-bank commits and
+  ratio-changing channel commits stay pending.
+- On return the loop restarts from the held integrator and acquires the
+  reference the shorter way round, so every channel keeps its alignment.
+
+Rational synthesizer
+--------------------
+
+Accumulators
+~~~~~~~~~~~~
+
+The PLL accumulator ``P`` and the base accumulator ``B`` advance by the applied
+word ``F_j`` per sample in slot j. The global rotator adds its steps to ``B``
+at slot boundaries, so ``B - P`` is the global phase. After reset ``P``, ``B``
+and the wrap count are zero and ``F`` is zero until the first synthesizer
+commit. ``W`` counts forward wraps of ``B`` minus backward ones, and only
+``W mod q`` is kept for q = 2 to 31. The applied word must stay below 2^47.
+
+Channel phase
+~~~~~~~~~~~~~
+
+Channel k runs at ``p/q`` of the base with alignment ``a``:
+
+``theta_k(n) = floor((p (B(n) + (W(n) mod q) 2^48) + a 2^48) / q) mod 2^48``
+
+This holds exactly at every sample, across frequency updates, rotator steps,
+ratio loads and hold. A ratio or alignment change lands whole with the rest of
+the channel bank on the slot boundary where the load applies. While a load or
+a move start is prepared, the applied word is kept and rotator steps wait,
+for at most 8 slots, and the PLL integrator keeps running.
+
+.. list-table:: Ratio validity
+   :header-rows: 1
+
+   * - condition
+     - outcome
+   * - p or q is 0, or the alignment is not below q, in a channel shadow named
+       by a ``COMMIT`` write
+     - the ``COMMIT`` write returns ``pslverr_o`` and requests nothing
+   * - ``p F >= 2^47 q`` for the word applied at the load boundary
+     - the load is refused, the pending bit clears, the active bank is unchanged
+       and ``CH_STATUS.ratio_refused`` is set
+   * - a later word change makes ``p F >= 2^47 q``
+     - not checked, the channel phase stays exact modulo 2^48
+
+Global rotator
+~~~~~~~~~~~~~~
+
+The synthesizer bank holds ``ROT_STEP``, ``ROT_COUNT``, ``ROT_INTERVAL`` and the
+self-clearing ``ROT_START``. Only a synthesizer commit that lands with
+``ROT_START`` set starts a move, and the move latches the step, count and
+interval at its start. Other synthesizer commits change the nominal word and
+leave the rotator alone. A move adds ``sign(ROT_COUNT) * ROT_STEP * 2^16`` to
+``B`` every ``ROT_INTERVAL`` slots (0 acts as 1), ``|ROT_COUNT|`` times, the
+first step ``ROT_INTERVAL`` slots after the start. ``STATUS.rot_done`` is set
+when the last step applies, or at the start for a count of zero. A start that
+lands during a move is refused: ``STATUS.rot_refused`` is set, the running move
+continues and the rest of the bank lands. ``ROT_START`` reads back as zero once
+its commit has landed. A move pauses during hold.
+
+Interlocks and trips
+--------------------
+
+Each channel trips on its interlock input, on cavity amplitude below
+``COLLAPSE_THRESHOLD`` for ``COLLAPSE_FRAMES`` consecutive frames once the field
+has been established, and on forward amplitude above ``FWD_THRESHOLD`` for
+``FWD_FRAMES`` consecutive frames. The established flag is set when the cavity
+amplitude first rises above the collapse threshold after a re-arm, and cleared
+by a trip. A trip zeroes the DAC words within the trip latency, latches the
+first cause, the set of causes and the timestamp, asserts ``trip_o``, sets
+``CH_STATUS.trip`` and freezes the channel's capture. A trip persists until the
+host writes ``REARM``. Re-arm is refused, and ``CH_STATUS.rearm_refused`` set,
+while the interlock input is low or the forward amplitude is above its
+threshold. Trips do not depend on the PLL state. After reset no channel is
+tripped.
+
+Capture
+-------
+
+Each channel has a ring of 4,096 words written once per frame, or once every
+``2^CAPTURE_DECIM_LOG2`` frames, from the source chosen in ``CAPTURE_CTRL``
+(cavity DDC output, forward DDC output or drive). A word is ``{Q[17:2], I[17:2]}``.
+A trip or a ``CAPTURE_CMD`` trigger starts a count of ``CAPTURE_POST_COUNT``
+further writes, after which the buffer freezes, ``CH_STATUS.capture_frozen`` is
+set and ``CAPTURE_POINTER`` holds the address of the last word written. A
+frozen buffer is never written again until ``CAPTURE_CMD`` re-arms it. The host
+reads a buffer through its capture window. Every window read takes exactly 2
+wait states (``pready_o`` low for the first two clocks of the access phase),
+because a capture write and a window read never use the RAM in the same clock.
+
+Tuner
+-----
+
+Each frame the tuner forms ``e = wrap(phi_cav - phi_fwd - TUNER_SETPOINT)`` in
+``[-2^17, 2^17)``, and averages e over ``2^avg_log2`` frames. Wrapping before
+the average keeps the error near zero when the resonant phase difference is
+near half a turn. When the average exceeds ``TUNER_DEADBAND`` in magnitude it
+issues step pulses of ``TUNER_PULSE`` width and interval (clocks), with
+``tuner_dir_o`` high for a positive average. The direction is set one interval
+before the first step in a new direction. It does not step towards a limit
+switch that is low, while the channel is tripped, or while the cavity amplitude
+is below ``TUNER_MIN_AMP``. ``TUNER_STEPS`` counts steps, up with
+``tuner_dir_o`` high and down with it low.
+
+Registers
+---------
+
+Banks and commit
+~~~~~~~~~~~~~~~~
+
+Every parameter the data path uses sits in a shadow bank. There is a control
+bank, a synthesizer bank and one bank per channel. Reads return the shadow. A
+``COMMIT`` write selects banks, each selected bank sets its pending bit, and it
+copies whole to its active bank at a slot boundary:
+
+- the control bank at the next slot boundary, whatever the hold state;
+- a channel bank whose ratio and alignment equal the active ones at the next
+  slot boundary;
+- the synthesizer bank, and a channel bank whose ratio or alignment differ, at
+  the boundary where the synthesizer applies them, which is deferred while hold
+  is asserted with the PLL enabled.
+
+Every field of a bank changes at the same edge and at no other. While a bank's
+pending bit is set, a write to its shadow returns ``pslverr_o`` and changes
+nothing, so the copy and any ratio load use exactly the values the host
+committed. The one exception is the clock whose ending edge performs the copy:
+a shadow write completing in that clock is accepted, and the active bank takes
+the values from before it. Writing ``COMMIT`` for a bank that is already
+pending has no further effect.
+
+Access rules
+~~~~~~~~~~~~
+
+Registers answer with zero wait states. Capture windows answer with 2. These
+transfers return ``pslverr_o``, change nothing and read as zero:
+
+- an address that is not in the map, including channels, inputs and capture
+  windows beyond the build's counts and gaps between registers;
+- a write to a read-only register or a capture window;
+- a write whose ``pstrb_i`` is not all four lanes;
+- a shadow write to a bank whose commit is pending, outside its copy clock;
+- a ``COMMIT`` write that names a bank the build lacks or a channel whose
+  shadow ratio is invalid.
+
+Reading an action register (``REARM``, ``CAPTURE_CMD``) returns zero. Status
+registers are sticky and cleared by writing one. An event in the clock of the
+clearing write wins, so the bit stays set. Reading ``TIMESTAMP_LO``,
+``PLL_FREQ_LO`` or ``TRIP_TIME_LO`` latches the high word, which the matching
+``_HI`` register returns until the next low-word read. ``irq_o`` is the OR of
+``STATUS & IRQ_ENABLE``, ``OVR_STATUS & OVR_IRQ_ENABLE`` and, per channel,
+``CH_STATUS & CH_IRQ_ENABLE``, registered.
+
+Map
+~~~
+
+.. list-table:: Regions
+   :header-rows: 1
+
+   * - base
+     - size
+     - region
+   * - 0x00000
+     - 0x1000
+     - global registers
+   * - 0x01000
+     - 0x1000
+     - control bank
+   * - 0x02000
+     - 0x1000
+     - synthesizer bank
+   * - 0x04000 + 0x400 k
+     - 0x400
+     - channel k: bank at +0x000, local registers at +0x100
+   * - 0x20000 + 0x4000 k
+     - 0x4000
+     - capture window of channel k, 4,096 words, read only
+
+Access types are RO (read only), RW (read and write), W1C (sticky, write one to
+clear), BANK (shadowed, read and write) and ACT (action, reads zero). Signed
+fields are sign-extended on reads. Unused bits read zero and ignore writes.
+
+.. list-table:: Global registers (0x00000)
+   :header-rows: 1
+
+   * - offset
+     - name
+     - type
+     - reset
+     - fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x55424C52
+     - block identifier
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - build
+     - [7:0] channels, [15:8] inputs, [31:16] revision (1)
+   * - 0x008
+     - ``COMMIT``
+     - RW
+     - 0
+     - write: [0] control, [1] synthesizer, [8 + k] channel k. Read: pending
+       bits in the same positions
+   * - 0x010
+     - ``STATUS``
+     - W1C
+     - 0
+     - [0] pll_unlock, [1] ref_loss, [2] ref_return, [3] rot_done,
+       [4] rot_refused
+   * - 0x014
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - enables for ``STATUS``
+   * - 0x018
+     - ``OVR_STATUS``
+     - W1C
+     - 0
+     - [i] overrange on input i
+   * - 0x01C
+     - ``OVR_IRQ_ENABLE``
+     - RW
+     - 0
+     - enables for ``OVR_STATUS``
+   * - 0x020
+     - ``TIMESTAMP_LO``
+     - RO
+     - 0
+     - clock count [31:0], latches [63:32]
+   * - 0x024
+     - ``TIMESTAMP_HI``
+     - RO
+     - 0
+     - latched clock count [63:32]
+   * - 0x028
+     - ``DROPOUT_COUNT``
+     - RO
+     - 0
+     - reference losses since reset
+   * - 0x030
+     - ``PLL_STATE``
+     - RO
+     - 0
+     - [0] locked, [1] hold, [2] ref_present, [3] enabled
+   * - 0x034
+     - ``PLL_FREQ_LO``
+     - RO
+     - 0
+     - applied word [31:0], latches [47:32]
+   * - 0x038
+     - ``PLL_FREQ_HI``
+     - RO
+     - 0
+     - latched applied word [47:32]
+   * - 0x03C
+     - ``PLL_DETECTOR``
+     - RO
+     - 0
+     - detector output D, signed 18-bit
+   * - 0x040
+     - ``REF_POWER``
+     - RO
+     - 0
+     - ``(I^2 + Q^2) / 2^4`` of the reference
+   * - 0x044
+     - ``ROT_STATE``
+     - RO
+     - 0
+     - [0] busy, [31:16] steps remaining
+
+.. list-table:: Control bank (0x01000), type BANK
+   :header-rows: 1
+
+   * - offset
+     - name
+     - reset
+     - fields
+   * - 0x000
+     - ``CTRL``
+     - 0
+     - [0] pll_enable
+   * - 0x004
+     - ``PLL_KP``
+     - 0
+     - signed 16-bit, 2^8 word LSB per detector LSB
+   * - 0x008
+     - ``PLL_KI``
+     - 0
+     - signed 16-bit, word LSB per detector LSB per frame
+   * - 0x00C
+     - ``PLL_CORR_LIMIT``
+     - 0
+     - unsigned 32-bit, 2^8 word LSB
+   * - 0x010
+     - ``PLL_LOCK_THRESHOLD``
+     - 0
+     - [17:0] detector LSB
+   * - 0x014
+     - ``MON_LOW``
+     - 0
+     - reference power
+   * - 0x018
+     - ``MON_HIGH``
+     - 0
+     - reference power
+   * - 0x01C
+     - ``MON_DEBOUNCE``
+     - 16
+     - [15:0] frames
+   * - 0x020
+     - ``HOLD_HISTORY``
+     - 2
+     - [2:0] slots
+   * - 0x024
+     - ``HOLD_QUALIFY``
+     - 0
+     - [15:0] frames
+   * - 0x040 + 8 t
+     - ``REF_TAP_RE(t)``
+     - 0x10000 for t = 0, else 0
+     - signed 18-bit, t = 0 to 2
+   * - 0x044 + 8 t
+     - ``REF_TAP_IM(t)``
+     - 0
+     - signed 18-bit
+   * - 0x080 + 4 i
+     - ``FE_TRIM(i)``
+     - 0x80000000
+     - [15:0] offset (signed), [31:16] gain, for each input i of the build
+
+.. list-table:: Synthesizer bank (0x02000), type BANK
+   :header-rows: 1
+
+   * - offset
+     - name
+     - reset
+     - fields
+   * - 0x000
+     - ``FREQ_LO``
+     - 0
+     - nominal word [31:0]
+   * - 0x004
+     - ``FREQ_HI``
+     - 0
+     - nominal word [47:32] in [15:0]
+   * - 0x008
+     - ``ROT_STEP``
+     - 0
+     - step size, 2^16 base-phase LSB
+   * - 0x00C
+     - ``ROT_COUNT``
+     - 0
+     - signed 16-bit number of steps
+   * - 0x010
+     - ``ROT_INTERVAL``
+     - 1
+     - [15:0] slots per step
+   * - 0x014
+     - ``ROT_START``
+     - 0
+     - [0] start a move when the commit lands, self-clearing
+
+.. list-table:: Channel bank (0x04000 + 0x400 k), type BANK
+   :header-rows: 1
+
+   * - offset
+     - name
+     - reset
+     - fields
+   * - 0x000
+     - ``CH_CTRL``
+     - 0
+     - [0] mode, 0 I/Q, 1 amplitude/phase
+   * - 0x004
+     - ``SP_AMP``
+     - 0
+     - [17:0] detector units
+   * - 0x008
+     - ``SP_PHASE``
+     - 0
+     - [17:0] 2^18 per turn
+   * - 0x00C
+     - ``RAMP_AMP_STEP``
+     - 0
+     - [17:0] per frame
+   * - 0x010
+     - ``RAMP_PHASE_STEP``
+     - 0
+     - [17:0] per frame
+   * - 0x014, 0x018
+     - ``KP_RE``, ``KP_IM``
+     - 0
+     - signed 16-bit, 2^-10
+   * - 0x01C, 0x020
+     - ``KI_RE``, ``KI_IM``
+     - 0
+     - signed 16-bit, 2^-16 per frame
+   * - 0x024, 0x028
+     - ``AP_KP_AMP``, ``AP_KP_PHASE``
+     - 0
+     - signed 16-bit, 2^-10
+   * - 0x02C, 0x030
+     - ``AP_KI_AMP``, ``AP_KI_PHASE``
+     - 0
+     - signed 16-bit, 2^-16 per frame
+   * - 0x034
+     - ``INT_LIMIT``
+     - 0x1FFFF
+     - [16:0]
+   * - 0x038
+     - ``OUT_LIMIT``
+     - 0x1FFFF
+     - [16:0]
+   * - 0x03C
+     - ``RATIO``
+     - 0x00000101
+     - [4:0] p, [12:8] q, [20:16] alignment
+   * - 0x040 + 8 t, 0x044 + 8 t
+     - ``CAV_TAP_RE(t)``, ``CAV_TAP_IM(t)``
+     - as ``REF_TAP``
+     - signed 18-bit, cavity input taps
+   * - 0x058 + 8 t, 0x05C + 8 t
+     - ``FWD_TAP_RE(t)``, ``FWD_TAP_IM(t)``
+     - as ``REF_TAP``
+     - signed 18-bit, forward input taps
+   * - 0x070
+     - ``COLLAPSE_THRESHOLD``
+     - 0
+     - [17:0]
+   * - 0x074
+     - ``COLLAPSE_FRAMES``
+     - 0
+     - [15:0]
+   * - 0x078
+     - ``FWD_THRESHOLD``
+     - 0x3FFFF
+     - [17:0]
+   * - 0x07C
+     - ``FWD_FRAMES``
+     - 0
+     - [15:0]
+   * - 0x080
+     - ``TUNER_CTRL``
+     - 0
+     - [0] enable, [7:4] avg_log2
+   * - 0x084
+     - ``TUNER_SETPOINT``
+     - 0
+     - [17:0] phase
+   * - 0x088
+     - ``TUNER_DEADBAND``
+     - 0
+     - [17:0] phase
+   * - 0x08C
+     - ``TUNER_PULSE``
+     - 0
+     - [15:0] width, [31:16] interval, clocks
+   * - 0x090
+     - ``TUNER_MIN_AMP``
+     - 0
+     - [17:0]
+   * - 0x094
+     - ``CAPTURE_CTRL``
+     - 0
+     - [1:0] source (0 cavity, 1 forward, 2 drive), [7:4] decim_log2,
+       [27:16] post_count
+
+.. list-table:: Channel local registers (0x04100 + 0x400 k)
+   :header-rows: 1
+
+   * - offset
+     - name
+     - type
+     - fields
+   * - 0x100
+     - ``CH_STATUS``
+     - W1C
+     - [0] trip, [1] rearm_refused, [2] ratio_refused, [3] capture_frozen,
+       [4] tuner_limit
+   * - 0x104
+     - ``CH_IRQ_ENABLE``
+     - RW
+     - enables for ``CH_STATUS``
+   * - 0x108
+     - ``CH_STATE``
+     - RO
+     - [0] tripped, [1] established, [2] active mode, [3] capture frozen,
+       [4] tuner moving, [5] ratio load pending
+   * - 0x10C
+     - ``TRIP_CAUSE``
+     - RO
+     - [2:0] first cause, [6:4] all causes, bit 0 interlock, 1 collapse,
+       2 forward
+   * - 0x110
+     - ``TRIP_TIME_LO``
+     - RO
+     - timestamp of the trip [31:0], latches [63:32]
+   * - 0x114
+     - ``TRIP_TIME_HI``
+     - RO
+     - latched [63:32]
+   * - 0x118
+     - ``REARM``
+     - ACT
+     - [0] re-arm the channel
+   * - 0x11C
+     - ``CAPTURE_CMD``
+     - ACT
+     - [0] trigger, [1] re-arm the capture
+   * - 0x120
+     - ``CAPTURE_POINTER``
+     - RO
+     - [11:0] last address written before the freeze
+   * - 0x124
+     - ``TUNER_STEPS``
+     - RO
+     - signed step count
+   * - 0x128, 0x12C
+     - ``CAV_AMP``, ``CAV_PHASE``
+     - RO
+     - latest cavity detector output
+   * - 0x130, 0x134
+     - ``FWD_AMP``, ``FWD_PHASE``
+     - RO
+     - latest forward detector output
+   * - 0x138, 0x13C
+     - ``DRIVE_I``, ``DRIVE_Q``
+     - RO
+     - latest drive, signed 18-bit
+
+All other reset values are zero. All RO and W1C values are zero after reset.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests
+     - outcome
+   * - shadow write in the clock of its bank's copy
+     - accepted, the active bank takes the value from before the write
+   * - shadow write while its bank is pending, other clocks
+     - refused with ``pslverr_o``
+   * - trip and commit in the same clock
+     - both take effect, the committed values apply after re-arm, the DAC stays
+       at zero
+   * - clear and new event on one status bit in the same clock
+     - the bit stays set
+   * - re-arm while a trip source is active
+     - an interlock input low or forward amplitude above threshold refuses the
+       re-arm and sets ``rearm_refused``. A collapse does not, because the trip
+       cleared the established flag
+   * - capture freeze and host capture re-arm in the same clock
+     - the freeze wins, the re-arm is ignored
+   * - capture write and window read of the same buffer
+     - never in the same clock, the read takes its fixed wait states
+   * - ``ROT_START`` landing during a move
+     - refused, ``rot_refused`` set, the move continues, the rest of the bank
+       lands
+   * - frequency commit during a move
+     - the nominal word changes, the move continues with its latched
+       parameters
+   * - ratio-changing channel commit or synthesizer commit during hold with the
+       PLL enabled
+     - pending until the boundary where the synthesizer applies it after return
+   * - the same commits after a PLL disable
+     - applied at the synthesizer's next load boundary, hold no longer acts
+   * - control bank commit during hold
+     - lands at the next boundary
+   * - invalid ratio
+     - see the ratio validity table
+   * - commit of a bank already pending
+     - no further effect
+   * - two synthesizer changes due at one boundary (word, load, step)
+     - all apply at that boundary, the invariant holds
+
+The order of APB transfers against data-path events not listed here is free:
+the data path samples active banks only, and active banks change only at slot
+boundaries.
+
+Internal interfaces
+-------------------
+
+Units exchange the packed types of ``ub_pkg``. Every stream between units has a
+fixed position in the frame, and a valid strobe marks the clock in which a new
+value is presented.
+
+Carrier timing
+~~~~~~~~~~~~~~
+
+The front end registers the trimmed word for the ADC word of edge c at edge
+``c + FRONTEND_DEPTH``. A channel's ratio NCO presents, in clock t, the sine and
+cosine pair of the samples of the ADC word registered at edge
+``t - CARRIER_LEAD``, so the mixers take data and carrier in the same clock.
+The upconverter takes the same pair and the current drive in clock t and its
+result reaches the DAC register at edge ``t + UPCONV_DEPTH``, which gives the
+transmit lag ``TX_PHASE_LAG = CARRIER_LEAD + UPCONV_DEPTH`` clocks. The
+synthesizer presents the PLL phase pair to the reference mixer with the same
+lead.
+
+Bank handshake
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - from
+     - meaning
+   * - ``*_active``
+     - register file
+     - active bank, changes only at the copy edge
+   * - ``*_commit``
+     - register file
+     - high in the first clock that shows a newly copied bank
+   * - ``synth_shadow``, ``chan_shadow``
+     - register file
+     - shadow bank, frozen while pending
+   * - ``synth_pending``
+     - register file
+     - synthesizer bank commit requested and not yet landed
+   * - ``chan_load_req[k]``
+     - register file
+     - channel k pending with a ratio or alignment that differs from the
+       active one
+   * - ``synth_land``, ``chan_land[k]``
+     - synthesizer
+     - high in the last clock of a slot, the pending bank applies at the edge
+       that ends it
+   * - ``chan_refuse[k]``
+     - synthesizer
+     - high in the last clock of a slot, the pending load of channel k is
+       refused
+   * - ``hold``
+     - PLL
+     - hold asserted, the synthesizer raises no land strobe while hold and
+       ``pll_enable`` are both high
+
+The register file copies the control bank and every pending channel bank
+without a ratio change at the end of each slot by itself. It copies the
+synthesizer bank and ratio-changing channel banks only on the land strobes.

@@ -1,0 +1,251 @@
+// Widths, data types and bank layouts shared by every unit
+package ub_pkg;
+
+  // BUILD LIMITS
+  localparam int unsigned MAX_CHANNELS = 6;
+  localparam int unsigned MAX_INPUTS = 2 * MAX_CHANNELS + 1;
+
+  // WIDTHS
+  localparam int unsigned SAMPLE_W = 16;  // converter word
+  localparam int unsigned IQ_W = 18;  // baseband and drive components
+  localparam int unsigned AMP_W = 18;  // detector amplitude
+  localparam int unsigned PHASE_W = 18;  // detector phase, full turn is 2^18
+  localparam int unsigned TRIG_W = 18;  // sine and cosine
+  localparam int unsigned TRIG_PHASE_W = 20;  // phase bits looked up by ub_sincos
+  localparam int unsigned ACC_W = 48;  // phase accumulators and frequency word
+  localparam int unsigned RATIO_W = 5;  // p, q and alignment
+  localparam int unsigned TAP_W = 18;  // compensator coefficient component
+  localparam int unsigned GAIN_W = 16;  // loop gain coefficient
+  localparam int unsigned NUM_TAPS = 3;
+  localparam int unsigned NUM_WRAP_COUNTERS = 30;  // W mod q for q = 2..31
+  localparam int unsigned WRAP_W = 5;
+  localparam int unsigned CAPTURE_DEPTH = 4096;
+  localparam int unsigned CAPTURE_ADDR_W = 12;
+
+  // TIMING
+  localparam int unsigned FRAME_CLOCKS = 4;
+  localparam int unsigned SLOT_CLOCKS = 16;
+  localparam int unsigned FRONTEND_DEPTH = 4;  // edges from the ADC register to the trimmed word
+  // The carrier pair presented in clock t belongs to the ADC word registered at edge t - CARRIER_LEAD
+  localparam int unsigned CARRIER_LEAD = FRONTEND_DEPTH + 1;
+  localparam int unsigned UPCONV_DEPTH = 4;  // edges from carrier and drive to the DAC register input
+  localparam int unsigned SINCOS_LATENCY = 3;
+  localparam int unsigned CORDIC_LATENCY = 15;
+  // Clocks between the mixer's use of a carrier value and the DAC word that uses the same value
+  localparam int unsigned TX_PHASE_LAG = CARRIER_LEAD + UPCONV_DEPTH;
+  localparam int unsigned LATENCY_IQ_LIMIT = 32;
+  localparam int unsigned LATENCY_AP_LIMIT = 64;
+  localparam int unsigned TRIP_LATENCY_LIMIT = 4;
+
+  // CONVERTER DATA
+  typedef logic signed [SAMPLE_W-1:0] sample_t;
+
+  typedef struct packed {
+    sample_t s1;  // newer
+    sample_t s0;  // older
+  } sample_pair_t;
+
+  typedef struct packed {
+    logic s1;
+    logic s0;
+  } flag_pair_t;
+
+  // BASEBAND DATA
+  typedef struct packed {
+    logic signed [IQ_W-1:0] q;
+    logic signed [IQ_W-1:0] i;
+  } iq_t;
+
+  typedef struct packed {
+    logic [PHASE_W-1:0] phase;
+    logic [AMP_W-1:0]   amp;
+  } polar_t;
+
+  typedef struct packed {
+    logic signed [TRIG_W-1:0] sin;
+    logic signed [TRIG_W-1:0] cos;
+  } sincos_t;
+
+  typedef struct packed {
+    sincos_t s1;
+    sincos_t s0;
+  } sincos_pair_t;
+
+  typedef enum logic {
+    MODE_IQ = 1'b0,
+    MODE_AP = 1'b1
+  } loop_mode_e;
+
+  typedef struct packed {
+    loop_mode_e mode;
+    iq_t        iq;
+  } drive_t;
+
+  typedef struct packed {
+    logic signed [TAP_W-1:0] im;
+    logic signed [TAP_W-1:0] re;
+  } tap_t;
+
+  typedef tap_t [NUM_TAPS-1:0] taps_t;  // index 0 weights the newest frame
+
+  // Detector streams of one channel, in the order they enter the CORDIC
+  typedef enum logic [1:0] {
+    STREAM_CAVITY  = 2'd0,
+    STREAM_FORWARD = 2'd1,
+    STREAM_DRIVE   = 2'd2
+  } stream_e;
+
+  typedef enum logic [1:0] {
+    CAPTURE_CAVITY  = 2'd0,
+    CAPTURE_FORWARD = 2'd1,
+    CAPTURE_DRIVE   = 2'd2
+  } capture_source_e;
+
+  // FRAME AND SLOT TIMER
+  typedef struct packed {
+    logic [63:0] timestamp;    // clocks since reset release
+    logic [3:0]  slot_phase;   // timestamp mod 16
+    logic [1:0]  frame_phase;  // timestamp mod 4
+    logic        frame_last;   // frame_phase == 3
+    logic        slot_last;    // slot_phase == 15, the boundary follows this clock
+  } timing_t;
+
+  // CONTROL BANK
+  typedef struct packed {
+    logic [15:0]        gain;    // unsigned, 1.0 is 0x8000
+    logic signed [15:0] offset;  // subtracted before the gain
+  } fe_trim_t;
+
+  typedef struct packed {
+    logic                         pll_enable;
+    logic signed [GAIN_W-1:0]     pll_kp;              // 2^8 frequency LSB per detector LSB
+    logic signed [GAIN_W-1:0]     pll_ki;              // 1 frequency LSB per detector LSB per frame
+    logic [31:0]                  pll_corr_limit;      // 2^8 frequency LSB
+    logic [17:0]                  pll_lock_threshold;  // detector LSB
+    logic [31:0]                  mon_low;             // squared amplitude / 2^4
+    logic [31:0]                  mon_high;
+    logic [15:0]                  mon_debounce;        // frames above mon_high before return
+    logic [2:0]                   hold_history;        // slots back for the hold-entry restore
+    logic [15:0]                  hold_qualify;        // frames of small error before a set is saved
+    taps_t                        ref_taps;
+    fe_trim_t [MAX_INPUTS-1:0]    fe_trim;
+  } ctrl_bank_t;
+
+  // SYNTHESIZER BANK
+  typedef struct packed {
+    logic [ACC_W-1:0]   freq;          // nominal frequency word per sample
+    logic [31:0]        rot_step;      // 2^16 base-phase LSB
+    logic signed [15:0] rot_count;     // signed number of steps
+    logic [15:0]        rot_interval;  // slots per step, 0 acts as 1
+    logic               rot_start;     // self-clearing move start
+  } synth_bank_t;
+
+  // CHANNEL BANK
+  typedef struct packed {
+    logic [RATIO_W-1:0] align;
+    logic [RATIO_W-1:0] q;
+    logic [RATIO_W-1:0] p;
+  } ratio_t;
+
+  typedef struct packed {
+    loop_mode_e               mode;
+    logic [AMP_W-1:0]         sp_amp;
+    logic [PHASE_W-1:0]       sp_phase;
+    logic [AMP_W-1:0]         ramp_amp_step;    // per frame
+    logic [PHASE_W-1:0]       ramp_phase_step;  // per frame
+    logic signed [GAIN_W-1:0] kp_re;            // 2^-10
+    logic signed [GAIN_W-1:0] kp_im;
+    logic signed [GAIN_W-1:0] ki_re;            // 2^-16 per frame
+    logic signed [GAIN_W-1:0] ki_im;
+    logic signed [GAIN_W-1:0] ap_kp_amp;        // 2^-10
+    logic signed [GAIN_W-1:0] ap_kp_phase;
+    logic signed [GAIN_W-1:0] ap_ki_amp;        // 2^-16 per frame
+    logic signed [GAIN_W-1:0] ap_ki_phase;
+    logic [IQ_W-2:0]          int_limit;        // drive LSB
+    logic [IQ_W-2:0]          out_limit;
+    ratio_t                   ratio;
+    taps_t                    cav_taps;
+    taps_t                    fwd_taps;
+    logic [AMP_W-1:0]         collapse_threshold;
+    logic [15:0]              collapse_frames;
+    logic [AMP_W-1:0]         fwd_threshold;
+    logic [15:0]              fwd_frames;
+    logic                     tuner_enable;
+    logic [3:0]               tuner_avg_log2;
+    logic [PHASE_W-1:0]       tuner_setpoint;
+    logic [PHASE_W-1:0]       tuner_deadband;
+    logic [15:0]              tuner_pulse_width;  // clocks
+    logic [15:0]              tuner_interval;     // clocks
+    logic [AMP_W-1:0]         tuner_min_amp;
+    capture_source_e          capture_source;
+    logic [3:0]               capture_decim_log2;
+    logic [CAPTURE_ADDR_W-1:0] capture_post_count;
+  } chan_bank_t;
+
+  // STATUS FROM UNITS
+  typedef struct packed {
+    logic               locked;
+    logic               hold;
+    logic               ref_present;
+    logic [ACC_W-1:0]   freq_applied;
+    logic signed [17:0] detector;
+    logic [31:0]        ref_power;
+  } pll_status_t;
+
+  typedef struct packed {
+    logic        unlock;      // locked fell
+    logic        ref_loss;
+    logic        ref_return;
+    logic        rot_done;
+    logic        rot_refused;
+  } pll_events_t;
+
+  typedef struct packed {
+    logic        busy;
+    logic [15:0] remaining;
+  } rot_status_t;
+
+  typedef enum logic [2:0] {
+    CAUSE_NONE      = 3'b000,
+    CAUSE_INTERLOCK = 3'b001,
+    CAUSE_COLLAPSE  = 3'b010,
+    CAUSE_FORWARD   = 3'b100
+  } trip_cause_e;
+
+  typedef struct packed {
+    polar_t                    cavity;
+    polar_t                    forward;
+    iq_t                       drive;
+    logic                      tripped;
+    logic                      established;
+    trip_cause_e               first_cause;
+    logic [2:0]                causes;
+    logic [63:0]               trip_time;
+    logic                      capture_frozen;
+    logic [CAPTURE_ADDR_W-1:0] capture_pointer;
+    logic signed [31:0]        tuner_steps;
+    logic                      tuner_moving;
+  } chan_status_t;
+
+  typedef struct packed {
+    logic trip;
+    logic rearm_refused;
+    logic ratio_refused;
+    logic capture_frozen;
+    logic tuner_limit;
+  } chan_events_t;
+
+  // Commands decoded from the action registers of one channel
+  typedef struct packed {
+    logic rearm;
+    logic capture_trigger;
+    logic capture_rearm;
+  } chan_cmd_t;
+
+  // CAPTURE WINDOW ACCESS
+  typedef struct packed {
+    logic                      req;   // one clock
+    logic [CAPTURE_ADDR_W-1:0] addr;
+  } capture_read_t;
+
+endpackage

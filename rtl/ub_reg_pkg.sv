@@ -1,0 +1,163 @@
+// Register addresses, fields and reset values of the host interface
+package ub_reg_pkg;
+
+  localparam int unsigned ADDR_W = 18;
+  localparam int unsigned DATA_W = 32;
+
+  localparam logic [31:0] ID_VALUE = 32'h5542_4C52;
+  localparam logic [15:0] REVISION = 16'h0001;
+
+  // REGION BASES
+  localparam logic [ADDR_W-1:0] GLOBAL_BASE = 18'h0_0000;
+  localparam logic [ADDR_W-1:0] CTRL_BANK_BASE = 18'h0_1000;
+  localparam logic [ADDR_W-1:0] SYNTH_BANK_BASE = 18'h0_2000;
+  localparam logic [ADDR_W-1:0] CHAN_BASE = 18'h0_4000;
+  localparam logic [ADDR_W-1:0] CHAN_STRIDE = 18'h0_0400;
+  localparam logic [ADDR_W-1:0] CHAN_LOCAL_BASE = 18'h0_0100;  // non-bank part of a channel
+  localparam logic [ADDR_W-1:0] CAPTURE_BASE = 18'h2_0000;
+  localparam logic [ADDR_W-1:0] CAPTURE_STRIDE = 18'h0_4000;
+  localparam int unsigned CAPTURE_WAIT_STATES = 2;
+
+  // GLOBAL REGISTERS
+  localparam logic [11:0] REG_ID = 12'h000;
+  localparam logic [11:0] REG_BUILD = 12'h004;
+  localparam logic [11:0] REG_COMMIT = 12'h008;
+  localparam logic [11:0] REG_STATUS = 12'h010;
+  localparam logic [11:0] REG_IRQ_ENABLE = 12'h014;
+  localparam logic [11:0] REG_OVR_STATUS = 12'h018;
+  localparam logic [11:0] REG_OVR_IRQ_ENABLE = 12'h01C;
+  localparam logic [11:0] REG_TIMESTAMP_LO = 12'h020;
+  localparam logic [11:0] REG_TIMESTAMP_HI = 12'h024;
+  localparam logic [11:0] REG_DROPOUT_COUNT = 12'h028;
+  localparam logic [11:0] REG_PLL_STATE = 12'h030;
+  localparam logic [11:0] REG_PLL_FREQ_LO = 12'h034;
+  localparam logic [11:0] REG_PLL_FREQ_HI = 12'h038;
+  localparam logic [11:0] REG_PLL_DETECTOR = 12'h03C;
+  localparam logic [11:0] REG_REF_POWER = 12'h040;
+  localparam logic [11:0] REG_ROT_STATE = 12'h044;
+
+  // COMMIT BITS
+  localparam int unsigned COMMIT_CTRL_BIT = 0;
+  localparam int unsigned COMMIT_SYNTH_BIT = 1;
+  localparam int unsigned COMMIT_CHAN_BIT = 8;  // channel k is bit 8 + k
+
+  // STATUS BITS
+  localparam int unsigned STATUS_PLL_UNLOCK = 0;
+  localparam int unsigned STATUS_REF_LOSS = 1;
+  localparam int unsigned STATUS_REF_RETURN = 2;
+  localparam int unsigned STATUS_ROT_DONE = 3;
+  localparam int unsigned STATUS_ROT_REFUSED = 4;
+  localparam int unsigned STATUS_W = 5;
+
+  // PLL_STATE BITS
+  localparam int unsigned PLL_STATE_LOCKED = 0;
+  localparam int unsigned PLL_STATE_HOLD = 1;
+  localparam int unsigned PLL_STATE_REF_PRESENT = 2;
+  localparam int unsigned PLL_STATE_ENABLED = 3;
+
+  // CONTROL BANK
+  localparam logic [11:0] REG_CTRL = 12'h000;
+  localparam logic [11:0] REG_PLL_KP = 12'h004;
+  localparam logic [11:0] REG_PLL_KI = 12'h008;
+  localparam logic [11:0] REG_PLL_CORR_LIMIT = 12'h00C;
+  localparam logic [11:0] REG_PLL_LOCK_THRESHOLD = 12'h010;
+  localparam logic [11:0] REG_MON_LOW = 12'h014;
+  localparam logic [11:0] REG_MON_HIGH = 12'h018;
+  localparam logic [11:0] REG_MON_DEBOUNCE = 12'h01C;
+  localparam logic [11:0] REG_HOLD_HISTORY = 12'h020;
+  localparam logic [11:0] REG_HOLD_QUALIFY = 12'h024;
+  localparam logic [11:0] REG_REF_TAP = 12'h040;  // six words, tap0 re, tap0 im, tap1 re ...
+  localparam logic [11:0] REG_FE_TRIM = 12'h080;  // one word per input
+
+  // SYNTHESIZER BANK
+  localparam logic [11:0] REG_FREQ_LO = 12'h000;
+  localparam logic [11:0] REG_FREQ_HI = 12'h004;
+  localparam logic [11:0] REG_ROT_STEP = 12'h008;
+  localparam logic [11:0] REG_ROT_COUNT = 12'h00C;
+  localparam logic [11:0] REG_ROT_INTERVAL = 12'h010;
+  localparam logic [11:0] REG_ROT_START = 12'h014;
+
+  // CHANNEL BANK
+  localparam logic [9:0] REG_CH_CTRL = 10'h000;
+  localparam logic [9:0] REG_SP_AMP = 10'h004;
+  localparam logic [9:0] REG_SP_PHASE = 10'h008;
+  localparam logic [9:0] REG_RAMP_AMP_STEP = 10'h00C;
+  localparam logic [9:0] REG_RAMP_PHASE_STEP = 10'h010;
+  localparam logic [9:0] REG_KP_RE = 10'h014;
+  localparam logic [9:0] REG_KP_IM = 10'h018;
+  localparam logic [9:0] REG_KI_RE = 10'h01C;
+  localparam logic [9:0] REG_KI_IM = 10'h020;
+  localparam logic [9:0] REG_AP_KP_AMP = 10'h024;
+  localparam logic [9:0] REG_AP_KP_PHASE = 10'h028;
+  localparam logic [9:0] REG_AP_KI_AMP = 10'h02C;
+  localparam logic [9:0] REG_AP_KI_PHASE = 10'h030;
+  localparam logic [9:0] REG_INT_LIMIT = 10'h034;
+  localparam logic [9:0] REG_OUT_LIMIT = 10'h038;
+  localparam logic [9:0] REG_RATIO = 10'h03C;
+  localparam logic [9:0] REG_CAV_TAP = 10'h040;  // six words
+  localparam logic [9:0] REG_FWD_TAP = 10'h058;  // six words
+  localparam logic [9:0] REG_COLLAPSE_THRESHOLD = 10'h070;
+  localparam logic [9:0] REG_COLLAPSE_FRAMES = 10'h074;
+  localparam logic [9:0] REG_FWD_THRESHOLD = 10'h078;
+  localparam logic [9:0] REG_FWD_FRAMES = 10'h07C;
+  localparam logic [9:0] REG_TUNER_CTRL = 10'h080;
+  localparam logic [9:0] REG_TUNER_SETPOINT = 10'h084;
+  localparam logic [9:0] REG_TUNER_DEADBAND = 10'h088;
+  localparam logic [9:0] REG_TUNER_PULSE = 10'h08C;
+  localparam logic [9:0] REG_TUNER_MIN_AMP = 10'h090;
+  localparam logic [9:0] REG_CAPTURE_CTRL = 10'h094;
+
+  // CHANNEL LOCAL REGISTERS
+  localparam logic [9:0] REG_CH_STATUS = 10'h100;
+  localparam logic [9:0] REG_CH_IRQ_ENABLE = 10'h104;
+  localparam logic [9:0] REG_CH_STATE = 10'h108;
+  localparam logic [9:0] REG_TRIP_CAUSE = 10'h10C;
+  localparam logic [9:0] REG_TRIP_TIME_LO = 10'h110;
+  localparam logic [9:0] REG_TRIP_TIME_HI = 10'h114;
+  localparam logic [9:0] REG_REARM = 10'h118;
+  localparam logic [9:0] REG_CAPTURE_CMD = 10'h11C;
+  localparam logic [9:0] REG_CAPTURE_POINTER = 10'h120;
+  localparam logic [9:0] REG_TUNER_STEPS = 10'h124;
+  localparam logic [9:0] REG_CAV_AMP = 10'h128;
+  localparam logic [9:0] REG_CAV_PHASE = 10'h12C;
+  localparam logic [9:0] REG_FWD_AMP = 10'h130;
+  localparam logic [9:0] REG_FWD_PHASE = 10'h134;
+  localparam logic [9:0] REG_DRIVE_I = 10'h138;
+  localparam logic [9:0] REG_DRIVE_Q = 10'h13C;
+
+  // CHANNEL STATUS BITS
+  localparam int unsigned CH_STATUS_TRIP = 0;
+  localparam int unsigned CH_STATUS_REARM_REFUSED = 1;
+  localparam int unsigned CH_STATUS_RATIO_REFUSED = 2;
+  localparam int unsigned CH_STATUS_CAPTURE_FROZEN = 3;
+  localparam int unsigned CH_STATUS_TUNER_LIMIT = 4;
+  localparam int unsigned CH_STATUS_W = 5;
+
+  // CHANNEL STATE BITS
+  localparam int unsigned CH_STATE_TRIPPED = 0;
+  localparam int unsigned CH_STATE_ESTABLISHED = 1;
+  localparam int unsigned CH_STATE_MODE = 2;
+  localparam int unsigned CH_STATE_CAPTURE_FROZEN = 3;
+  localparam int unsigned CH_STATE_TUNER_MOVING = 4;
+  localparam int unsigned CH_STATE_RATIO_PENDING = 5;
+
+  // FIELD POSITIONS
+  localparam int unsigned RATIO_P_LSB = 0;
+  localparam int unsigned RATIO_Q_LSB = 8;
+  localparam int unsigned RATIO_ALIGN_LSB = 16;
+  localparam int unsigned TUNER_AVG_LSB = 4;
+  localparam int unsigned TUNER_INTERVAL_LSB = 16;
+  localparam int unsigned CAPTURE_DECIM_LSB = 4;
+  localparam int unsigned CAPTURE_POST_LSB = 16;
+  localparam int unsigned FE_GAIN_LSB = 16;
+  localparam int unsigned ROT_REMAINING_LSB = 16;
+
+  // RESET VALUES THAT ARE NOT ZERO
+  localparam logic [15:0] FE_GAIN_UNITY = 16'h8000;
+  localparam logic [17:0] TAP_UNITY = 18'h1_0000;
+  localparam logic [16:0] LIMIT_MAX = 17'h1_FFFF;
+  localparam logic [2:0] HOLD_HISTORY_RESET = 3'd2;
+  localparam logic [15:0] MON_DEBOUNCE_RESET = 16'd16;
+  localparam logic [15:0] ROT_INTERVAL_RESET = 16'd1;
+
+endpackage
