@@ -26,7 +26,7 @@ module ub_timer
   assign timing_o.slot_last   = &count_q[3:0];
 
   // ASSERTIONS
-  `UB_ASSERT(a_count_steps, count_q == $past(count_q) + 64'd1)
+  `UB_ASSERT(a_count_steps, $past(rst_ni) |-> count_q == $past(count_q) + 64'd1)
   `UB_ASSERT(a_slot_holds_frame, timing_o.slot_last |-> timing_o.frame_last)
 
 endmodule
