@@ -1,0 +1,438 @@
+#!/usr/bin/env python3
+import argparse
+import sys
+from bisect import bisect_right
+from collections import defaultdict
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+from ub_model import ctrl  # noqa: E402
+
+TURN = 1 << 18
+HALF = 1 << 15
+FRAC = 1 << 16
+FULL_SCALE = (1 << 17) - 1
+IQ_LATENCY = 6
+AP_LATENCY = 6
+POLAR_TO_IQ_LATENCY = 6
+ROUND_BOUND = 0.5 + 1e-6  # drive against the unrounded model
+CONVERT_BOUND = 3.0  # polar to I/Q against the float model, per component
+BUMPLESS_MARGIN = 0.001 * FULL_SCALE
+IQ_LATENCY_LIMIT = 6
+AP_LATENCY_LIMIT = 14
+
+BANK_NAMES = ["mode", "sp_amp", "sp_phase", "ramp_amp_step", "ramp_phase_step", "kp_re",
+              "kp_im", "ki_re", "ki_im", "ap_kp_amp", "ap_kp_phase", "ap_ki_amp",
+              "ap_ki_phase", "int_limit", "out_limit"]
+
+
+class Dump:
+    def __init__(self, path):
+        self.records = defaultdict(dict)
+        self.banks = []
+        self.trips = []
+        for line in Path(path).read_text().splitlines():
+            fields = line.split()
+            kind, clock, values = fields[0], int(fields[1]), [int(v) for v in fields[2:]]
+            if kind == "B":
+                self.banks.append((clock, dict(zip(BANK_NAMES, values))))
+            elif kind == "T":
+                self.trips.append((clock, values[0]))
+            else:
+                self.records[kind][clock] = values
+        self.bank_clocks = [clock for clock, _ in self.banks]
+
+    def bank(self, clock):
+        return self.banks[bisect_right(self.bank_clocks, clock) - 1][1]
+
+    def tripped(self, clock):
+        level = 0
+        for edge, value in self.trips:
+            if edge <= clock:
+                level = value
+        return level
+
+    def trip_between(self, first, last):
+        return any(self.tripped(clock) for clock in range(first, last + 1)) or any(
+            first <= edge <= last for edge, _ in self.trips)
+
+    def mode_change_between(self, first, last):
+        return any(first <= clock <= last and index > 0
+                   and bank["mode"] != self.banks[index - 1][1]["mode"]
+                   for index, (clock, bank) in enumerate(self.banks))
+
+
+class Checker:
+    def __init__(self, dump, segments):
+        self.dump = dump
+        self.segments = segments
+        self.failures = []
+        self.counts = defaultdict(int)
+        self.last_clock = max(max(records) for records in dump.records.values() if records)
+
+    def fail(self, message):
+        self.failures.append(message)
+
+    def segment_clocks(self, label):
+        names = list(self.segments)
+        start = self.segments[label]
+        later = [self.segments[name] for name in names if self.segments[name] > start]
+        end = min(later) if later else None
+        return start * 16, (end * 16 if end is not None else 1 << 62)
+
+    # RAMP
+    def check_ramp(self):
+        ramp = None
+        previous = None
+        for clock in sorted(self.dump.records["R"]):
+            amp, phase = self.dump.records["R"][clock]
+            if ramp is None or self.dump.trip_between(previous + 1, clock):
+                bank = self.dump.bank(clock - 3)
+                ramp = ctrl.Ramp(bank["ramp_amp_step"], bank["ramp_phase_step"])
+                if self.dump.trip_between(clock - 3, clock):
+                    previous = clock
+                    ramp = None
+                    continue
+                if previous is not None:
+                    prior = self.dump.records["R"][previous]
+                    ramp.amp, ramp.phase = (0, 0) if self.dump.trip_between(previous, clock) else prior
+            bank = self.dump.bank(clock - 3)
+            ramp.step_amp = bank["ramp_amp_step"]
+            ramp.step_phase = bank["ramp_phase_step"]
+            ramp.target(bank["sp_amp"], bank["sp_phase"])
+            expected = ramp.step()
+            if (amp, phase) != expected:
+                self.fail(f"ramp at clock {clock}: {(amp, phase)}, model {expected}")
+                ramp.amp, ramp.phase = amp, phase
+            self.counts["ramp steps"] += 1
+            previous = clock
+
+    def ramp_at(self, clock):
+        clocks = [c for c in self.dump.records["R"] if c <= clock]
+        if not clocks:
+            return 0, 0
+        return tuple(self.dump.records["R"][max(clocks)])
+
+    # SETPOINT CONVERSION
+    def check_setpoint(self):
+        for clock, (zi, zq, si, sq, mode) in self.dump.records["Z"].items():
+            request = clock - 8  # phase 3 request, loaded two clocks before use
+            if self.dump.trip_between(request - 4, clock) or request < 8:
+                continue
+            amp, phase = self.ramp_at(request)
+            expected = ctrl.polar_to_iq(amp, phase)
+            error = max(abs(si - expected.real), abs(sq - expected.imag))
+            self.counts["setpoints converted"] += 1
+            self.worst("setpoint conversion error", error)
+            if error > CONVERT_BOUND:
+                self.fail(f"setpoint at clock {clock}: {(si, sq)}, model {expected:.2f}")
+
+    def worst(self, name, value):
+        key = "worst " + name
+        self.counts[key] = max(self.counts.get(key, 0.0), value)
+
+    # I/Q LOOP
+    def check_iq(self):
+        model = None
+        previous = None
+        for clock in sorted(self.dump.records["Z"]):
+            zi, zq, si, sq, mode = self.dump.records["Z"][clock]
+            if mode != 0:
+                previous = None
+                continue
+            # Gains, output clamp and integrator clamp act in different clocks of the pipeline
+            bank = self.dump.bank(clock + 1)
+            out_limit = self.dump.bank(clock + 5)["out_limit"]
+            int_limit = self.dump.bank(clock + 7)["int_limit"]
+            kp = complex(bank["kp_re"], bank["kp_im"]) / 1024
+            ki = complex(bank["ki_re"], bank["ki_im"]) / 65536
+            hardware = self.dump.records["I"].get(clock + 5)
+            if hardware is None:
+                continue
+            integrator = complex((hardware[0] - HALF) / FRAC, (hardware[1] - HALF) / FRAC)
+            resync = (model is None or previous is None
+                      or self.dump.trip_between(previous, clock + IQ_LATENCY + 2)
+                      or self.dump.mode_change_between(previous, clock + IQ_LATENCY + 2))
+            if resync:
+                model = ctrl.IqController(kp, ki, int_limit, out_limit)
+                model.load(integrator)
+            else:
+                model.kp, model.ki = kp, ki
+                model.int_limit, model.out_limit = float(int_limit), float(out_limit)
+                if abs(model.integrator - integrator) > 1e-9:
+                    self.fail(f"I/Q integrator at clock {clock}: {integrator}, model {model.integrator}")
+                    model.load(integrator)
+            previous = clock
+            expected = model.step(complex(si - zi, sq - zq))
+            drive = self.dump.records["D"].get(clock + IQ_LATENCY)
+            if self.dump.trip_between(clock, clock + IQ_LATENCY):
+                if drive is not None and (drive[1], drive[2]) != (0, 0):
+                    self.fail(f"drive at clock {clock + IQ_LATENCY} not zero while tripped")
+                continue
+            if clock + IQ_LATENCY > self.last_clock or self.dump.bank(clock + IQ_LATENCY)["mode"] != 0:
+                continue
+            if drive is None or drive[0] != 0:
+                self.fail(f"no I/Q drive in clock {clock + IQ_LATENCY} for the sample of {clock}")
+                continue
+            error = max(abs(drive[1] - expected.real), abs(drive[2] - expected.imag))
+            self.counts["I/Q drives compared"] += 1
+            self.worst("I/Q drive error", error)
+            if error > ROUND_BOUND:
+                self.fail(f"I/Q drive at clock {clock + IQ_LATENCY}: {drive[1:]}, model {expected:.3f}")
+
+    # AMPLITUDE/PHASE LOOP
+    def check_ap(self):
+        model = None
+        previous = None
+        for clock in sorted(self.dump.records["P"]):
+            amp, phase, ramp_amp, ramp_phase, mode = self.dump.records["P"][clock]
+            if mode != 1:
+                previous = None
+                continue
+            bank = self.dump.bank(clock + 1)
+            out_limit = self.dump.bank(clock + 5)["out_limit"]
+            int_limit = self.dump.bank(clock + 7)["int_limit"]
+            hardware = self.dump.records["I"].get(clock + 6)
+            if hardware is None:
+                continue
+            int_amp = (hardware[2] - HALF) / FRAC
+            int_phase = ((hardware[3] - HALF) % (TURN * FRAC)) / FRAC
+            resync = (model is None or previous is None
+                      or self.dump.trip_between(previous, clock + AP_LATENCY + 2)
+                      or self.dump.mode_change_between(previous, clock + AP_LATENCY + 2))
+            gains = (bank["ap_kp_amp"] / 1024, bank["ap_kp_phase"] / 1024,
+                     bank["ap_ki_amp"] / 65536, bank["ap_ki_phase"] / 65536)
+            if resync:
+                model = ctrl.ApController(*gains, int_limit, out_limit)
+                model.load(int_amp, int_phase)
+            else:
+                model.kp_amp, model.kp_phase, model.ki_amp, model.ki_phase = gains
+                model.int_limit, model.out_limit = float(int_limit), float(out_limit)
+                phase_gap = abs(ctrl.wrap_phase(model.int_phase - int_phase))
+                if abs(model.int_amp - int_amp) > 1e-9 or phase_gap > 1e-6:
+                    self.fail(f"A/P integrators at clock {clock}: {(int_amp, int_phase)}, "
+                              f"model {(model.int_amp, model.int_phase)}")
+                    model.load(int_amp, int_phase)
+            previous = clock
+            ua, up = model.step(ramp_amp - amp, ctrl.wrap_phase(ramp_phase - phase))
+            out = self.dump.records["A"].get(clock + AP_LATENCY)
+            if self.dump.trip_between(clock, clock + AP_LATENCY + POLAR_TO_IQ_LATENCY):
+                continue
+            if out is None:
+                self.fail(f"no A/P output in clock {clock + AP_LATENCY}")
+                continue
+            amp_error = abs(out[0] - ua)
+            phase_error = abs(ctrl.wrap_phase(out[1] - up))
+            self.counts["A/P outputs compared"] += 1
+            self.worst("A/P amplitude error", amp_error)
+            self.worst("A/P phase error", phase_error)
+            if amp_error > ROUND_BOUND or phase_error > ROUND_BOUND:
+                self.fail(f"A/P output at clock {clock + AP_LATENCY}: {out}, model {(ua, up)}")
+            drive_clock = clock + AP_LATENCY + POLAR_TO_IQ_LATENCY
+            if drive_clock > self.last_clock or self.dump.bank(drive_clock)["mode"] != 1:
+                continue
+            drive = self.dump.records["D"].get(drive_clock)
+            if drive is None or drive[0] != 1:
+                self.fail(f"no A/P drive in clock {drive_clock}")
+                continue
+            expected = ctrl.polar_to_iq(out[0], out[1])
+            expected = complex(np.clip(expected.real, -(1 << 17), FULL_SCALE),
+                               np.clip(expected.imag, -(1 << 17), FULL_SCALE))
+            error = max(abs(drive[1] - expected.real), abs(drive[2] - expected.imag))
+            self.counts["A/P drives compared"] += 1
+            self.worst("A/P drive conversion error", error)
+            if error > CONVERT_BOUND:
+                self.fail(f"A/P drive at clock {drive_clock}: {drive[1:]}, model {expected:.2f}")
+
+    # MODE SWITCHES
+    def check_bumpless(self):
+        drives = sorted(self.dump.records["D"].items())
+        for index, (clock, bank) in enumerate(self.dump.banks):
+            if index == 0 or bank["mode"] == self.dump.banks[index - 1][1]["mode"]:
+                continue
+            if self.dump.trip_between(clock - 64, clock + 64):
+                continue
+            before = [d for c, d in drives if c < clock]
+            after = [(c, d) for c, d in drives if c >= clock]
+            last = complex(before[-1][1], before[-1][2])
+            first_clock, first_drive = after[0]
+            first = complex(first_drive[1], first_drive[2])
+            if bank["mode"] == 0:
+                # I/Q: the proportional term is the drive minus the loaded integrator
+                sample = first_clock - IQ_LATENCY
+                hardware = self.dump.records["I"][sample + 5]
+                loaded = complex((hardware[0] - HALF) / FRAC, (hardware[1] - HALF) / FRAC)
+            else:
+                sample = first_clock - AP_LATENCY - POLAR_TO_IQ_LATENCY
+                hardware = self.dump.records["I"][sample + 6]
+                loaded = ctrl.polar_to_iq((hardware[2] - HALF) / FRAC, (hardware[3] - HALF) / FRAC)
+            proportional = abs(first - loaded)
+            step = abs(first - last)
+            bound = proportional + BUMPLESS_MARGIN
+            name = "I/Q to A/P" if bank["mode"] == 1 else "A/P to I/Q"
+            print(f"switch {name} at clock {clock}: drive step {step:.1f}, "
+                  f"proportional term {proportional:.1f}, bound {bound:.1f}")
+            self.counts["bumpless switches"] += 1
+            if step > bound:
+                self.fail(f"switch at clock {clock}: step {step:.1f} over {bound:.1f}")
+
+    # TRIP
+    def check_trip(self):
+        trip_edges = [c for c, v in self.dump.trips if v == 1]
+        clear_edges = [c for c, v in self.dump.trips if v == 0]
+        for clock, values in self.dump.records["I"].items():
+            if self.dump.tripped(clock) and self.dump.tripped(clock - 1):
+                self.counts["tripped integrator samples"] += 1
+                if values != [HALF, HALF, HALF, HALF]:
+                    self.fail(f"integrators not zero while tripped at clock {clock}: {values}")
+        for edge in trip_edges:
+            bank = self.dump.bank(edge)
+            commit = any(c == edge for c, _ in self.dump.banks)
+            print(f"trip at clock {edge}, commit in the same clock: {commit}, mode {bank['mode']}")
+        for edge in clear_edges:
+            first = min(c for c in self.dump.records["R"] if c > edge)
+            amp, phase = self.dump.records["R"][first]
+            bank = self.dump.bank(first)
+            self.counts["re-arms"] += 1
+            if amp > max(bank["ramp_amp_step"], 0) or (bank["ramp_amp_step"] == 0 and amp != bank["sp_amp"]):
+                self.fail(f"ramp after re-arm at clock {first} starts at {amp}")
+            samples = [c for c in self.dump.records["I"] if edge < c <= edge + 2]
+            for c in samples:
+                if self.dump.records["I"][c] != [HALF, HALF, HALF, HALF]:
+                    self.fail(f"integrators not zero right after re-arm at clock {c}")
+
+    # HALF TURN
+    def check_half_turn(self):
+        start, end = self.segment_clocks("iq_half_turn")
+        bank = self.dump.bank(start)
+        magnitudes = []
+        phases = []
+        for clock, (zi, zq, si, sq, mode) in sorted(self.dump.records["Z"].items()):
+            if start + 32 <= clock < end:
+                magnitudes.append(abs(complex(si, sq)))
+                phases.append(self.ramp_at(clock)[1])
+        nominal = bank["sp_amp"] / ctrl.G
+        spread = max(abs(m - nominal) for m in magnitudes) / nominal
+        steps = np.diff(np.array(phases, dtype=np.int64))
+        steps = (steps + TURN // 2) % TURN - TURN // 2
+        print(f"half turn: |s| within {100 * spread:.4f}% of {nominal:.0f} over "
+              f"{len(magnitudes)} frames, phase steps from {steps.min()} to {steps.max()}")
+        self.counts["half turn frames"] = len(magnitudes)
+        if spread > 0.001:
+            self.fail(f"setpoint magnitude moved by {100 * spread:.3f}% during the half turn")
+        if steps.max() > 0 or steps.min() >= 0:
+            self.fail("half-turn move did not go the negative way")
+
+    # ANTI-WINDUP
+    def check_windup(self):
+        start, end = self.segment_clocks("windup")
+        unwind_start, unwind_end = self.segment_clocks("unwind")
+        bank = self.dump.bank(start)
+        limit = bank["out_limit"]
+        clamped = [c for c, d in sorted(self.dump.records["D"].items())
+                   if start <= c < end and d[0] == 0 and (abs(d[1]) >= limit or abs(d[2]) >= limit)]
+        if not clamped:
+            self.fail("the windup segment never clamped the output")
+            return
+        ki = complex(bank["ki_re"], bank["ki_im"]) / 65536
+        first = clamped[0]
+        base = self.integrator_iq(first - IQ_LATENCY + 5)
+        max_increment = abs(ki) * 2 ** 19
+        worst = 0.0
+        for c in clamped:
+            value = self.integrator_iq(c - IQ_LATENCY + 5)
+            worst = max(worst, abs(value.real) - abs(base.real), abs(value.imag) - abs(base.imag))
+        increments = []
+        previous = None
+        for clock in sorted(self.dump.records["Z"]):
+            if start <= clock < end:
+                value = self.integrator_iq(clock + 5)
+                if previous is not None:
+                    increments.append(abs(value - previous))
+                previous = value
+        frame_increment = max(increments) if increments else max_increment
+        print(f"anti-windup: {len(clamped)} clamped frames, integrator growth {worst:.1f} "
+              f"(one frame's increment {frame_increment:.1f})")
+        if worst > frame_increment + 1e-6:
+            self.fail(f"integrator grew by {worst:.1f} while clamped")
+        # Per clamped component: frames from the error reversal to the output leaving the clamp
+        last_windup = [d for c, d in sorted(self.dump.records["D"].items()) if c < end and d[0] == 0][-1]
+        for part in (0, 1):
+            direction = np.sign(last_windup[1 + part]) if abs(last_windup[1 + part]) >= limit else 0
+            if direction == 0:
+                continue
+            reversal = min(c for c, z in self.dump.records["Z"].items()
+                           if c >= unwind_start and np.sign(z[2 + part] - z[part]) == -direction)
+            release = min((c for c, d in self.dump.records["D"].items()
+                           if c > reversal and d[0] == 0 and abs(d[1 + part]) < limit), default=None)
+            frames = None if release is None else (release - reversal - IQ_LATENCY) // 4
+            print(f"anti-windup: component {'IQ'[part]} error reversed in clock {reversal}, "
+                  f"output left the clamp in clock {release} ({frames} frames later)")
+            self.counts["released components"] += 1
+            if release is None or frames > 1:
+                self.fail(f"component {part} did not leave the clamp within one frame of the reversal")
+
+    def integrator_iq(self, clock):
+        values = self.dump.records["I"][clock]
+        return complex((values[0] - HALF) / FRAC, (values[1] - HALF) / FRAC)
+
+    # LATENCY
+    def check_latency(self):
+        for label, kind, limit in (("latency_iq_step", "Z", IQ_LATENCY_LIMIT),
+                                   ("latency_ap_step", "P", AP_LATENCY_LIMIT)):
+            start, end = self.segment_clocks(label)
+            inputs = sorted(c for c in self.dump.records[kind] if c >= start)
+            before = self.dump.records[kind][max(c for c in self.dump.records[kind] if c < start)]
+            step_clock = next(c for c in inputs if self.dump.records[kind][c][:2] != before[:2])
+            drives = sorted((c, d) for c, d in self.dump.records["D"].items())
+            settled = [d for c, d in drives if c <= step_clock][-1]
+            changed = next(c for c, d in drives if c > step_clock and d[1:] != settled[1:])
+            latency = changed - step_clock
+            print(f"latency {label[8:10].upper()}: input valid in clock {step_clock}, "
+                  f"first changed drive valid in clock {changed}, {latency} clocks (limit {limit})")
+            self.counts[f"latency {label}"] = latency
+            if latency > limit:
+                self.fail(f"{label}: latency {latency} over {limit}")
+
+    def run(self):
+        for check in (self.check_ramp, self.check_setpoint, self.check_iq, self.check_ap,
+                      self.check_bumpless, self.check_trip, self.check_half_turn,
+                      self.check_windup, self.check_latency):
+            try:
+                check()
+            except Exception as error:  # a crash in a check is a failure
+                self.fail(f"{check.__name__} crashed: {error!r}")
+        for key in sorted(self.counts):
+            value = self.counts[key]
+            print(f"{key}: {value:.3f}" if isinstance(value, float) else f"{key}: {value}")
+        minimum = {"ramp steps": 100, "I/Q drives compared": 100, "A/P outputs compared": 100,
+                   "A/P drives compared": 100, "bumpless switches": 3, "re-arms": 1,
+                   "tripped integrator samples": 10, "setpoints converted": 100}
+        for key, count in minimum.items():
+            if self.counts.get(key, 0) < count:
+                self.fail(f"only {self.counts.get(key, 0)} {key}, expected at least {count}")
+        for message in self.failures[:40]:
+            print("FAIL:", message)
+        if self.failures:
+            print(f"{len(self.failures)} failures")
+            return 1
+        print("TEST PASSED")
+        return 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Compare the controller dump with the model.")
+    parser.add_argument("dump", type=Path)
+    parser.add_argument("segments", type=Path)
+    args = parser.parse_args()
+    segments = {}
+    for line in args.segments.read_text().splitlines():
+        slot, label = line.split()
+        segments[label] = int(slot)
+    return Checker(Dump(args.dump), segments).run()
+
+
+if __name__ == "__main__":
+    sys.exit(main())

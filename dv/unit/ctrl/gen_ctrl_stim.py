@@ -1,0 +1,90 @@
+#!/usr/bin/env python3
+import argparse
+from pathlib import Path
+
+HALF_TURN = 1 << 17
+FULL = (1 << 17) - 1
+
+# Columns in the order the testbench reads them
+BANK_FIELDS = ["mode", "sp_amp", "sp_phase", "ramp_amp_step", "ramp_phase_step",
+               "kp_re", "kp_im", "ki_re", "ki_im", "ap_kp_amp", "ap_kp_phase",
+               "ap_ki_amp", "ap_ki_phase", "int_limit", "out_limit"]
+PLANT_FIELDS = ["trip_set", "trip_clear", "gain_re", "gain_im", "rate", "open_loop",
+                "value_re", "value_im"]
+
+
+def default_slot():
+    return {
+        "mode": 0, "sp_amp": 0, "sp_phase": 0, "ramp_amp_step": 1500, "ramp_phase_step": 800,
+        "kp_re": 512, "kp_im": 96, "ki_re": 3000, "ki_im": 500,
+        "ap_kp_amp": 400, "ap_kp_phase": 300, "ap_ki_amp": 2500, "ap_ki_phase": 2000,
+        "int_limit": FULL, "out_limit": FULL,
+        "trip_set": -1, "trip_clear": -1,
+        "gain_re": 0.75, "gain_im": 0.25, "rate": 0.3, "open_loop": 0,
+        "value_re": 0, "value_im": 0,
+    }
+
+
+def scenario():
+    # Each segment is (label, number of slots, changes from the previous slot)
+    segments = [
+        ("iq_start", 30, {"sp_amp": 60000, "sp_phase": 20000}),
+        ("iq_step", 20, {"sp_amp": 80000}),
+        ("iq_half_turn", 60, {"sp_phase": 20000 + HALF_TURN, "ramp_phase_step": 600}),
+        ("to_ap", 30, {"mode": 1}),
+        ("ap_step", 25, {"sp_amp": 70000, "sp_phase": 90000}),
+        ("ap_wrap", 25, {"sp_phase": 200000}),
+        ("to_iq", 25, {"mode": 0}),
+        ("windup", 25, {"gain_re": 0.15, "gain_im": 0.0, "out_limit": 40000, "int_limit": 40000,
+                        "sp_amp": 90000}),
+        ("unwind", 20, {"sp_amp": 5000, "ramp_amp_step": 0}),
+        ("recover", 15, {"gain_re": 0.75, "gain_im": 0.25, "out_limit": FULL,
+                         "int_limit": FULL, "sp_amp": 60000, "ramp_amp_step": 1500}),
+        # Trip in the clock of a commit that switches to amplitude/phase mode
+        ("trip_switch", 1, {"mode": 1, "trip_set": 0}),
+        ("tripped", 8, {"trip_set": -1}),
+        ("rearm", 1, {"trip_clear": 5}),
+        ("after_rearm", 30, {"trip_clear": -1}),
+        ("to_iq_again", 20, {"mode": 0}),
+        # Open-loop steps for the latency, with the integrators off
+        ("latency_iq", 6, {"ki_re": 0, "ki_im": 0, "open_loop": 1, "value_re": 20000,
+                           "value_im": -5000}),
+        ("latency_iq_step", 6, {"value_re": 30000}),
+        ("latency_ap", 8, {"mode": 1, "ap_ki_amp": 0, "ap_ki_phase": 0}),
+        ("latency_ap_step", 6, {"value_re": 40000}),
+    ]
+    slot = default_slot()
+    rows = []
+    labels = []
+    for label, count, changes in segments:
+        slot = dict(slot)
+        slot.update(changes)
+        for index in range(count):
+            row = dict(slot)
+            if index > 0:
+                row["trip_set"] = -1
+                row["trip_clear"] = -1
+            rows.append(row)
+            labels.append(label if index == 0 else "")
+        slot["trip_set"] = -1
+        slot["trip_clear"] = -1
+    return rows, labels
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Write the controller unit stimulus.")
+    parser.add_argument("-o", "--output", type=Path, required=True)
+    args = parser.parse_args()
+    rows, labels = scenario()
+    lines = []
+    for row, label in zip(rows, labels):
+        values = [str(row[name]) for name in BANK_FIELDS + PLANT_FIELDS]
+        lines.append(" ".join(values))
+    args.output.parent.mkdir(parents=True, exist_ok=True)
+    args.output.write_text("\n".join(lines) + "\n")
+    segments = args.output.with_suffix(".segments")
+    segments.write_text("".join(f"{index} {label}\n" for index, label in enumerate(labels) if label))
+
+
+if __name__ == "__main__":
+    main()

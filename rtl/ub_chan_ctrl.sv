@@ -1,0 +1,223 @@
+// Channel feedback controller with ramped setpoints and bumpless mode switches
+module ub_chan_ctrl
+  import ub_pkg::*;
+(
+  input  logic       clk_i,
+  input  logic       rst_ni,
+  input  timing_t    timing_i,
+  input  chan_bank_t bank_i,
+  input  logic       commit_i,
+  input  logic       trip_i,
+  input  iq_t        cav_iq_i,
+  input  logic       cav_iq_valid_i,
+  input  polar_t     cav_polar_i,
+  input  logic       cav_polar_valid_i,
+  input  polar_t     drive_polar_i,
+  input  logic       drive_polar_valid_i,
+  output drive_t     drive_o,
+  output logic       drive_valid_o
+);
+
+`include "ub_assert.svh"
+
+  localparam int unsigned POLAR_TO_IQ_LATENCY = 6;
+  localparam logic [1:0] CAV_IQ_PHASE = 2'd3;
+  localparam logic [1:0] CAV_POLAR_PHASE = 2'd2;
+
+  // The setpoint conversion uses this frame phase, which the drive conversion
+  // of the amplitude/phase loop never does
+  localparam logic [1:0] SETPOINT_PHASE = 2'd3;
+
+  logic iq_active;
+  logic ap_active;
+
+  assign iq_active = (bank_i.mode == MODE_IQ);
+  assign ap_active = (bank_i.mode == MODE_AP);
+
+  // SETPOINT RAMP
+  polar_t target;
+  polar_t ramp;
+  logic   ramp_update;
+
+  assign target.amp   = bank_i.sp_amp;
+  assign target.phase = bank_i.sp_phase;
+
+  ub_setpoint_ramp u_ramp (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .timing_i    (timing_i),
+    .trip_i      (trip_i),
+    .target_i    (target),
+    .amp_step_i  (bank_i.ramp_amp_step),
+    .phase_step_i(bank_i.ramp_phase_step),
+    .ramp_o      (ramp),
+    .update_o    (ramp_update)
+  );
+
+  // POLAR TO I/Q
+  // Shared by the setpoint in I/Q mode and the drive in amplitude/phase mode
+  polar_t ap_drive;
+  logic   ap_drive_valid;
+  polar_t convert_polar;
+  logic   convert_valid;
+  logic   setpoint_request;
+  iq_t    convert_iq;
+  logic   convert_done;
+
+  assign setpoint_request = (timing_i.frame_phase == SETPOINT_PHASE);
+  assign convert_valid    = ap_drive_valid || setpoint_request;
+  assign convert_polar    = ap_drive_valid ? ap_drive : ramp;
+
+  ub_polar_to_iq u_polar_to_iq (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .polar_i(convert_polar),
+    .valid_i(convert_valid),
+    .iq_o   (convert_iq),
+    .valid_o(convert_done)
+  );
+
+  logic [POLAR_TO_IQ_LATENCY-1:0] convert_drive_q;  // the conversion is a drive
+  logic [POLAR_TO_IQ_LATENCY-1:0] convert_setpoint_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      convert_drive_q    <= '0;
+      convert_setpoint_q <= '0;
+    end else begin
+      convert_drive_q <= {convert_drive_q[POLAR_TO_IQ_LATENCY-2:0], ap_drive_valid};
+      convert_setpoint_q <= {
+        convert_setpoint_q[POLAR_TO_IQ_LATENCY-2:0], setpoint_request && !ap_drive_valid
+      };
+    end
+  end
+
+  // SETPOINT IN I/Q
+  iq_t setpoint_iq_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      setpoint_iq_q <= '0;
+    end else if (trip_i) begin
+      setpoint_iq_q <= '0;
+    end else if (convert_setpoint_q[POLAR_TO_IQ_LATENCY-1]) begin
+      setpoint_iq_q <= convert_iq;
+    end
+  end
+
+  // LATEST DRIVE IN POLAR FORM
+  polar_t drive_polar_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drive_polar_q <= '0;
+    end else if (trip_i) begin
+      drive_polar_q <= '0;
+    end else if (drive_polar_valid_i) begin
+      drive_polar_q <= drive_polar_i;
+    end
+  end
+
+  // I/Q LOOP
+  iq_t  iq_drive;
+  logic iq_drive_valid;
+
+  ub_ctrl_iq u_ctrl_iq (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .trip_i        (trip_i),
+    .active_i      (iq_active),
+    .setpoint_i    (setpoint_iq_q),
+    .cav_iq_i      (cav_iq_i),
+    .cav_iq_valid_i(cav_iq_valid_i),
+    .kp_re_i       (bank_i.kp_re),
+    .kp_im_i       (bank_i.kp_im),
+    .ki_re_i       (bank_i.ki_re),
+    .ki_im_i       (bank_i.ki_im),
+    .int_limit_i   (bank_i.int_limit),
+    .out_limit_i   (bank_i.out_limit),
+    .load_i        (drive_o.iq),
+    .drive_o       (iq_drive),
+    .valid_o       (iq_drive_valid)
+  );
+
+  // AMPLITUDE/PHASE LOOP
+  ub_ctrl_ap u_ctrl_ap (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .trip_i           (trip_i),
+    .active_i         (ap_active),
+    .setpoint_i       (ramp),
+    .cav_polar_i      (cav_polar_i),
+    .cav_polar_valid_i(cav_polar_valid_i),
+    .kp_amp_i         (bank_i.ap_kp_amp),
+    .kp_phase_i       (bank_i.ap_kp_phase),
+    .ki_amp_i         (bank_i.ap_ki_amp),
+    .ki_phase_i       (bank_i.ap_ki_phase),
+    .int_limit_i      (bank_i.int_limit),
+    .out_limit_i      (bank_i.out_limit),
+    .load_i           (drive_polar_q),
+    .drive_o          (ap_drive),
+    .valid_o          (ap_drive_valid)
+  );
+
+  // DRIVE OUTPUT
+  // A drive whose mode is no longer selected is dropped here as in the
+  // upconverter, so the held drive is the one on the DAC
+  drive_t candidate;
+  logic   candidate_valid;
+  logic   accept;
+  drive_t held_q;
+
+  always_comb begin
+    candidate       = '0;
+    candidate_valid = 1'b0;
+    if (iq_drive_valid) begin
+      candidate.mode  = MODE_IQ;
+      candidate.iq    = iq_drive;
+      candidate_valid = 1'b1;
+    end else if (convert_drive_q[POLAR_TO_IQ_LATENCY-1]) begin
+      candidate.mode  = MODE_AP;
+      candidate.iq    = convert_iq;
+      candidate_valid = 1'b1;
+    end
+    if (trip_i) begin
+      candidate.iq = '0;
+    end
+  end
+
+  assign accept        = candidate_valid && (candidate.mode == bank_i.mode);
+  assign drive_o       = accept ? candidate : held_q;
+  assign drive_valid_o = accept;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else if (trip_i) begin
+      held_q.mode <= bank_i.mode;
+      held_q.iq   <= '0;
+    end else begin
+      held_q <= drive_o;
+    end
+  end
+
+  // ASSERTIONS
+  `UB_ASSERT_KNOWN(a_commit_known, commit_i)
+  `UB_ASSERT_KNOWN(a_trip_known, trip_i)
+  `UB_ASSERT_KNOWN(a_drive_valid_known, drive_valid_o)
+  `UB_ASSERT(a_cav_iq_frame, cav_iq_valid_i |-> timing_i.frame_phase == CAV_IQ_PHASE)
+  `UB_ASSERT(a_cav_polar_frame, cav_polar_valid_i |-> timing_i.frame_phase == CAV_POLAR_PHASE)
+  `UB_ASSERT(a_mode_on_commit, bank_i.mode != $past(bank_i.mode) |-> commit_i)
+  `UB_ASSERT(a_one_conversion, !(ap_drive_valid && setpoint_request))
+  `UB_ASSERT(
+    a_conversion_tracked,
+    convert_done == (convert_drive_q[POLAR_TO_IQ_LATENCY-1] || convert_setpoint_q[POLAR_TO_IQ_LATENCY-1]))
+  `UB_ASSERT(a_one_candidate, !(iq_drive_valid && convert_drive_q[POLAR_TO_IQ_LATENCY-1]))
+  `UB_ASSERT(a_one_drive_per_frame, drive_valid_o |-> !$past(drive_valid_o, 1) && !$past
+                                    (drive_valid_o, 2) && !$past(drive_valid_o, 3))
+  `UB_ASSERT(a_tripped_drive_zero, trip_i && $past(trip_i) |-> drive_o.iq == '0)
+  `UB_ASSERT(a_ramp_zero_after_trip, $past(trip_i) |-> ramp == '0)
+  `UB_COVER(c_mode_switch, commit_i && bank_i.mode != $past(bank_i.mode))
+  `UB_COVER(c_ramp_update, ramp_update)
+
+endmodule

@@ -1,0 +1,140 @@
+// Amplitude and phase to I/Q with the detector gain divided out
+module ub_polar_to_iq
+  import ub_pkg::*;
+(
+  input  logic   clk_i,
+  input  logic   rst_ni,
+  input  polar_t polar_i,
+  input  logic   valid_i,
+  output iq_t    iq_o,
+  output logic   valid_o
+);
+
+`include "ub_assert.svh"
+
+  localparam int unsigned LATENCY = 6;
+
+  // 2^37 / (G (2^17 - 1)), so the trigonometric amplitude and the gain fold into one constant
+  localparam int unsigned INVERSE_GAIN = 1273511;
+  localparam int unsigned INVERSE_GAIN_W = 21;
+  localparam int unsigned SCALE_DROP_W = 16;
+  localparam int unsigned SCALED_W = AMP_W + INVERSE_GAIN_W - SCALE_DROP_W + 1;  // signed
+  localparam int unsigned PRODUCT_DROP_W = 21;
+  localparam int unsigned AMP_LOW_W = AMP_W / 2;
+  localparam int unsigned TRIG_LOW_W = TRIG_W / 2;
+  localparam int unsigned AMP_PARTIAL_W = AMP_LOW_W + INVERSE_GAIN_W;
+  localparam int unsigned TRIG_PARTIAL_W = SCALED_W + TRIG_W - TRIG_LOW_W + 1;
+  localparam int unsigned PRODUCT_W = SCALED_W + TRIG_W;
+  localparam int unsigned IQ_MAX = 2 ** (IQ_W - 1) - 1;
+
+  // VALID PIPELINE
+  logic [LATENCY-1:0] valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[LATENCY-2:0], valid_i};
+    end
+  end
+
+  assign valid_o = valid_q[LATENCY-1];
+
+  // SINE AND COSINE
+  sincos_t sincos;
+
+  ub_sincos u_sincos (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .phase_i ({polar_i.phase, {(TRIG_PHASE_W - PHASE_W) {1'b0}}}),
+    .sincos_o(sincos)
+  );
+
+  // AMPLITUDE SCALING
+  // Runs beside the lookup and waits one clock for it
+  logic [AMP_PARTIAL_W-1:0] amp_low_q;
+  logic [AMP_PARTIAL_W-1:0] amp_high_q;
+  logic signed [SCALED_W-1:0] scaled_q;
+  logic signed [SCALED_W-1:0] scaled_delay_q;
+  logic [AMP_W+INVERSE_GAIN_W-1:0] scaled_sum;
+
+  assign scaled_sum = ((AMP_W + INVERSE_GAIN_W)'(amp_high_q) << AMP_LOW_W)
+                    + (AMP_W + INVERSE_GAIN_W)'(amp_low_q)
+                    + (AMP_W + INVERSE_GAIN_W)'(2 ** (SCALE_DROP_W - 1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      amp_low_q      <= '0;
+      amp_high_q     <= '0;
+      scaled_q       <= '0;
+      scaled_delay_q <= '0;
+    end else begin
+      amp_low_q      <= polar_i.amp[AMP_LOW_W-1:0] * INVERSE_GAIN_W'(INVERSE_GAIN);
+      amp_high_q     <= polar_i.amp[AMP_W-1:AMP_LOW_W] * INVERSE_GAIN_W'(INVERSE_GAIN);
+      scaled_q       <= $signed({1'b0, scaled_sum[SCALE_DROP_W+:SCALED_W-1]});
+      scaled_delay_q <= scaled_q;
+    end
+  end
+
+  // COMPONENT PRODUCTS
+  logic signed [1:0][IQ_W-1:0] component;
+
+  for (genvar part = 0; part < 2; part++) begin : g_component
+    logic signed [                  TRIG_W-1:0] trig;
+    logic signed [          TRIG_PARTIAL_W-1:0] partial_low_q;
+    logic signed [          TRIG_PARTIAL_W-1:0] partial_high_q;
+    logic signed [               PRODUCT_W-1:0] product_q;
+    logic signed [               PRODUCT_W-1:0] product_sum;
+    logic signed [PRODUCT_W-PRODUCT_DROP_W-1:0] rounded;
+
+    assign trig = (part == 0) ? sincos.cos : sincos.sin;
+
+    assign product_sum = (PRODUCT_W'(partial_high_q) <<< TRIG_LOW_W)
+                       + PRODUCT_W'(partial_low_q)
+                       + PRODUCT_W'(2 ** (PRODUCT_DROP_W - 1));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        partial_low_q  <= '0;
+        partial_high_q <= '0;
+        product_q      <= '0;
+      end else begin
+        partial_low_q  <= scaled_delay_q * $signed({1'b0, trig[TRIG_LOW_W-1:0]});
+        partial_high_q <= scaled_delay_q * $signed(trig[TRIG_W-1:TRIG_LOW_W]);
+        product_q      <= product_sum;
+      end
+    end
+
+    // Saturate to the 18-bit range
+    assign rounded = product_q[PRODUCT_W-1:PRODUCT_DROP_W];
+
+    always_comb begin
+      if (rounded > $signed((PRODUCT_W - PRODUCT_DROP_W)'(IQ_MAX))) begin
+        component[part] = IQ_W'(IQ_MAX);
+      end else if (rounded < -$signed((PRODUCT_W - PRODUCT_DROP_W)'(IQ_MAX + 1))) begin
+        component[part] = -IQ_W'(IQ_MAX) - IQ_W'(1);
+      end else begin
+        component[part] = IQ_W'(rounded);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      iq_o <= '0;
+    end else begin
+      iq_o.i <= component[0];
+      iq_o.q <= component[1];
+    end
+  end
+
+  // ASSERTIONS
+  `UB_STATIC_ASSERT(s_trig_latency, SINCOS_LATENCY == 3)
+  `UB_ASSERT_KNOWN(a_valid_known, valid_i)
+  `UB_ASSERT(a_input_known, valid_i |-> !$isunknown(polar_i))
+  `UB_ASSERT(a_output_known, valid_o |-> !$isunknown(iq_o))
+  `UB_ASSERT(a_valid_latency, $past(rst_ni, LATENCY) |-> valid_o == $past(valid_i, LATENCY))
+  `UB_ASSERT(a_zero_amplitude, $past(rst_ni, LATENCY) && valid_o && $past(polar_i.amp, LATENCY)
+                               == '0 |-> iq_o == '0)
+
+endmodule

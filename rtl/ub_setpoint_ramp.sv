@@ -1,0 +1,129 @@
+// Setpoint amplitude and phase moved towards the target once per frame
+module ub_setpoint_ramp
+  import ub_pkg::*;
+(
+  input  logic                  clk_i,
+  input  logic                  rst_ni,
+  input  timing_t               timing_i,
+  input  logic                  trip_i,
+  input  polar_t                target_i,
+  input  logic    [  AMP_W-1:0] amp_step_i,    // 0 follows the target at once
+  input  logic    [PHASE_W-1:0] phase_step_i,
+  output polar_t                ramp_o,
+  output logic                  update_o       // ramp_o changed at the edge before this clock
+);
+
+`include "ub_assert.svh"
+
+  localparam int unsigned AMP_DIFF_W = AMP_W + 1;
+  localparam int unsigned CLAMP_W = AMP_W + 2;
+
+  // One step takes three clocks of the frame
+  localparam logic [1:0] DIFF_PHASE = 2'd0;
+  localparam logic [1:0] CLAMP_PHASE = 2'd1;
+  localparam logic [1:0] APPLY_PHASE = 2'd2;
+
+  logic signed [AMP_DIFF_W-1:0] amp_diff_q;
+  logic signed [   PHASE_W-1:0] phase_diff_q;
+  logic signed [AMP_DIFF_W-1:0] amp_move_q;
+  logic signed [   PHASE_W-1:0] phase_move_q;
+  polar_t                       ramp_q;
+  logic                         update_q;
+
+  // DIFFERENCE
+  // The phase difference wraps into [-2^17, 2^17), so half a turn moves negative
+  logic signed [AMP_DIFF_W-1:0] amp_diff;
+  logic signed [   PHASE_W-1:0] phase_diff;
+
+  assign amp_diff   = $signed({1'b0, target_i.amp}) - $signed({1'b0, ramp_q.amp});
+  assign phase_diff = $signed(target_i.phase - ramp_q.phase);
+
+  // CLAMP
+  logic signed [CLAMP_W-1:0] amp_limit;
+  logic signed [CLAMP_W-1:0] phase_limit;
+  logic signed [CLAMP_W-1:0] amp_wide;
+  logic signed [CLAMP_W-1:0] phase_wide;
+  logic signed [AMP_DIFF_W-1:0] amp_move;
+  logic signed [   PHASE_W-1:0] phase_move;
+
+  assign amp_limit   = $signed(CLAMP_W'(amp_step_i));
+  assign phase_limit = $signed(CLAMP_W'(phase_step_i));
+  assign amp_wide    = CLAMP_W'(amp_diff_q);
+  assign phase_wide  = CLAMP_W'(phase_diff_q);
+
+  always_comb begin
+    if (amp_step_i == '0) begin
+      amp_move = amp_diff_q;
+    end else if (amp_wide > amp_limit) begin
+      amp_move = AMP_DIFF_W'(amp_limit);
+    end else if (amp_wide < -amp_limit) begin
+      amp_move = AMP_DIFF_W'(-amp_limit);
+    end else begin
+      amp_move = amp_diff_q;
+    end
+  end
+
+  always_comb begin
+    if (phase_step_i == '0) begin
+      phase_move = phase_diff_q;
+    end else if (phase_wide > phase_limit) begin
+      phase_move = PHASE_W'(phase_limit);
+    end else if (phase_wide < -phase_limit) begin
+      phase_move = PHASE_W'(-phase_limit);
+    end else begin
+      phase_move = phase_diff_q;
+    end
+  end
+
+  // STEP
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      amp_diff_q   <= '0;
+      phase_diff_q <= '0;
+      amp_move_q   <= '0;
+      phase_move_q <= '0;
+      ramp_q       <= '0;
+      update_q     <= 1'b0;
+    end else if (trip_i) begin
+      amp_diff_q   <= '0;
+      phase_diff_q <= '0;
+      amp_move_q   <= '0;
+      phase_move_q <= '0;
+      ramp_q       <= '0;
+      update_q     <= 1'b0;
+    end else begin
+      update_q <= 1'b0;
+      unique case (timing_i.frame_phase)
+        DIFF_PHASE: begin
+          amp_diff_q   <= amp_diff;
+          phase_diff_q <= phase_diff;
+        end
+        CLAMP_PHASE: begin
+          amp_move_q   <= amp_move;
+          phase_move_q <= phase_move;
+        end
+        APPLY_PHASE: begin
+          ramp_q.amp   <= AMP_W'(AMP_DIFF_W'(ramp_q.amp) + amp_move_q);
+          ramp_q.phase <= ramp_q.phase + PHASE_W'(phase_move_q);
+          update_q     <= 1'b1;
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  assign ramp_o   = ramp_q;
+  assign update_o = update_q;
+
+  // ASSERTIONS
+  `UB_ASSERT_KNOWN(a_ramp_known, ramp_q)
+  `UB_ASSERT(a_update_in_frame, update_q |-> timing_i.frame_phase == APPLY_PHASE + 2'd1)
+  `UB_ASSERT(a_trip_zero, $past(trip_i) |-> ramp_q == '0)
+  `UB_ASSERT(a_amp_step_bounded, update_q && amp_step_i != '0 && !$past(trip_i) && $stable
+                                 (amp_step_i) |-> ramp_q.amp - $past(ramp_q.amp)
+                                 <= amp_step_i || $past(ramp_q.amp) - ramp_q.amp <= amp_step_i)
+  `UB_COVER(c_phase_half_turn, update_q && phase_diff_q == -$signed(PHASE_W'(2 ** (PHASE_W - 1)))
+            && phase_step_i != '0)
+
+endmodule

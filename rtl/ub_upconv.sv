@@ -1,0 +1,137 @@
+// Drive onto the carrier, trip gate and DAC output register
+module ub_upconv
+  import ub_pkg::*;
+(
+  input  logic         clk_i,
+  input  logic         rst_ni,
+  input  drive_t       drive_i,
+  input  logic         drive_valid_i,
+  input  loop_mode_e   mode_i,
+  input  sincos_pair_t carrier_i,
+  input  logic         trip_i,
+  output sample_pair_t dac_o
+);
+
+`include "ub_assert.svh"
+
+  localparam int unsigned TRIG_LOW_W = TRIG_W / 2;
+  localparam int unsigned PARTIAL_W = IQ_W + TRIG_W - TRIG_LOW_W + 1;
+  localparam int unsigned PRODUCT_W = IQ_W + TRIG_W;
+  localparam int unsigned SUM_W = PRODUCT_W + 1;
+  localparam int unsigned DROP_W = 19;
+  localparam int unsigned ROUNDED_W = SUM_W - DROP_W;
+  localparam int unsigned SAMPLE_MAX = 2 ** (SAMPLE_W - 1) - 1;
+
+  // DRIVE HOLD
+  // A drive of the other mode is dropped, and a trip empties the hold so the
+  // pipeline refills with zeros before re-arm
+  logic accept;
+  iq_t  held_q;
+  iq_t  drive;
+
+  assign accept = drive_valid_i && (drive_i.mode == mode_i);
+  assign drive  = accept ? drive_i.iq : held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else if (trip_i) begin
+      held_q <= '0;
+    end else begin
+      held_q <= drive;
+    end
+  end
+
+  // INPUT REGISTER
+  iq_t          drive_q;
+  sincos_pair_t carrier_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drive_q   <= '0;
+      carrier_q <= '0;
+    end else begin
+      drive_q   <= trip_i ? '0 : drive;
+      carrier_q <= carrier_i;
+    end
+  end
+
+  // PER SAMPLE
+  sample_t [1:0] sample;
+
+  for (genvar slot = 0; slot < 2; slot++) begin : g_sample
+    sincos_t                     trig;
+    logic signed [PARTIAL_W-1:0] cos_low_q;
+    logic signed [PARTIAL_W-1:0] cos_high_q;
+    logic signed [PARTIAL_W-1:0] sin_low_q;
+    logic signed [PARTIAL_W-1:0] sin_high_q;
+    logic signed [PRODUCT_W-1:0] cos_product_q;
+    logic signed [PRODUCT_W-1:0] sin_product_q;
+    logic signed [    SUM_W-1:0] sum_q;
+    logic signed [ROUNDED_W-1:0] rounded;
+
+    assign trig = (slot == 0) ? carrier_q.s0 : carrier_q.s1;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        cos_low_q     <= '0;
+        cos_high_q    <= '0;
+        sin_low_q     <= '0;
+        sin_high_q    <= '0;
+        cos_product_q <= '0;
+        sin_product_q <= '0;
+        sum_q         <= '0;
+      end else begin
+        // Slice products
+        cos_low_q     <= drive_q.i * $signed({1'b0, trig.cos[TRIG_LOW_W-1:0]});
+        cos_high_q    <= drive_q.i * $signed(trig.cos[TRIG_W-1:TRIG_LOW_W]);
+        sin_low_q     <= drive_q.q * $signed({1'b0, trig.sin[TRIG_LOW_W-1:0]});
+        sin_high_q    <= drive_q.q * $signed(trig.sin[TRIG_W-1:TRIG_LOW_W]);
+
+        // Products
+        cos_product_q <= (PRODUCT_W'(cos_high_q) <<< TRIG_LOW_W) + PRODUCT_W'(cos_low_q);
+        sin_product_q <= (PRODUCT_W'(sin_high_q) <<< TRIG_LOW_W) + PRODUCT_W'(sin_low_q);
+
+        // Difference with the half-LSB bias
+        sum_q         <= SUM_W'(cos_product_q) - SUM_W'(sin_product_q) + SUM_W'(2 ** (DROP_W - 1));
+      end
+    end
+
+    // Saturate to the converter word
+    assign rounded = sum_q[SUM_W-1:DROP_W];
+
+    always_comb begin
+      if (rounded > $signed(ROUNDED_W'(SAMPLE_MAX))) begin
+        sample[slot] = SAMPLE_W'(SAMPLE_MAX);
+      end else if (rounded < -$signed(ROUNDED_W'(SAMPLE_MAX + 1))) begin
+        sample[slot] = -SAMPLE_W'(SAMPLE_MAX) - SAMPLE_W'(1);
+      end else begin
+        sample[slot] = SAMPLE_W'(rounded);
+      end
+    end
+  end
+
+  // DAC REGISTER
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dac_o <= '0;
+    end else if (trip_i) begin
+      dac_o <= '0;
+    end else begin
+      dac_o.s0 <= sample[0];
+      dac_o.s1 <= sample[1];
+    end
+  end
+
+  // ASSERTIONS
+  `UB_STATIC_ASSERT(s_depth, UPCONV_DEPTH == 4)
+  `UB_ASSERT_KNOWN(a_valid_known, drive_valid_i)
+  `UB_ASSERT_KNOWN(a_trip_known, trip_i)
+  `UB_ASSERT(a_drive_known, drive_valid_i |-> !$isunknown(drive_i))
+  `UB_ASSERT(a_trip_zeroes_dac, $past(trip_i) |-> dac_o == '0)
+  `UB_ASSERT(a_one_drive_per_frame, accept |-> !$past(accept, 1) && !$past(accept, 2) && !$past
+                                    (accept, 3))
+  `UB_ASSERT(a_trip_empties_hold, $past(trip_i) |-> held_q == '0)
+  `UB_COVER(c_drive_dropped, drive_valid_i && !accept)
+
+endmodule
