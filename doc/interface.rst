@@ -360,8 +360,8 @@ Lock
 
 ``PLL_STATE.locked`` is set after 256 consecutive frames with ``I > 0`` and
 ``|D| <= PLL_LOCK_THRESHOLD`` while the PLL is enabled and not in hold, and
-clears in the first frame that breaks the condition. Its falling edge sets
-``STATUS.pll_unlock``.
+clears in the first frame that breaks the condition. In hold and while the
+PLL is disabled it is clear. Its falling edge sets ``STATUS.pll_unlock``.
 
 Monitor and track-and-hold
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -374,11 +374,15 @@ frames above ``MON_HIGH``. Hold acts only while the PLL is enabled.
 - Hold entry is one update at the first slot boundary after loss. ``P``, ``B``
   and every channel switch to a saved set of frequency word, integrator and
   per-channel steps.
-- A set is saved at a slot boundary only after ``|D|`` has stayed within
-  ``PLL_LOCK_THRESHOLD`` for ``HOLD_QUALIFY`` frames. Hold restores the set
-  saved ``HOLD_HISTORY`` slots before the loss, or the newest saved set if
-  fewer have been saved since qualification. So a loss during a re-lock
-  restores the last set from a settled loop, never a transient one.
+- A set is saved at every slot boundary at which the PLL is enabled, not in
+  hold, and ``|D|`` has stayed within ``PLL_LOCK_THRESHOLD`` for the last
+  ``HOLD_QUALIFY`` frames (a value of 0 qualifies every boundary). The newest
+  set has index 0 and eight are kept. Hold entry restores the set of index
+  ``HOLD_HISTORY`` when more than ``HOLD_HISTORY`` sets have been saved since
+  the PLL last became qualified, and the newest saved set otherwise. So a loss
+  during a re-lock restores the last set from a settled loop, never a transient
+  one. With no set saved since the PLL was enabled, entry keeps the current
+  integrator and word. Clearing ``CTRL.pll_enable`` discards every saved set.
 - A channel ratio load discards every older set of that channel and recomputes
   the stored steps for the new ratio. Hold therefore never restores steps that
   belong to an earlier ratio.

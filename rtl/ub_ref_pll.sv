@@ -1,0 +1,330 @@
+// Reference PLL phase detector, loop filter, lock status and hold history
+module ub_ref_pll
+  import ub_pkg::*;
+(
+  input  logic                    clk_i,
+  input  logic                    rst_ni,
+  input  timing_t                 timing_i,
+  input  ctrl_bank_t              ctrl_i,
+  input  iq_t                     ref_iq_i,
+  input  logic                    ref_valid_i,
+  input  logic                    hold_i,
+  output logic signed [ACC_W-1:0] freq_corr_o,
+  output logic                    qualified_o,
+  output logic                    locked_o,
+  output logic                    unlock_o,
+  output logic signed [     17:0] detector_o,
+  output logic        [     31:0] ref_power_o
+);
+
+`include "ub_assert.svh"
+
+  localparam int unsigned DETECTOR_W = 18;
+  localparam int unsigned KP_SHIFT = 8;  // PLL_KP and PLL_CORR_LIMIT count 2^8 word LSB
+  localparam int unsigned CORR_LIMIT_W = 32;  // PLL_CORR_LIMIT
+  localparam int unsigned LIMIT_W = CORR_LIMIT_W + KP_SHIFT;
+  localparam int unsigned INTEG_W = LIMIT_W + 1;
+  localparam int unsigned LOCK_FRAMES = 256;
+  localparam int unsigned LOCK_COUNT_W = $clog2(LOCK_FRAMES + 1);
+  localparam int unsigned QUALIFY_W = 16;  // HOLD_QUALIFY
+  localparam int unsigned HISTORY_W = 3;  // HOLD_HISTORY
+  localparam int unsigned HISTORY_DEPTH = 2 ** HISTORY_W;
+  localparam int unsigned FRESH_W = HISTORY_W + 1;
+  localparam int unsigned SQUARE_W = 2 * IQ_W;
+  localparam int unsigned POWER_SHIFT = 4;
+  localparam int unsigned POWER_W = 32;
+  localparam int unsigned SQUARE_LATENCY = 3;
+  localparam logic signed [DETECTOR_W-1:0] DETECTOR_RAIL = 2 ** (DETECTOR_W - 1) - 1;
+
+  `UB_STATIC_ASSERT(s_power_fits, SQUARE_W - POWER_SHIFT <= POWER_W)
+  `UB_STATIC_ASSERT(s_detector_width, DETECTOR_W == IQ_W)
+
+  // FRAME INPUT
+  iq_t                          iq_q;
+  logic                         frame_valid_q;
+  logic                         frame_enable_q;
+  logic signed [    GAIN_W-1:0] kp_q;
+  logic signed [    GAIN_W-1:0] ki_q;
+  logic        [   LIMIT_W-1:0] limit_q;
+  logic        [DETECTOR_W-1:0] threshold_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      iq_q           <= '0;
+      frame_valid_q  <= 1'b0;
+      frame_enable_q <= 1'b0;
+      kp_q           <= '0;
+      ki_q           <= '0;
+      limit_q        <= '0;
+      threshold_q    <= '0;
+    end else begin
+      frame_valid_q <= ref_valid_i;
+      if (ref_valid_i) begin
+        iq_q           <= ref_iq_i;
+        frame_enable_q <= ctrl_i.pll_enable;
+        kp_q           <= ctrl_i.pll_kp;
+        ki_q           <= ctrl_i.pll_ki;
+        limit_q        <= {ctrl_i.pll_corr_limit, KP_SHIFT'(0)};
+        threshold_q    <= ctrl_i.pll_lock_threshold;
+      end
+    end
+  end
+
+  // PHASE DETECTOR
+  // The in-phase arm decides the sign at the unstable point, so the loop never rests
+  // at half a turn.
+  logic signed [DETECTOR_W-1:0] detector_d;
+  logic signed [DETECTOR_W-1:0] detector_q;
+  logic                         detector_valid_q;
+  logic                         in_phase_positive_q;
+
+  always_comb begin
+    if (iq_q.i >= 0) begin
+      detector_d = iq_q.q;
+    end else if (iq_q.q >= 0) begin
+      detector_d = DETECTOR_RAIL;
+    end else begin
+      detector_d = -DETECTOR_RAIL;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      detector_q          <= '0;
+      detector_valid_q    <= 1'b0;
+      in_phase_positive_q <= 1'b0;
+    end else begin
+      detector_valid_q <= frame_valid_q;
+      if (frame_valid_q) begin
+        detector_q          <= detector_d;
+        in_phase_positive_q <= iq_q.i > 0;
+      end
+    end
+  end
+
+  assign detector_o = detector_q;
+
+  // LOOP FILTER
+  logic                      active;
+  logic                      freeze;
+  logic                      restore;
+  logic signed [INTEG_W-1:0] restore_value;
+  logic signed [INTEG_W-1:0] integ;
+
+  assign active = ctrl_i.pll_enable && !hold_i;
+  assign freeze = ctrl_i.pll_enable && hold_i;
+
+  ub_pll_filter #(
+    .DETECTOR_W(DETECTOR_W),
+    .KP_SHIFT  (KP_SHIFT),
+    .LIMIT_W   (LIMIT_W)
+  ) u_filter (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .enable_i       (ctrl_i.pll_enable),
+    .freeze_i       (freeze),
+    .valid_i        (detector_valid_q),
+    .detector_i     (detector_q),
+    .kp_i           (kp_q),
+    .ki_i           (ki_q),
+    .limit_i        (limit_q),
+    .frame_enable_i (frame_enable_q),
+    .restore_i      (restore),
+    .restore_value_i(restore_value),
+    .integ_o        (integ),
+    .corr_o         (freq_corr_o)
+  );
+
+  // LOCK AND QUALIFICATION
+  logic [  DETECTOR_W-1:0] magnitude;
+  logic                    error_small;
+  logic [LOCK_COUNT_W-1:0] lock_count_d;
+  logic [LOCK_COUNT_W-1:0] lock_count_q;
+  logic                    unlock_q;
+  logic [   QUALIFY_W-1:0] qualify_count_d;
+  logic [   QUALIFY_W-1:0] qualify_count_q;
+  logic                    qualified_q;
+
+  assign magnitude   = detector_q < 0 ? unsigned'(-detector_q) : unsigned'(detector_q);
+  assign error_small = magnitude <= threshold_q;
+
+  always_comb begin
+    lock_count_d    = lock_count_q;
+    qualify_count_d = qualify_count_q;
+    if (!active) begin
+      lock_count_d    = '0;
+      qualify_count_d = '0;
+    end else if (detector_valid_q) begin
+      if (!error_small || !in_phase_positive_q) begin
+        lock_count_d = '0;
+      end else if (lock_count_q != LOCK_COUNT_W'(LOCK_FRAMES)) begin
+        lock_count_d = lock_count_q + 1'b1;
+      end
+      if (!error_small) begin
+        qualify_count_d = '0;
+      end else if (qualify_count_q != '1) begin
+        qualify_count_d = qualify_count_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_count_q    <= '0;
+      unlock_q        <= 1'b0;
+      qualify_count_q <= '0;
+      qualified_q     <= 1'b0;
+    end else begin
+      lock_count_q    <= lock_count_d;
+      unlock_q        <= locked_o && lock_count_d != LOCK_COUNT_W'(LOCK_FRAMES);
+      qualify_count_q <= qualify_count_d;
+      qualified_q     <= active && qualify_count_d >= ctrl_i.hold_qualify;
+    end
+  end
+
+  assign locked_o    = lock_count_q == LOCK_COUNT_W'(LOCK_FRAMES);
+  assign unlock_o    = unlock_q;
+  assign qualified_o = qualified_q;
+
+  // HOLD HISTORY
+  // Sets are saved at slot boundaries while qualified, newest at index 0. Hold entry takes
+  // index HOLD_HISTORY, or the newest set when the current qualified run saved no more
+  // than HOLD_HISTORY sets. The count of the run survives hold, so the entry still knows it.
+  logic signed [  INTEG_W-1:0] history_q     [HISTORY_DEPTH];
+  logic        [  FRESH_W-1:0] fresh_q;
+  logic                        stored_q;
+  logic                        entered_q;
+  logic                        push;
+  logic                        entry;
+  logic        [HISTORY_W-1:0] restore_index;
+
+  assign push          = timing_i.slot_last && qualified_q && active;
+  assign entry         = timing_i.slot_last && freeze && !entered_q;
+
+  assign restore_index = fresh_q > FRESH_W'(ctrl_i.hold_history) ? ctrl_i.hold_history : '0;
+  assign restore       = entry && stored_q;
+
+  assign restore_value = history_q[restore_index];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned k = 0; k < HISTORY_DEPTH; k++) begin
+        history_q[k] <= '0;
+      end
+    end else if (push) begin
+      history_q[0] <= integ;
+      for (int unsigned k = 1; k < HISTORY_DEPTH; k++) begin
+        history_q[k] <= history_q[k-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_q   <= '0;
+      stored_q  <= 1'b0;
+      entered_q <= 1'b0;
+    end else begin
+      if (!ctrl_i.pll_enable) begin
+        fresh_q <= '0;
+      end else if (push) begin
+        if (fresh_q != FRESH_W'(HISTORY_DEPTH)) begin
+          fresh_q <= fresh_q + 1'b1;
+        end
+      end else if (!qualified_q && !hold_i) begin
+        fresh_q <= '0;
+      end
+
+      if (!ctrl_i.pll_enable) begin
+        stored_q <= 1'b0;
+      end else if (push) begin
+        stored_q <= 1'b1;
+      end
+
+      entered_q <= freeze && (entered_q || entry);
+    end
+  end
+
+  // REFERENCE POWER
+  // The sum of squares takes two clocks, low half first.
+  localparam int unsigned POWER_LOW_W = SQUARE_W / 2;
+  localparam int unsigned POWER_HIGH_W = SQUARE_W - POWER_LOW_W;
+
+  logic signed [    SQUARE_W-1:0] i_square;
+  logic signed [    SQUARE_W-1:0] q_square;
+  logic        [SQUARE_LATENCY:0] power_valid_q;
+  logic        [   POWER_LOW_W:0] power_low_d;
+  logic        [   POWER_LOW_W:0] power_low_q;  // carry and low half
+  logic        [POWER_HIGH_W-1:0] i_high_q;
+  logic        [POWER_HIGH_W-1:0] q_high_q;
+  logic        [    SQUARE_W-1:0] power_sum;  // at most 2^35
+  logic        [     POWER_W-1:0] power_q;
+
+  ub_pll_mult #(
+    .A_W(IQ_W),
+    .B_W(IQ_W)
+  ) u_i_square (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .a_i      (iq_q.i),
+    .b_i      (iq_q.i),
+    .product_o(i_square)
+  );
+
+  ub_pll_mult #(
+    .A_W(IQ_W),
+    .B_W(IQ_W)
+  ) u_q_square (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .a_i      (iq_q.q),
+    .b_i      (iq_q.q),
+    .product_o(q_square)
+  );
+
+  assign power_low_d = {1'b0, i_square[POWER_LOW_W-1:0]} + {1'b0, q_square[POWER_LOW_W-1:0]};
+  assign power_sum = {
+    i_high_q + q_high_q + POWER_HIGH_W'(power_low_q[POWER_LOW_W]), power_low_q[POWER_LOW_W-1:0]
+  };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      power_valid_q <= '0;
+      power_low_q   <= '0;
+      i_high_q      <= '0;
+      q_high_q      <= '0;
+      power_q       <= '0;
+    end else begin
+      power_valid_q <= {power_valid_q[SQUARE_LATENCY-1:0], frame_valid_q};
+      if (power_valid_q[SQUARE_LATENCY-1]) begin
+        power_low_q <= power_low_d;
+        i_high_q    <= i_square[SQUARE_W-1:POWER_LOW_W];
+        q_high_q    <= q_square[SQUARE_W-1:POWER_LOW_W];
+      end
+      if (power_valid_q[SQUARE_LATENCY]) begin
+        power_q <= POWER_W'(power_sum >> POWER_SHIFT);
+      end
+    end
+  end
+
+  assign ref_power_o = power_q;
+
+  // ASSERTIONS
+  `UB_ASSERT_KNOWN(a_ref_valid_known, ref_valid_i)
+  `UB_ASSERT_KNOWN(a_hold_known, hold_i)
+  `UB_ASSERT(a_ref_valid_frame_last, ref_valid_i |-> timing_i.frame_last)
+  `UB_ASSERT(a_ref_iq_known, ref_valid_i |-> !$isunknown(ref_iq_i))
+  `UB_ASSERT(a_unlock_on_fall, unlock_o |-> !locked_o && $past(locked_o))
+  `UB_ASSERT(a_no_lock_in_hold, !active |=> !locked_o && !qualified_o)
+  `UB_ASSERT(a_no_push_in_hold, push |-> !hold_i)
+  `UB_ASSERT(a_restore_at_boundary, restore |-> timing_i.slot_last && hold_i)
+  `UB_ASSERT(a_hold_freezes_integrator, (freeze && !restore) |=> $stable(integ))
+  `UB_ASSERT(a_hold_freezes_corr, freeze |=> $stable(freq_corr_o))
+  `UB_ASSERT(a_square_non_negative, i_square >= 0 && q_square >= 0)
+  `UB_COVER(c_locked, locked_o)
+  `UB_COVER(c_unlock, unlock_o)
+  `UB_COVER(c_restore_newest, restore && restore_index == '0)
+  `UB_COVER(c_restore_older, restore && restore_index != '0)
+  `UB_COVER(c_entry_without_history, entry && !stored_q)
+
+endmodule
