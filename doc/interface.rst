@@ -509,7 +509,13 @@ copies whole to its active bank at a slot boundary:
   the boundary where the synthesizer applies them, which is deferred while hold
   is asserted with the PLL enabled.
 
-Every field of a bank changes at the same edge and at no other. While a bank's
+Every field of a bank changes at the same edge and at no other, with one
+exception: the active ``ROT_START`` bit is high only in the clock in which the
+synthesizer commit strobe is high and falls at the edge after the copy. A
+``COMMIT`` write that completes in the last clock of a slot sets the pending
+bit at the edge ending that clock, and the bank copies at the following
+boundary. A ``COMMIT`` write in the copy clock of a pending bank has no effect,
+and the bank is not pending after the copy. While a bank's
 pending bit is set, a write to its shadow returns ``pslverr_o`` and changes
 nothing, so the copy and any ratio load use exactly the values the host
 committed. The one exception is the clock whose ending edge performs the copy:
@@ -531,13 +537,26 @@ transfers return ``pslverr_o``, change nothing and read as zero:
 - a ``COMMIT`` write that names a bank the build lacks or a channel whose
   shadow ratio is invalid.
 
+Bits 8 + k of ``COMMIT`` for k at or above ``NUM_CHANNELS`` name an absent
+bank, and the other unused bits are ignored. A refused ``COMMIT`` write requests
+no bank at all, including the control and synthesizer bits. Every access to a
+capture window of the build takes exactly 2 wait states, a write included,
+which then returns ``pslverr_o``. An access to a window beyond the build answers
+with zero wait states and ``pslverr_o``. ``pstrb_i`` is ignored on reads, and a
+refused low-word read does not latch the high word.
+
 Reading an action register (``REARM``, ``CAPTURE_CMD``) returns zero. Status
 registers are sticky and cleared by writing one. An event in the clock of the
 clearing write wins, so the bit stays set. Reading ``TIMESTAMP_LO``,
 ``PLL_FREQ_LO`` or ``TRIP_TIME_LO`` latches the high word, which the matching
 ``_HI`` register returns until the next low-word read. ``irq_o`` is the OR of
 ``STATUS & IRQ_ENABLE``, ``OVR_STATUS & OVR_IRQ_ENABLE`` and, per channel,
-``CH_STATUS & CH_IRQ_ENABLE``, registered.
+``CH_STATUS & CH_IRQ_ENABLE``, registered, so it changes at the same edge as
+the status and enable bits it depends on. ``CH_STATE.active mode`` is
+``CH_CTRL.mode`` of the active bank and ``PLL_STATE.enabled`` is
+``CTRL.pll_enable`` of the active bank. ``CH_STATUS.ratio_refused`` is set in
+the clock after the synthesizer refuses the load. ``CAPTURE_CTRL.source`` value
+3 is reserved and reads back as written.
 
 Map
 ~~~
@@ -616,12 +635,12 @@ fields are sign-extended on reads. Unused bits read zero and ignore writes.
    * - 0x020
      - ``TIMESTAMP_LO``
      - RO
-     - 0
+     - counter
      - clock count [31:0], latches [63:32]
    * - 0x024
      - ``TIMESTAMP_HI``
      - RO
-     - 0
+     - counter
      - latched clock count [63:32]
    * - 0x028
      - ``DROPOUT_COUNT``

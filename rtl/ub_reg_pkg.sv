@@ -152,6 +152,36 @@ package ub_reg_pkg;
   localparam int unsigned FE_GAIN_LSB = 16;
   localparam int unsigned ROT_REMAINING_LSB = 16;
 
+  localparam int unsigned BUILD_CHANNELS_LSB = 0;
+  localparam int unsigned BUILD_INPUTS_LSB = 8;
+  localparam int unsigned BUILD_REVISION_LSB = 16;
+  localparam int unsigned ROT_STATE_BUSY = 0;
+  localparam int unsigned TRIP_CAUSE_FIRST_LSB = 0;
+  localparam int unsigned TRIP_CAUSE_ALL_LSB = 4;
+  localparam int unsigned CTRL_PLL_ENABLE = 0;
+  localparam int unsigned ROT_START_BIT = 0;
+  localparam int unsigned CH_CTRL_MODE = 0;
+  localparam int unsigned TUNER_ENABLE_BIT = 0;
+  localparam int unsigned CAPTURE_SOURCE_LSB = 0;
+  localparam int unsigned REARM_BIT = 0;
+  localparam int unsigned CAPTURE_CMD_TRIGGER = 0;
+  localparam int unsigned CAPTURE_CMD_REARM = 1;
+
+  // FIELD WIDTHS
+  localparam int unsigned BUILD_COUNT_W = 8;
+  localparam int unsigned ROT_REMAINING_W = 16;
+  localparam int unsigned TRIP_CAUSE_W = 3;
+  localparam int unsigned FE_OFFSET_W = 16;
+  localparam int unsigned FE_GAIN_W = 16;
+  localparam int unsigned TUNER_AVG_W = 4;
+  localparam int unsigned TUNER_PULSE_W = 16;  // width and interval
+  localparam int unsigned CAPTURE_SOURCE_W = 2;
+  localparam int unsigned CAPTURE_DECIM_W = 4;
+
+  // TAP WORDS
+  localparam logic [11:0] TAP_STRIDE = 12'h008;  // from tap t to tap t + 1
+  localparam logic [11:0] TAP_IM_OFFSET = 12'h004;  // imaginary word after the real one
+
   // RESET VALUES THAT ARE NOT ZERO
   localparam logic [15:0] FE_GAIN_UNITY = 16'h8000;
   localparam logic [17:0] TAP_UNITY = 18'h1_0000;
@@ -159,5 +189,49 @@ package ub_reg_pkg;
   localparam logic [2:0] HOLD_HISTORY_RESET = 3'd2;
   localparam logic [15:0] MON_DEBOUNCE_RESET = 16'd16;
   localparam logic [15:0] ROT_INTERVAL_RESET = 16'd1;
+  localparam logic [17:0] FWD_THRESHOLD_RESET = 18'h3_FFFF;
+  localparam logic [31:0] FE_TRIM_RESET = 32'h8000_0000;
+  localparam logic [31:0] RATIO_RESET = 32'h0000_0101;
+
+  // BANK RESET CONTENTS
+  function automatic ub_pkg::taps_t taps_reset();
+    ub_pkg::taps_t taps;
+    taps = '0;
+    taps[0].re = TAP_UNITY;
+    return taps;
+  endfunction
+
+  function automatic ub_pkg::ctrl_bank_t ctrl_bank_reset();
+    ub_pkg::ctrl_bank_t bank;
+    bank = '0;
+    bank.mon_debounce = MON_DEBOUNCE_RESET;
+    bank.hold_history = HOLD_HISTORY_RESET;
+    bank.ref_taps = taps_reset();
+    for (int i = 0; i < ub_pkg::MAX_INPUTS; i++) begin
+      bank.fe_trim[i] = FE_TRIM_RESET;
+    end
+    return bank;
+  endfunction
+
+  function automatic ub_pkg::synth_bank_t synth_bank_reset();
+    ub_pkg::synth_bank_t bank;
+    bank = '0;
+    bank.rot_interval = ROT_INTERVAL_RESET;
+    return bank;
+  endfunction
+
+  function automatic ub_pkg::chan_bank_t chan_bank_reset();
+    ub_pkg::chan_bank_t bank;
+    bank = '0;
+    bank.int_limit = LIMIT_MAX;
+    bank.out_limit = LIMIT_MAX;
+    bank.ratio.p = RATIO_RESET[RATIO_P_LSB+:ub_pkg::RATIO_W];
+    bank.ratio.q = RATIO_RESET[RATIO_Q_LSB+:ub_pkg::RATIO_W];
+    bank.ratio.align = RATIO_RESET[RATIO_ALIGN_LSB+:ub_pkg::RATIO_W];
+    bank.cav_taps = taps_reset();
+    bank.fwd_taps = taps_reset();
+    bank.fwd_threshold = FWD_THRESHOLD_RESET;
+    return bank;
+  endfunction
 
 endpackage

@@ -1,0 +1,1518 @@
+module tb_ub_regfile;
+  import ub_pkg::*;
+
+  parameter int unsigned NUM_CHANNELS = 3;
+  parameter int unsigned RANDOM_TRANSFERS = 20000;
+  localparam int unsigned NUM_INPUTS = 2 * NUM_CHANNELS + 1;
+  localparam int unsigned NUM_BANKS = 2 + NUM_CHANNELS;
+  localparam int unsigned MAX_CYCLES = 400000;
+  localparam real PERIOD = 10.0;
+  localparam logic [63:0] TIMESTAMP_BASE = 64'h0000_0123_FFFF_F000;
+
+  // MAP MODEL
+  typedef enum int {
+    KIND_CONST,  // fixed read-only value
+    KIND_RO,     // read-only value from a unit input
+    KIND_HI,     // latched high word
+    KIND_RW,
+    KIND_W1C,
+    KIND_BANK,
+    KIND_ACT,
+    KIND_COMMIT
+  } kind_e;
+
+  typedef struct {
+    int          addr;
+    kind_e       kind;
+    logic [31:0] reset;
+    logic [31:0] mask;
+    int          sign;   // sign bit for reads, -1 when unsigned
+    int          bank;   // 0 control, 1 synthesizer, 2 + k channel k, -1 none
+  } entry_t;
+
+  entry_t                                 map_q         [$];
+  int                                     map_index     [int];
+  string                                  map_name      [int];
+
+  // DUT SIGNALS
+  logic                                   clk;
+  logic                                   rst_n;
+  logic                                   psel;
+  logic                                   penable;
+  logic                                   pwrite;
+  logic          [            17:0]       paddr;
+  logic          [            31:0]       pwdata;
+  logic          [             3:0]       pstrb;
+  logic          [             2:0]       pprot;
+  logic          [            31:0]       prdata;
+  logic                                   pready;
+  logic                                   pslverr;
+  logic                                   irq;
+  timing_t                                timing;
+  ctrl_bank_t                             ctrl_active;
+  logic                                   ctrl_commit;
+  synth_bank_t                            synth_active;
+  synth_bank_t                            synth_shadow;
+  logic                                   synth_pending;
+  logic                                   synth_commit;
+  logic                                   synth_land;
+  chan_bank_t    [NUM_CHANNELS-1:0]       chan_active;
+  chan_bank_t    [NUM_CHANNELS-1:0]       chan_shadow;
+  logic          [NUM_CHANNELS-1:0]       chan_commit;
+  logic          [NUM_CHANNELS-1:0]       chan_load_req;
+  logic          [NUM_CHANNELS-1:0]       chan_land;
+  logic          [NUM_CHANNELS-1:0]       chan_refuse;
+  logic                                   hold;
+  pll_status_t                            pll_status;
+  pll_events_t                            pll_events;
+  rot_status_t                            rot_status;
+  logic          [            31:0]       dropout_count;
+  logic          [  NUM_INPUTS-1:0]       overrange;
+  chan_status_t  [NUM_CHANNELS-1:0]       chan_status;
+  chan_events_t  [NUM_CHANNELS-1:0]       chan_events;
+  chan_cmd_t     [NUM_CHANNELS-1:0]       chan_cmd;
+  capture_read_t [NUM_CHANNELS-1:0]       capture_read;
+  logic          [NUM_CHANNELS-1:0][31:0] capture_rdata;
+
+  ub_regfile #(
+    .NUM_CHANNELS(NUM_CHANNELS)
+  ) dut (
+    .clk_i          (clk),
+    .rst_ni         (rst_n),
+    .psel_i         (psel),
+    .penable_i      (penable),
+    .pwrite_i       (pwrite),
+    .paddr_i        (paddr),
+    .pwdata_i       (pwdata),
+    .pstrb_i        (pstrb),
+    .pprot_i        (pprot),
+    .prdata_o       (prdata),
+    .pready_o       (pready),
+    .pslverr_o      (pslverr),
+    .irq_o          (irq),
+    .timing_i       (timing),
+    .ctrl_active_o  (ctrl_active),
+    .ctrl_commit_o  (ctrl_commit),
+    .synth_active_o (synth_active),
+    .synth_shadow_o (synth_shadow),
+    .synth_pending_o(synth_pending),
+    .synth_commit_o (synth_commit),
+    .synth_land_i   (synth_land),
+    .chan_active_o  (chan_active),
+    .chan_shadow_o  (chan_shadow),
+    .chan_commit_o  (chan_commit),
+    .chan_load_req_o(chan_load_req),
+    .chan_land_i    (chan_land),
+    .chan_refuse_i  (chan_refuse),
+    .hold_i         (hold),
+    .pll_status_i   (pll_status),
+    .pll_events_i   (pll_events),
+    .rot_status_i   (rot_status),
+    .dropout_count_i(dropout_count),
+    .overrange_i    (overrange),
+    .chan_status_i  (chan_status),
+    .chan_events_i  (chan_events),
+    .chan_cmd_o     (chan_cmd),
+    .capture_read_o (capture_read),
+    .capture_rdata_i(capture_rdata)
+  );
+
+  // MODEL STATE
+  logic         [          31:0] shadow_m                           [int];
+  logic         [          31:0] active_m                           [int];
+  logic         [          31:0] rw_m                               [int];
+  bit                            pending_m                          [   NUM_BANKS];
+  bit                            commit_expect                      [   NUM_BANKS];
+  bit                            rot_start_clear;
+  logic         [           4:0] status_m;
+  logic         [NUM_INPUTS-1:0] ovr_m;
+  logic         [           4:0] chan_status_m                      [NUM_CHANNELS];
+  logic         [          31:0] timestamp_hi_m;
+  logic         [          15:0] freq_hi_m;
+  logic         [          31:0] trip_time_hi_m                     [NUM_CHANNELS];
+  chan_cmd_t                     cmd_expect                         [NUM_CHANNELS];
+  int                            window_wait;
+  bit                            model_dirty;
+  ctrl_bank_t                    ctrl_expect;
+  synth_bank_t                   synth_active_expect;
+  synth_bank_t                   synth_shadow_expect;
+  chan_bank_t                    chan_active_expect                 [NUM_CHANNELS];
+  chan_bank_t                    chan_shadow_expect                 [NUM_CHANNELS];
+
+  // BENCH STATE
+  int                            cyc;
+  int                            errors;
+  bit                            quiet;  // unit inputs held at zero
+  bit                            random_hold;
+  int                            land_percent;
+  int                            refuse_percent;
+  int                            event_percent;
+  pll_events_t                   force_pll_events;
+  logic         [NUM_INPUTS-1:0] force_overrange;
+  chan_events_t                  force_chan_events                  [NUM_CHANNELS];
+  bit                            window_pending                     [NUM_CHANNELS];
+  logic         [          11:0] window_addr                        [NUM_CHANNELS];
+  bit                            window_stage                       [NUM_CHANNELS];
+  logic         [          11:0] window_stage_addr                  [NUM_CHANNELS];
+  ctrl_bank_t                    ctrl_active_prev;
+  synth_bank_t                   synth_active_prev;
+  chan_bank_t                    chan_active_prev                   [NUM_CHANNELS];
+
+  // COVERAGE COUNTS
+  int                            n_copy                             [   NUM_BANKS];
+  int                            n_refused_write;
+  int                            n_write_in_copy;
+  int                            n_refuse;
+  int                            n_commit_error;
+  int                            n_window_read;
+  int                            n_w1c_event;
+  int                            n_unmapped;
+  int                            n_partial;
+  int                            n_ro_write;
+  int                            n_irq_rise;
+  int                            n_deferred;
+
+  // CLOCK AND WATCHDOG
+  initial begin
+    clk = 1'b0;
+    forever #(PERIOD / 2) clk = ~clk;
+  end
+
+  initial begin
+    #(PERIOD * MAX_CYCLES);
+    $fatal(1, "watchdog: test did not finish in %0d clocks", MAX_CYCLES);
+  end
+
+  function automatic void fail(string message);
+    errors++;
+    $error("clock %0d: %s", cyc, message);
+    if (errors > 20) begin
+      $fatal(1, "too many errors");
+    end
+  endfunction
+
+  // MAP TABLE
+  function automatic void add(int addr, string name, kind_e kind, logic [31:0] reset,
+                              logic [31:0] mask, int sign, int bank);
+    entry_t e;
+    e.addr = addr;
+    e.kind = kind;
+    e.reset = reset;
+    e.mask = mask;
+    e.sign = sign;
+    e.bank = bank;
+    map_index[addr>>2] = map_q.size();
+    map_name[addr>>2] = name;
+    map_q.push_back(e);
+  endfunction
+
+  function automatic void add_taps(int base, string name, int bank);
+    for (int t = 0; t < 3; t++) begin
+      add(base + 8 * t, $sformatf("%s_RE(%0d)", name, t), KIND_BANK, t == 0 ? 32'h1_0000 : 0,
+          32'h3_FFFF, 17, bank);
+      add(base + 8 * t + 4, $sformatf("%s_IM(%0d)", name, t), KIND_BANK, 0, 32'h3_FFFF, 17, bank);
+    end
+  endfunction
+
+  function automatic void build_map();
+    int c;
+    logic [31:0] build;
+    build = {16'h0001, 8'(NUM_INPUTS), 8'(NUM_CHANNELS)};
+    add('h000, "ID", KIND_CONST, 32'h5542_4C52, '1, -1, -1);
+    add('h004, "BUILD", KIND_CONST, build, '1, -1, -1);
+    add('h008, "COMMIT", KIND_COMMIT, 0, '1, -1, -1);
+    add('h010, "STATUS", KIND_W1C, 0, 32'h1F, -1, -1);
+    add('h014, "IRQ_ENABLE", KIND_RW, 0, 32'h1F, -1, -1);
+    add('h018, "OVR_STATUS", KIND_W1C, 0, (32'd1 << NUM_INPUTS) - 1, -1, -1);
+    add('h01C, "OVR_IRQ_ENABLE", KIND_RW, 0, (32'd1 << NUM_INPUTS) - 1, -1, -1);
+    add('h020, "TIMESTAMP_LO", KIND_RO, 0, '1, -1, -1);
+    add('h024, "TIMESTAMP_HI", KIND_HI, 0, '1, -1, -1);
+    add('h028, "DROPOUT_COUNT", KIND_RO, 0, '1, -1, -1);
+    add('h030, "PLL_STATE", KIND_RO, 0, 32'hF, -1, -1);
+    add('h034, "PLL_FREQ_LO", KIND_RO, 0, '1, -1, -1);
+    add('h038, "PLL_FREQ_HI", KIND_HI, 0, 32'hFFFF, -1, -1);
+    add('h03C, "PLL_DETECTOR", KIND_RO, 0, '1, -1, -1);
+    add('h040, "REF_POWER", KIND_RO, 0, '1, -1, -1);
+    add('h044, "ROT_STATE", KIND_RO, 0, '1, -1, -1);
+
+    add('h1000, "CTRL", KIND_BANK, 0, 32'h1, -1, 0);
+    add('h1004, "PLL_KP", KIND_BANK, 0, 32'hFFFF, 15, 0);
+    add('h1008, "PLL_KI", KIND_BANK, 0, 32'hFFFF, 15, 0);
+    add('h100C, "PLL_CORR_LIMIT", KIND_BANK, 0, '1, -1, 0);
+    add('h1010, "PLL_LOCK_THRESHOLD", KIND_BANK, 0, 32'h3_FFFF, -1, 0);
+    add('h1014, "MON_LOW", KIND_BANK, 0, '1, -1, 0);
+    add('h1018, "MON_HIGH", KIND_BANK, 0, '1, -1, 0);
+    add('h101C, "MON_DEBOUNCE", KIND_BANK, 16, 32'hFFFF, -1, 0);
+    add('h1020, "HOLD_HISTORY", KIND_BANK, 2, 32'h7, -1, 0);
+    add('h1024, "HOLD_QUALIFY", KIND_BANK, 0, 32'hFFFF, -1, 0);
+    add_taps('h1040, "REF_TAP", 0);
+    for (int i = 0; i < NUM_INPUTS; i++) begin
+      add('h1080 + 4 * i, $sformatf("FE_TRIM(%0d)", i), KIND_BANK, 32'h8000_0000, '1, -1, 0);
+    end
+
+    add('h2000, "FREQ_LO", KIND_BANK, 0, '1, -1, 1);
+    add('h2004, "FREQ_HI", KIND_BANK, 0, 32'hFFFF, -1, 1);
+    add('h2008, "ROT_STEP", KIND_BANK, 0, '1, -1, 1);
+    add('h200C, "ROT_COUNT", KIND_BANK, 0, 32'hFFFF, 15, 1);
+    add('h2010, "ROT_INTERVAL", KIND_BANK, 1, 32'hFFFF, -1, 1);
+    add('h2014, "ROT_START", KIND_BANK, 0, 32'h1, -1, 1);
+
+    for (int k = 0; k < NUM_CHANNELS; k++) begin
+      c = 'h4000 + 'h400 * k;
+      add(c + 'h000, "CH_CTRL", KIND_BANK, 0, 32'h1, -1, 2 + k);
+      add(c + 'h004, "SP_AMP", KIND_BANK, 0, 32'h3_FFFF, -1, 2 + k);
+      add(c + 'h008, "SP_PHASE", KIND_BANK, 0, 32'h3_FFFF, -1, 2 + k);
+      add(c + 'h00C, "RAMP_AMP_STEP", KIND_BANK, 0, 32'h3_FFFF, -1, 2 + k);
+      add(c + 'h010, "RAMP_PHASE_STEP", KIND_BANK, 0, 32'h3_FFFF, -1, 2 + k);
+      add(c + 'h014, "KP_RE", KIND_BANK, 0, 32'hFFFF, 15, 2 + k);
+      add(c + 'h018, "KP_IM", KIND_BANK, 0, 32'hFFFF, 15, 2 + k);
+      add(c + 'h01C, "KI_RE", KIND_BANK, 0, 32'hFFFF, 15, 2 + k);
+      add(c + 'h020, "KI_IM", KIND_BANK, 0, 32'hFFFF, 15, 2 + k);
+      add(c + 'h024, "AP_KP_AMP", KIND_BANK, 0, 32'hFFFF, 15, 2 + k);
+      add(c + 'h028, "AP_KP_PHASE", KIND_BANK, 0, 32'hFFFF, 15, 2 + k);
+      add(c + 'h02C, "AP_KI_AMP", KIND_BANK, 0, 32'hFFFF, 15, 2 + k);
+      add(c + 'h030, "AP_KI_PHASE", KIND_BANK, 0, 32'hFFFF, 15, 2 + k);
+      add(c + 'h034, "INT_LIMIT", KIND_BANK, 32'h1_FFFF, 32'h1_FFFF, -1, 2 + k);
+      add(c + 'h038, "OUT_LIMIT", KIND_BANK, 32'h1_FFFF, 32'h1_FFFF, -1, 2 + k);
+      add(c + 'h03C, "RATIO", KIND_BANK, 32'h101, 32'h1F_1F1F, -1, 2 + k);
+      add_taps(c + 'h040, "CAV_TAP", 2 + k);
+      add_taps(c + 'h058, "FWD_TAP", 2 + k);
+      add(c + 'h070, "COLLAPSE_THRESHOLD", KIND_BANK, 0, 32'h3_FFFF, -1, 2 + k);
+      add(c + 'h074, "COLLAPSE_FRAMES", KIND_BANK, 0, 32'hFFFF, -1, 2 + k);
+      add(c + 'h078, "FWD_THRESHOLD", KIND_BANK, 32'h3_FFFF, 32'h3_FFFF, -1, 2 + k);
+      add(c + 'h07C, "FWD_FRAMES", KIND_BANK, 0, 32'hFFFF, -1, 2 + k);
+      add(c + 'h080, "TUNER_CTRL", KIND_BANK, 0, 32'hF1, -1, 2 + k);
+      add(c + 'h084, "TUNER_SETPOINT", KIND_BANK, 0, 32'h3_FFFF, -1, 2 + k);
+      add(c + 'h088, "TUNER_DEADBAND", KIND_BANK, 0, 32'h3_FFFF, -1, 2 + k);
+      add(c + 'h08C, "TUNER_PULSE", KIND_BANK, 0, '1, -1, 2 + k);
+      add(c + 'h090, "TUNER_MIN_AMP", KIND_BANK, 0, 32'h3_FFFF, -1, 2 + k);
+      add(c + 'h094, "CAPTURE_CTRL", KIND_BANK, 0, 32'h0FFF_00F3, -1, 2 + k);
+      add(c + 'h100, "CH_STATUS", KIND_W1C, 0, 32'h1F, -1, -1);
+      add(c + 'h104, "CH_IRQ_ENABLE", KIND_RW, 0, 32'h1F, -1, -1);
+      add(c + 'h108, "CH_STATE", KIND_RO, 0, 32'h3F, -1, -1);
+      add(c + 'h10C, "TRIP_CAUSE", KIND_RO, 0, 32'h77, -1, -1);
+      add(c + 'h110, "TRIP_TIME_LO", KIND_RO, 0, '1, -1, -1);
+      add(c + 'h114, "TRIP_TIME_HI", KIND_HI, 0, '1, -1, -1);
+      add(c + 'h118, "REARM", KIND_ACT, 0, 32'h1, -1, -1);
+      add(c + 'h11C, "CAPTURE_CMD", KIND_ACT, 0, 32'h3, -1, -1);
+      add(c + 'h120, "CAPTURE_POINTER", KIND_RO, 0, 32'hFFF, -1, -1);
+      add(c + 'h124, "TUNER_STEPS", KIND_RO, 0, '1, -1, -1);
+      add(c + 'h128, "CAV_AMP", KIND_RO, 0, 32'h3_FFFF, -1, -1);
+      add(c + 'h12C, "CAV_PHASE", KIND_RO, 0, 32'h3_FFFF, -1, -1);
+      add(c + 'h130, "FWD_AMP", KIND_RO, 0, 32'h3_FFFF, -1, -1);
+      add(c + 'h134, "FWD_PHASE", KIND_RO, 0, 32'h3_FFFF, -1, -1);
+      add(c + 'h138, "DRIVE_I", KIND_RO, 0, '1, -1, -1);
+      add(c + 'h13C, "DRIVE_Q", KIND_RO, 0, '1, -1, -1);
+    end
+  endfunction
+
+  // MODEL HELPERS
+  function automatic logic [31:0] bank_word(bit active, int addr);
+    return active ? active_m[addr] : shadow_m[addr];
+  endfunction
+
+  function automatic logic [31:0] extend(logic [31:0] value, entry_t e);
+    logic [31:0] v;
+    v = value & e.mask;
+    if (e.sign >= 0 && v[e.sign]) begin
+      v = v | ~e.mask;
+    end
+    return v;
+  endfunction
+
+  function automatic int chan_base(int k);
+    return 'h4000 + 'h400 * k;
+  endfunction
+
+  function automatic bit ratio_valid(logic [31:0] ratio);
+    return ratio[4:0] != 0 && ratio[12:8] != 0 && ratio[20:16] < ratio[12:8];
+  endfunction
+
+  function automatic bit ratio_change(int k);
+    return shadow_m[chan_base(k)+'h03C] != active_m[chan_base(k)+'h03C];
+  endfunction
+
+  function automatic taps_t taps_pack(bit active, int base);
+    taps_t taps;
+    logic [31:0] w;
+    for (int t = 0; t < 3; t++) begin
+      w = bank_word(active, base + 8 * t);
+      taps[t].re = w[17:0];
+      w = bank_word(active, base + 8 * t + 4);
+      taps[t].im = w[17:0];
+    end
+    return taps;
+  endfunction
+
+  function automatic ctrl_bank_t ctrl_pack();
+    ctrl_bank_t b;
+    logic [31:0] w;
+    w = active_m['h1000];
+    b.pll_enable = w[0];
+    w = active_m['h1004];
+    b.pll_kp = w[15:0];
+    w = active_m['h1008];
+    b.pll_ki = w[15:0];
+    b.pll_corr_limit = active_m['h100C];
+    w = active_m['h1010];
+    b.pll_lock_threshold = w[17:0];
+    b.mon_low = active_m['h1014];
+    b.mon_high = active_m['h1018];
+    w = active_m['h101C];
+    b.mon_debounce = w[15:0];
+    w = active_m['h1020];
+    b.hold_history = w[2:0];
+    w = active_m['h1024];
+    b.hold_qualify = w[15:0];
+    b.ref_taps = taps_pack(1'b1, 'h1040);
+    for (int i = 0; i < MAX_INPUTS; i++) begin
+      b.fe_trim[i] = i < NUM_INPUTS ? active_m['h1080+4*i] : 32'h8000_0000;
+    end
+    return b;
+  endfunction
+
+  function automatic synth_bank_t synth_pack(bit active);
+    synth_bank_t b;
+    logic [31:0] w;
+    w = bank_word(active, 'h2004);
+    b.freq = {w[15:0], bank_word(active, 'h2000)};
+    b.rot_step = bank_word(active, 'h2008);
+    w = bank_word(active, 'h200C);
+    b.rot_count = w[15:0];
+    w = bank_word(active, 'h2010);
+    b.rot_interval = w[15:0];
+    w = bank_word(active, 'h2014);
+    b.rot_start = w[0];
+    return b;
+  endfunction
+
+  function automatic chan_bank_t chan_pack(int k, bit active);
+    chan_bank_t b;
+    logic [31:0] w;
+    int c;
+    c = chan_base(k);
+    w = bank_word(active, c + 'h000);
+    b.mode = loop_mode_e'(w[0]);
+    w = bank_word(active, c + 'h004);
+    b.sp_amp = w[17:0];
+    w = bank_word(active, c + 'h008);
+    b.sp_phase = w[17:0];
+    w = bank_word(active, c + 'h00C);
+    b.ramp_amp_step = w[17:0];
+    w = bank_word(active, c + 'h010);
+    b.ramp_phase_step = w[17:0];
+    w = bank_word(active, c + 'h014);
+    b.kp_re = w[15:0];
+    w = bank_word(active, c + 'h018);
+    b.kp_im = w[15:0];
+    w = bank_word(active, c + 'h01C);
+    b.ki_re = w[15:0];
+    w = bank_word(active, c + 'h020);
+    b.ki_im = w[15:0];
+    w = bank_word(active, c + 'h024);
+    b.ap_kp_amp = w[15:0];
+    w = bank_word(active, c + 'h028);
+    b.ap_kp_phase = w[15:0];
+    w = bank_word(active, c + 'h02C);
+    b.ap_ki_amp = w[15:0];
+    w = bank_word(active, c + 'h030);
+    b.ap_ki_phase = w[15:0];
+    w = bank_word(active, c + 'h034);
+    b.int_limit = w[16:0];
+    w = bank_word(active, c + 'h038);
+    b.out_limit = w[16:0];
+    w = bank_word(active, c + 'h03C);
+    b.ratio.p = w[4:0];
+    b.ratio.q = w[12:8];
+    b.ratio.align = w[20:16];
+    b.cav_taps = taps_pack(active, c + 'h040);
+    b.fwd_taps = taps_pack(active, c + 'h058);
+    w = bank_word(active, c + 'h070);
+    b.collapse_threshold = w[17:0];
+    w = bank_word(active, c + 'h074);
+    b.collapse_frames = w[15:0];
+    w = bank_word(active, c + 'h078);
+    b.fwd_threshold = w[17:0];
+    w = bank_word(active, c + 'h07C);
+    b.fwd_frames = w[15:0];
+    w = bank_word(active, c + 'h080);
+    b.tuner_enable = w[0];
+    b.tuner_avg_log2 = w[7:4];
+    w = bank_word(active, c + 'h084);
+    b.tuner_setpoint = w[17:0];
+    w = bank_word(active, c + 'h088);
+    b.tuner_deadband = w[17:0];
+    w = bank_word(active, c + 'h08C);
+    b.tuner_pulse_width = w[15:0];
+    b.tuner_interval = w[31:16];
+    w = bank_word(active, c + 'h090);
+    b.tuner_min_amp = w[17:0];
+    w = bank_word(active, c + 'h094);
+    b.capture_source = capture_source_e'(w[1:0]);
+    b.capture_decim_log2 = w[7:4];
+    b.capture_post_count = w[27:16];
+    return b;
+  endfunction
+
+  function automatic void refresh_expect();
+    ctrl_expect = ctrl_pack();
+    synth_active_expect = synth_pack(1'b1);
+    synth_shadow_expect = synth_pack(1'b0);
+    for (int k = 0; k < NUM_CHANNELS; k++) begin
+      chan_active_expect[k] = chan_pack(k, 1'b1);
+      chan_shadow_expect[k] = chan_pack(k, 1'b0);
+    end
+    model_dirty = 1'b0;
+  endfunction
+
+  function automatic void model_reset();
+    foreach (map_q[i]) begin
+      if (map_q[i].kind == KIND_BANK) begin
+        shadow_m[map_q[i].addr] = map_q[i].reset;
+        active_m[map_q[i].addr] = map_q[i].reset;
+      end else if (map_q[i].kind == KIND_RW) begin
+        rw_m[map_q[i].addr] = map_q[i].reset;
+      end
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      pending_m[b] = 1'b0;
+      commit_expect[b] = 1'b0;
+    end
+    rot_start_clear = 1'b0;
+    status_m = '0;
+    ovr_m = '0;
+    timestamp_hi_m = '0;
+    freq_hi_m = '0;
+    for (int k = 0; k < NUM_CHANNELS; k++) begin
+      chan_status_m[k] = '0;
+      trip_time_hi_m[k] = '0;
+      cmd_expect[k] = '0;
+    end
+    window_wait = 0;
+    model_dirty = 1'b1;
+  endfunction
+
+  // Register value as the unit inputs present it
+  function automatic logic [31:0] input_value(int addr);
+    int k;
+    int offset;
+    logic [31:0] v;
+    v = '0;
+    if (addr < 'h1000) begin
+      case (addr)
+        'h020:   v = timing.timestamp[31:0];
+        'h028:   v = dropout_count;
+        'h030: begin
+          v[0] = pll_status.locked;
+          v[1] = pll_status.hold;
+          v[2] = pll_status.ref_present;
+          v[3] = active_m['h1000][0];
+        end
+        'h034:   v = pll_status.freq_applied[31:0];
+        'h03C:   v = {{14{pll_status.detector[17]}}, pll_status.detector};
+        'h040:   v = pll_status.ref_power;
+        'h044: begin
+          v[0] = rot_status.busy;
+          v[31:16] = rot_status.remaining;
+        end
+        default: v = '0;
+      endcase
+    end else begin
+      k = (addr - 'h4000) / 'h400;
+      offset = (addr - 'h4000) % 'h400;
+      case (offset)
+        'h108: begin
+          v[0] = chan_status[k].tripped;
+          v[1] = chan_status[k].established;
+          v[2] = active_m[chan_base(k)][0];
+          v[3] = chan_status[k].capture_frozen;
+          v[4] = chan_status[k].tuner_moving;
+          v[5] = pending_m[2+k] && ratio_change(k);
+        end
+        'h10C:   v = {25'd0, chan_status[k].causes, 1'b0, chan_status[k].first_cause};
+        'h110:   v = chan_status[k].trip_time[31:0];
+        'h120:   v = {20'd0, chan_status[k].capture_pointer};
+        'h124:   v = chan_status[k].tuner_steps;
+        'h128:   v = {14'd0, chan_status[k].cavity.amp};
+        'h12C:   v = {14'd0, chan_status[k].cavity.phase};
+        'h130:   v = {14'd0, chan_status[k].forward.amp};
+        'h134:   v = {14'd0, chan_status[k].forward.phase};
+        'h138:   v = {{14{chan_status[k].drive.i[17]}}, chan_status[k].drive.i};
+        'h13C:   v = {{14{chan_status[k].drive.q[17]}}, chan_status[k].drive.q};
+        default: v = '0;
+      endcase
+    end
+    return v;
+  endfunction
+
+  function automatic logic [31:0] pending_word();
+    logic [31:0] v;
+    v = '0;
+    v[0] = pending_m[0];
+    v[1] = pending_m[1];
+    for (int k = 0; k < NUM_CHANNELS; k++) begin
+      v[8+k] = pending_m[2+k];
+    end
+    return v;
+  endfunction
+
+  function automatic logic [31:0] read_value(entry_t e);
+    int k;
+    k = (e.addr - 'h4000) / 'h400;
+    case (e.kind)
+      KIND_CONST: return e.reset;
+      KIND_RO: return input_value(e.addr);
+      KIND_HI: begin
+        if (e.addr == 'h024) return timestamp_hi_m;
+        if (e.addr == 'h038) return {16'd0, freq_hi_m};
+        return trip_time_hi_m[k];
+      end
+      KIND_RW: return rw_m[e.addr];
+      KIND_W1C: begin
+        if (e.addr == 'h010) return {27'd0, status_m};
+        if (e.addr == 'h018) return 32'(ovr_m);
+        return {27'd0, chan_status_m[k]};
+      end
+      KIND_BANK: return extend(shadow_m[e.addr], e);
+      KIND_COMMIT: return pending_word();
+      default: return '0;
+    endcase
+  endfunction
+
+  function automatic logic [31:0] window_data(int k, logic [11:0] addr);
+    return {4'(k), 4'hC, 12'(addr * 7 + 3), addr};
+  endfunction
+
+  // PER-CLOCK CHECK AND MODEL STEP
+  // Runs mid-clock, when every input of the clock is stable, and then advances the model
+  // through the edge that ends the clock.
+  bit started = 1'b0;
+
+  always @(negedge clk) begin
+    if (started) check_and_step();
+  end
+
+  always @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  task automatic check_and_step();
+    bit                      access;
+    bit                      copy         [   NUM_BANKS];
+    bit                      refuse       [NUM_CHANNELS];
+    bit                      boundary;
+    bit                      window;
+    int                      k;
+    int                      word;
+    entry_t                  e;
+    bit                      found;
+    bit                      err;
+    logic   [          31:0] data;
+    bit                      write_ok;
+    bit                      request      [   NUM_BANKS];
+    logic   [           4:0] status_clear;
+    logic   [           4:0] status_event;
+    logic   [NUM_INPUTS-1:0] ovr_clear;
+    logic   [           4:0] chan_clear   [NUM_CHANNELS];
+    bit                      irq_expect;
+
+    if (!rst_n) begin
+      model_reset();
+      refresh_expect();
+      if (pready !== 1'b0) fail("pready high in reset");
+      if (irq !== 1'b0) fail("irq high in reset");
+      if (ctrl_commit !== 1'b0 || synth_commit !== 1'b0 || chan_commit !== '0) begin
+        fail("commit strobe in reset");
+      end
+      if (ctrl_active !== ctrl_expect) fail("control bank not at reset");
+      if (synth_active !== synth_active_expect) fail("synthesizer bank not at reset");
+      for (int j = 0; j < NUM_CHANNELS; j++) begin
+        if (chan_active[j] !== chan_active_expect[j]) fail("channel bank not at reset");
+        if (capture_read[j].req !== 1'b0) fail("capture request in reset");
+      end
+      ctrl_active_prev  = ctrl_active;
+      synth_active_prev = synth_active;
+      for (int j = 0; j < NUM_CHANNELS; j++) chan_active_prev[j] = chan_active[j];
+      return;
+    end
+
+    if (model_dirty) refresh_expect();
+
+    // banks, strobes and handshakes
+    if (ctrl_active !== ctrl_expect) fail("control active bank differs from the model");
+    if (synth_active !== synth_active_expect) fail("synthesizer active bank differs");
+    if (synth_shadow !== synth_shadow_expect) fail("synthesizer shadow differs");
+    if (synth_pending !== pending_m[1]) fail("synth_pending differs");
+    if (ctrl_commit !== commit_expect[0]) fail("ctrl_commit differs");
+    if (synth_commit !== commit_expect[1]) fail("synth_commit differs");
+    for (int j = 0; j < NUM_CHANNELS; j++) begin
+      if (chan_active[j] !== chan_active_expect[j])
+        fail($sformatf("channel %0d active bank differs", j));
+      if (chan_shadow[j] !== chan_shadow_expect[j])
+        fail($sformatf("channel %0d shadow differs", j));
+      if (chan_commit[j] !== commit_expect[2+j]) fail($sformatf("chan_commit[%0d] differs", j));
+      if (chan_load_req[j] !== (pending_m[2+j] && ratio_change(j))) begin
+        fail($sformatf("chan_load_req[%0d] differs", j));
+      end
+      if (chan_cmd[j] !== cmd_expect[j]) fail($sformatf("chan_cmd[%0d] differs", j));
+    end
+
+    // atomicity, seen from the outputs alone
+    if (ctrl_active !== ctrl_active_prev && !ctrl_commit)
+      fail("control bank moved without a commit");
+    if (synth_active !== synth_active_prev && !synth_commit) begin
+      if (!(synth_active_prev.rot_start && !synth_active.rot_start
+            && {synth_active.freq, synth_active.rot_step, synth_active.rot_count, synth_active.rot_interval}
+               == {synth_active_prev.freq, synth_active_prev.rot_step, synth_active_prev.rot_count,
+                   synth_active_prev.rot_interval})) begin
+        fail("synthesizer bank moved without a commit");
+      end
+    end
+    for (int j = 0; j < NUM_CHANNELS; j++) begin
+      if (chan_active[j] !== chan_active_prev[j] && !chan_commit[j])
+        fail("channel bank moved without a commit");
+      chan_active_prev[j] = chan_active[j];
+    end
+    ctrl_active_prev = ctrl_active;
+    synth_active_prev = synth_active;
+
+    // interrupt
+    irq_expect = |(status_m & rw_m['h014][4:0]) || |(ovr_m & rw_m['h01C][NUM_INPUTS-1:0]);
+    for (int j = 0; j < NUM_CHANNELS; j++) begin
+      irq_expect = irq_expect || |(chan_status_m[j] & rw_m[chan_base(j)+'h104][4:0]);
+    end
+    if (irq !== irq_expect) fail($sformatf("irq %b, model %b", irq, irq_expect));
+
+    // copies at this edge
+    copy[0] = pending_m[0] && timing.slot_last;
+    copy[1] = pending_m[1] && synth_land;
+    for (int j = 0; j < NUM_CHANNELS; j++) begin
+      boundary  = ratio_change(j) ? chan_land[j] : timing.slot_last;
+      copy[2+j] = pending_m[2+j] && boundary;
+      refuse[j] = pending_m[2+j] && ratio_change(j) && chan_refuse[j] && !chan_land[j];
+      if (chan_refuse[j] && !(pending_m[2+j] && ratio_change(j)))
+        fail("bench refused a channel without a load");
+    end
+    if (pending_m[1] && timing.slot_last && !synth_land) n_deferred++;
+
+    // transfer
+    access = psel && penable;
+    write_ok = 1'b0;
+    status_clear = '0;
+    ovr_clear = '0;
+    for (int b = 0; b < NUM_BANKS; b++) request[b] = 1'b0;
+    for (int j = 0; j < NUM_CHANNELS; j++) chan_clear[j] = '0;
+    window = paddr[17] && (paddr[16:14] < NUM_CHANNELS);
+    k = paddr[16:14];
+    for (int j = 0; j < NUM_CHANNELS; j++) begin
+      bit want;
+      want = access && window && !pwrite && k == j && window_wait == 0;
+      if (capture_read[j].req !== want)
+        fail($sformatf("capture request %0d is %b", j, capture_read[j].req));
+      if (want && capture_read[j].addr !== paddr[13:2]) fail("capture request address");
+    end
+
+    if (!access) begin
+      if (pready !== 1'b0 || pslverr !== 1'b0) fail("response outside an access phase");
+      window_wait = 0;
+    end else if (window) begin
+      if (window_wait < 2) begin
+        if (pready !== 1'b0) fail($sformatf("window ready after %0d wait states", window_wait));
+        window_wait++;
+      end else begin
+        window_wait = 0;
+        if (pready !== 1'b1) fail("window not ready after 2 wait states");
+        if (pwrite) begin
+          if (pslverr !== 1'b1) fail("window write without error");
+        end else begin
+          if (pslverr !== 1'b0) fail("window read with error");
+          if (prdata !== window_data(k, paddr[13:2])) begin
+            fail($sformatf("window %0d read %h, expected %h", k, prdata, window_data(k, paddr[13:2])
+                 ));
+          end
+          n_window_read++;
+        end
+      end
+    end else begin
+      if (pready !== 1'b1) fail("register access not ready at once");
+      word  = paddr >> 2;
+      found = map_index.exists(word);
+      err   = 1'b0;
+      data  = '0;
+      if (!found) begin
+        err = 1'b1;
+        n_unmapped++;
+      end else begin
+        e = map_q[map_index[word]];
+        if (!pwrite) begin
+          data = read_value(e);
+        end else if (pstrb != 4'hF) begin
+          err = 1'b1;
+          n_partial++;
+        end else begin
+          case (e.kind)
+            KIND_CONST, KIND_RO, KIND_HI: begin
+              err = 1'b1;
+              n_ro_write++;
+            end
+            KIND_BANK: begin
+              if (pending_m[e.bank] && !copy[e.bank]) begin
+                err = 1'b1;
+                n_refused_write++;
+              end else if (copy[e.bank]) begin
+                n_write_in_copy++;
+              end
+            end
+            KIND_COMMIT: begin
+              for (int j = 0; j < 6; j++) begin
+                if (pwdata[8+j] && (j >= NUM_CHANNELS || !ratio_valid(
+                        shadow_m[chan_base(j)+'h03C]
+                    ))) begin
+                  err = 1'b1;
+                end
+              end
+              if (err) n_commit_error++;
+            end
+            default: ;
+          endcase
+        end
+      end
+      if (pslverr !== err) begin
+        fail($sformatf("%s %h: pslverr %b, model %b", pwrite ? "write" : "read", paddr, pslverr, err
+             ));
+      end
+      if (!pwrite && prdata !== data) begin
+        fail($sformatf(
+             "read %h (%s): %h, model %h", paddr, found ? map_name[word] : "unmapped", prdata, data
+             ));
+      end
+      write_ok = pwrite && !err;
+
+      // side effects of a completed read
+      if (!pwrite && !err) begin
+        if (e.addr == 'h020) timestamp_hi_m = timing.timestamp[63:32];
+        if (e.addr == 'h034) freq_hi_m = pll_status.freq_applied[47:32];
+        for (int j = 0; j < NUM_CHANNELS; j++) begin
+          if (e.addr == chan_base(j) + 'h110) trip_time_hi_m[j] = chan_status[j].trip_time[63:32];
+        end
+      end
+    end
+
+    // NEXT STATE
+    // copies see the shadow from before a write of this clock
+    if (copy[0] || copy[1] || rot_start_clear) model_dirty = 1'b1;
+    if (rot_start_clear) begin
+      active_m['h2014] = '0;
+      rot_start_clear  = 1'b0;
+    end
+    foreach (map_q[i]) begin
+      if (map_q[i].kind == KIND_BANK && copy[map_q[i].bank]) begin
+        active_m[map_q[i].addr] = shadow_m[map_q[i].addr];
+      end
+    end
+    if (copy[1]) begin
+      shadow_m['h2014] = '0;
+      rot_start_clear  = 1'b1;
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      commit_expect[b] = copy[b];
+      if (copy[b]) begin
+        n_copy[b]++;
+        model_dirty = 1'b1;
+      end
+    end
+
+    for (int j = 0; j < NUM_CHANNELS; j++) cmd_expect[j] = '0;
+    if (write_ok) begin
+      case (e.kind)
+        KIND_RW: rw_m[e.addr] = pwdata & e.mask;
+        KIND_BANK: begin
+          shadow_m[e.addr] = pwdata & e.mask;
+          model_dirty = 1'b1;
+        end
+        KIND_W1C: begin
+          if (e.addr == 'h010) status_clear = pwdata[4:0];
+          else if (e.addr == 'h018) ovr_clear = pwdata[NUM_INPUTS-1:0];
+          else chan_clear[(e.addr-'h4000)/'h400] = pwdata[4:0];
+        end
+        KIND_ACT: begin
+          k = (e.addr - 'h4000) / 'h400;
+          if (e.addr == chan_base(k) + 'h118) cmd_expect[k].rearm = pwdata[0];
+          else begin
+            cmd_expect[k].capture_trigger = pwdata[0];
+            cmd_expect[k].capture_rearm   = pwdata[1];
+          end
+        end
+        KIND_COMMIT: begin
+          request[0] = pwdata[0];
+          request[1] = pwdata[1];
+          for (int j = 0; j < NUM_CHANNELS; j++) request[2+j] = pwdata[8+j];
+        end
+        default: ;
+      endcase
+    end
+
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (pending_m[b]) begin
+        if (copy[b] || (b >= 2 && refuse[b-2])) begin
+          pending_m[b] = 1'b0;
+          model_dirty  = 1'b1;
+        end
+      end else if (request[b]) begin
+        pending_m[b] = 1'b1;
+      end
+    end
+
+    // sticky status, an event in the clearing clock wins
+    status_event = {
+      pll_events.rot_refused,
+      pll_events.rot_done,
+      pll_events.ref_return,
+      pll_events.ref_loss,
+      pll_events.unlock
+    };
+    if ((status_clear & status_event) != 0 || (ovr_clear & overrange) != 0) n_w1c_event++;
+    status_m = (status_m & ~status_clear) | status_event;
+    ovr_m = (ovr_m & ~ovr_clear) | overrange;
+    for (int j = 0; j < NUM_CHANNELS; j++) begin
+      logic [4:0] ev;
+      ev = {
+        chan_events[j].tuner_limit,
+        chan_events[j].capture_frozen,
+        chan_events[j].ratio_refused | refuse[j],
+        chan_events[j].rearm_refused,
+        chan_events[j].trip
+      };
+      if (refuse[j]) n_refuse++;
+      if ((chan_clear[j] & ev) != 0) n_w1c_event++;
+      chan_status_m[j] = (chan_status_m[j] & ~chan_clear[j]) | ev;
+    end
+  endtask
+
+  // UNIT MODELS
+  // Timing, unit status and events change just after each edge, and land strobes follow
+  // the pending outputs the way the synthesizer raises them.
+  always @(posedge clk) begin
+    #2;
+    drive_units();
+  end
+
+  function automatic bit chance(int percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  task automatic drive_units();
+    bit frozen;
+    if (!rst_n) begin
+      cyc = -1;
+      timing = '0;
+    end else begin
+      cyc++;
+      timing.timestamp   = TIMESTAMP_BASE + 64'(cyc);
+      timing.slot_phase  = 4'(cyc);
+      timing.frame_phase = 2'(cyc);
+      timing.frame_last  = (cyc % 4) == 3;
+      timing.slot_last   = (cyc % 16) == 15;
+    end
+
+    // capture unit: data two clocks after the request
+    for (int k = 0; k < NUM_CHANNELS; k++) begin
+      capture_rdata[k] = window_stage[k] ? window_data(k, window_stage_addr[k]) : $urandom;
+      window_stage[k] = window_pending[k];
+      window_stage_addr[k] = window_addr[k];
+      window_pending[k] = 1'b0;
+    end
+
+    if (quiet || !rst_n) begin
+      pll_status = '0;
+      rot_status = '0;
+      dropout_count = '0;
+      chan_status = '0;
+      pll_events = force_pll_events;
+      overrange = force_overrange;
+      for (int k = 0; k < NUM_CHANNELS; k++) chan_events[k] = force_chan_events[k];
+    end else begin
+      pll_status.locked = $urandom;
+      pll_status.hold = hold;
+      pll_status.ref_present = $urandom;
+      pll_status.freq_applied = {$urandom, $urandom};
+      pll_status.detector = $urandom;
+      pll_status.ref_power = $urandom;
+      rot_status = $urandom;
+      dropout_count = $urandom;
+      for (int k = 0; k < NUM_CHANNELS; k++) begin
+        chan_status[k] = {
+          $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+        };
+        chan_events[k] = chance(event_percent) ? 5'($urandom) : '0;
+        chan_events[k] = chan_events[k] | force_chan_events[k];
+      end
+      pll_events = (chance(event_percent) ? 5'($urandom) : '0) | force_pll_events;
+      overrange  = (chance(event_percent) ? NUM_INPUTS'($urandom) : '0) | force_overrange;
+      if (random_hold && chance(2)) hold = ~hold;
+    end
+
+    // synthesizer land strobes, never while hold acts
+    frozen = hold && ctrl_active.pll_enable;
+    synth_land = rst_n && timing.slot_last && synth_pending && !frozen && chance(land_percent);
+    for (int k = 0; k < NUM_CHANNELS; k++) begin
+      chan_land[k]   = 1'b0;
+      chan_refuse[k] = 1'b0;
+      if (rst_n && timing.slot_last && chan_load_req[k] && !frozen && chance(land_percent)) begin
+        if (chance(refuse_percent)) chan_refuse[k] = 1'b1;
+        else chan_land[k] = 1'b1;
+      end
+    end
+  endtask
+
+  // capture requests are seen mid-clock
+  always @(negedge clk) begin
+    for (int k = 0; k < NUM_CHANNELS; k++) begin
+      if (rst_n && capture_read[k].req === 1'b1) begin
+        window_pending[k] = 1'b1;
+        window_addr[k] = capture_read[k].addr;
+      end
+    end
+  end
+
+  // APB MASTER
+  // Every task starts and ends just after a rising edge, with the setup phase in the first clock.
+  task automatic next_clock();
+    @(posedge clk);
+    #1;
+  endtask
+
+  task automatic apb(input bit write, input logic [17:0] addr, input logic [31:0] data,
+                     input logic [3:0] strb, output logic [31:0] rdata, output bit err);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = write ? data : $urandom;
+    pstrb = write ? strb : 4'h0;
+    pprot = $urandom;
+    next_clock();
+    penable = 1'b1;
+    forever begin
+      @(negedge clk);
+      rdata = prdata;
+      err   = pslverr;
+      if (pready === 1'b1 || !rst_n) break;
+      next_clock();
+    end
+    next_clock();
+    psel = 1'b0;
+    penable = 1'b0;
+    paddr = $urandom;
+    pwrite = $urandom;
+  endtask
+
+  task automatic write(input logic [17:0] addr, input logic [31:0] data,
+                       input bit expect_err = 1'b0);
+    logic [31:0] rdata;
+    bit err;
+    apb(1'b1, addr, data, 4'hF, rdata, err);
+    if (err !== expect_err)
+      fail($sformatf("write %h: error %b, expected %b", addr, err, expect_err));
+  endtask
+
+  task automatic read(input logic [17:0] addr, output logic [31:0] data,
+                      input bit expect_err = 1'b0);
+    bit err;
+    apb(1'b0, addr, '0, 4'h0, data, err);
+    if (err !== expect_err)
+      fail($sformatf("read %h: error %b, expected %b", addr, err, expect_err));
+  endtask
+
+  task automatic read_expect(input logic [17:0] addr, input logic [31:0] value);
+    logic [31:0] data;
+    read(addr, data);
+    if (data !== value) fail($sformatf("read %h: %h, expected %h", addr, data, value));
+  endtask
+
+  task automatic idle(int clocks);
+    repeat (clocks) next_clock();
+  endtask
+
+  // wait so that the next clock has the given slot phase
+  task automatic to_phase(int phase);
+    do begin
+      next_clock();
+    end while (((cyc + 1) % 16) != phase);
+  endtask
+
+  task automatic reset_block(int clocks);
+    rst_n = 1'b0;
+    psel = 1'b0;
+    penable = 1'b0;
+    idle(clocks);
+    rst_n = 1'b1;
+  endtask
+
+  // DIRECTED TESTS
+  task automatic test_reset_values();
+    logic [31:0] data;
+    quiet = 1'b1;
+    foreach (map_q[i]) begin
+      read(18'(map_q[i].addr), data);
+      // the timestamp counts from the release, every other register reads its reset value
+      if (map_q[i].addr inside {'h020, 'h024}) continue;
+      if (map_q[i].kind != KIND_ACT && data !== extend(map_q[i].reset, map_q[i])) begin
+        fail($sformatf("%s reset %h, expected %h", map_name[map_q[i].addr>>2], data, map_q[i].reset
+             ));
+      end
+      if (map_q[i].kind == KIND_ACT && data !== '0) fail("action register reads nonzero");
+    end
+  endtask
+
+  task automatic test_access_types();
+    logic [31:0] data;
+    logic [31:0] pattern;
+    bit err;
+    quiet = 1'b1;
+    foreach (map_q[i]) begin
+      if (map_q[i].kind == KIND_COMMIT) continue;
+      for (int p = 0; p < 2; p++) begin
+        pattern = p == 0 ? 32'hFFFF_FFFF : 32'h5A5A_A5A5 ^ 32'(i);
+        write(18'(map_q[i].addr), pattern, map_q[i].kind inside {KIND_CONST, KIND_RO, KIND_HI});
+        read(18'(map_q[i].addr), data);
+        case (map_q[i].kind)
+          KIND_RW, KIND_BANK: begin
+            if (data !== extend(pattern, map_q[i]))
+              fail($sformatf("%s kept %h", map_name[map_q[i].addr>>2], data));
+          end
+          KIND_W1C, KIND_ACT: begin
+            if (data !== '0) fail($sformatf("%s reads %h", map_name[map_q[i].addr>>2], data));
+          end
+          default: ;
+        endcase
+      end
+      // partial strobes never write
+      apb(1'b1, 18'(map_q[i].addr), 32'h1234_5678, 4'($urandom_range(0, 14)), data, err);
+      if (!err) fail("partial strobe accepted");
+    end
+    // restore the reset values
+    reset_block(3);
+  endtask
+
+  task automatic test_unmapped();
+    logic [31:0] data;
+    int hits;
+    quiet = 1'b1;
+    hits  = 0;
+    for (int w = 0; w < 'h8000; w++) begin
+      if (!map_index.exists(w)) begin
+        if ((w % 4) == 0 || w < 'h800 || (w >= 'h1000 && w < 'h1200)) begin
+          read(18'(w << 2), data, 1'b1);
+          if (data !== '0) fail("unmapped read nonzero");
+          hits++;
+        end
+      end
+    end
+    // writes to gaps, absent channels and absent windows
+    write(18'h0_000C, 32'hFFFF_FFFF, 1'b1);
+    write(18'h0_1028, 32'hFFFF_FFFF, 1'b1);
+    write(18'h0_1080 + 18'(4 * NUM_INPUTS), 32'hFFFF_FFFF, 1'b1);
+    write(18'h0_2018, 32'hFFFF_FFFF, 1'b1);
+    write(18'h0_4098, 32'hFFFF_FFFF, 1'b1);
+    write(18'h0_4140, 32'hFFFF_FFFF, 1'b1);
+    write(18'h0_4000 + 18'(NUM_CHANNELS * 'h400), 32'hFFFF_FFFF, 1'b1);
+    for (int k = NUM_CHANNELS; k < 8; k++) begin
+      read(18'h2_0000 + 18'(k * 'h4000), data, 1'b1);
+      read(18'h2_3FFC + 18'(k * 'h4000), data, 1'b1);
+    end
+    if (hits < 1000) fail("unmapped walk too short");
+  endtask
+
+  task automatic test_windows();
+    logic [31:0] data;
+    quiet = 1'b0;
+    for (int k = 0; k < NUM_CHANNELS; k++) begin
+      read(18'h2_0000 + 18'(k * 'h4000), data);
+      read(18'h2_3FFC + 18'(k * 'h4000), data);
+      for (int n = 0; n < 8; n++)
+      read(18'h2_0000 + 18'(k * 'h4000) + 18'($urandom_range(0, 4095) * 4), data);
+      write(18'h2_0010 + 18'(k * 'h4000), 32'h1, 1'b1);
+    end
+  endtask
+
+  task automatic test_control_commit();
+    logic [31:0] data;
+    int copy_before;
+    quiet = 1'b0;
+    write(18'h0_1018, 32'h1111_0000);
+    write(18'h0_1004, 32'hFFFF_8001);
+    to_phase(3);
+    write(18'h0_0008, 32'h1);
+    read_expect(18'h0_0008, 32'h1);
+    // refused while pending
+    write(18'h0_1018, 32'h2222_0000, 1'b1);
+    read_expect(18'h0_1004, 32'hFFFF_8001);
+    // a write completing in the copy clock lands in the shadow after the copy
+    to_phase(14);
+    copy_before = n_copy[0];
+    write(18'h0_1018, 32'h3333_0000);
+    if (n_copy[0] != copy_before + 1) fail("control bank did not copy at the boundary");
+    if (ctrl_active.mon_high !== 32'h1111_0000) fail("copy took the write of the copy clock");
+    if (ctrl_active.pll_kp !== -16'sd32767) fail("control copy lost a field");
+    read_expect(18'h0_1018, 32'h3333_0000);
+    read_expect(18'h0_0008, 32'h0);
+    write(18'h0_0008, 32'h1);
+    idle(20);
+    if (ctrl_active.mon_high !== 32'h3333_0000) fail("second control commit");
+  endtask
+
+  task automatic test_synth_hold();
+    logic [31:0] data;
+    int copy_before;
+    quiet = 1'b0;
+    random_hold = 1'b0;
+    land_percent = 100;
+    // PLL enabled and hold asserted
+    write(18'h0_1000, 32'h1);
+    write(18'h0_0008, 32'h1);
+    idle(20);
+    if (!ctrl_active.pll_enable) fail("pll_enable did not land");
+    hold = 1'b1;
+    write(18'h0_2000, 32'hDEAD_BEEF);
+    write(18'h0_2004, 32'h0000_1234);
+    write(18'h0_2014, 32'h1);
+    write(18'h0_0008, 32'h2);
+    // control commits still land in hold
+    write(18'h0_1014, 32'h0000_0042);
+    write(18'h0_0008, 32'h1);
+    copy_before = n_copy[1];
+    idle(70);
+    if (n_copy[1] != copy_before) fail("synthesizer bank landed in hold");
+    if (ctrl_active.mon_low !== 32'h42) fail("control commit deferred by hold");
+    read_expect(18'h0_0008, 32'h2);
+    write(18'h0_2008, 32'h5, 1'b1);
+    read_expect(18'h0_2014, 32'h1);
+    hold = 1'b0;
+    idle(20);
+    if (n_copy[1] != copy_before + 1) fail("synthesizer bank did not land after hold");
+    if (synth_active.freq !== 48'h1234_DEAD_BEEF) fail("synthesizer word");
+    read_expect(18'h0_2014, 32'h0);
+    if (synth_active.rot_start !== 1'b0) fail("rot_start did not clear in the active bank");
+    // hold without the PLL enabled defers nothing
+    write(18'h0_1000, 32'h0);
+    write(18'h0_0008, 32'h1);
+    idle(20);
+    hold = 1'b1;
+    write(18'h0_2000, 32'h0000_0001);
+    write(18'h0_0008, 32'h2);
+    idle(34);
+    if (synth_active.freq !== 48'h1234_0000_0001) fail("synthesizer held without pll_enable");
+    hold = 1'b0;
+    land_percent = 70;
+  endtask
+
+  task automatic test_channel_commit();
+    logic [31:0] data;
+    int refuse_before;
+    quiet = 1'b0;
+    land_percent = 100;
+    refuse_percent = 0;
+    for (int k = 0; k < NUM_CHANNELS; k++) begin
+      // same ratio: next slot boundary
+      write(18'(chan_base(k) + 'h004), 32'h0_1234 + k);
+      write(18'h0_0008, 32'h100 << k);
+      idle(18);
+      if (chan_active[k].sp_amp !== 18'h0_1234 + k) fail("channel commit without ratio change");
+      // ratio change: only on the land strobe
+      write(18'(chan_base(k) + 'h03C), 32'h0002_0503);
+      write(18'(chan_base(k) + 'h008), 32'h0_0777);
+      write(18'h0_0008, 32'h100 << k);
+      if (!chan_load_req[k]) fail("no load request for a ratio change");
+      read(18'(chan_base(k) + 'h108), data);
+      idle(18);
+      if (chan_active[k].ratio.q !== 5'd5 || chan_active[k].sp_phase !== 18'h777)
+        fail("ratio load");
+      // refused load
+      refuse_percent = 100;
+      write(18'(chan_base(k) + 'h03C), 32'h0000_0201);
+      write(18'h0_0008, 32'h100 << k);
+      refuse_before = n_refuse;
+      idle(18);
+      refuse_percent = 0;
+      if (n_refuse != refuse_before + 1) fail("refuse not seen");
+      if (chan_active[k].ratio.q !== 5'd5) fail("refused load changed the active bank");
+      read(18'(chan_base(k) + 'h100), data);
+      if (!data[2]) fail("ratio_refused not set");
+      write(18'(chan_base(k) + 'h100), 32'h4);
+    end
+    // invalid ratios and absent banks
+    write(18'(chan_base(0) + 'h03C), 32'h0000_0100);
+    write(18'h0_0008, 32'h101, 1'b1);
+    read_expect(18'h0_0008, 32'h0);
+    write(18'(chan_base(0) + 'h03C), 32'h0000_0001);
+    write(18'h0_0008, 32'h100, 1'b1);
+    write(18'(chan_base(0) + 'h03C), 32'h0003_0301);
+    write(18'h0_0008, 32'h100, 1'b1);
+    write(18'(chan_base(0) + 'h03C), 32'h0002_0301);
+    if (NUM_CHANNELS < 6) write(18'h0_0008, 32'h3 | (32'h100 << NUM_CHANNELS), 1'b1);
+    read_expect(18'h0_0008, 32'h0);
+    write(18'h0_0008, 32'h100);
+    idle(18);
+    if (chan_active[0].ratio.align !== 5'd2) fail("valid ratio after refusals");
+    land_percent   = 70;
+    refuse_percent = 20;
+  endtask
+
+  task automatic test_w1c_and_irq();
+    logic [31:0] data;
+    quiet = 1'b1;
+    idle(2);
+    write(18'h0_0010, 32'h1F);
+    write(18'h0_0018, '1);
+    for (int k = 0; k < NUM_CHANNELS; k++) write(18'(chan_base(k) + 'h100), 32'h1F);
+    read_expect(18'h0_0010, 32'h0);
+    if (irq) fail("irq high with every status bit clear");
+    write(18'h0_0014, 32'h1F);
+    write(18'h0_001C, '1);
+    force_pll_events = '{ref_return: 1'b1, default: 1'b0};
+    next_clock();
+    force_pll_events = '0;
+    next_clock();
+    read_expect(18'h0_0010, 32'h4);
+    if (!irq) fail("irq low with an enabled status bit");
+    n_irq_rise++;
+    // clear with an event on the same bit in the clearing clock
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = 18'h0_0010;
+    pwdata = 32'h4;
+    pstrb = 4'hF;
+    next_clock();
+    penable = 1'b1;
+    force_pll_events = '{ref_return: 1'b1, default: 1'b0};
+    next_clock();
+    psel = 1'b0;
+    penable = 1'b0;
+    force_pll_events = '0;
+    read_expect(18'h0_0010, 32'h4);
+    write(18'h0_0010, 32'h4);
+    read_expect(18'h0_0010, 32'h0);
+    if (irq) fail("irq stayed high after the clear");
+    // overrange and channel status
+    force_overrange = NUM_INPUTS'(1) << (NUM_INPUTS - 1);
+    next_clock();
+    force_overrange = '0;
+    next_clock();
+    read_expect(18'h0_0018, 32'(1) << (NUM_INPUTS - 1));
+    write(18'h0_0018, '1);
+    write(18'h0_001C, '0);
+    for (int k = 0; k < NUM_CHANNELS; k++) begin
+      write(18'(chan_base(k) + 'h104), 32'h1);
+      force_chan_events[k] = '{trip: 1'b1, default: 1'b0};
+      next_clock();
+      force_chan_events[k] = '0;
+      next_clock();
+      if (!irq) fail("channel irq");
+      write(18'(chan_base(k) + 'h100), 32'h1F);
+      write(18'(chan_base(k) + 'h104), 32'h0);
+    end
+    write(18'h0_0014, 32'h0);
+    quiet = 1'b0;
+  endtask
+
+  task automatic test_latches();
+    logic [31:0] low;
+    logic [31:0] high;
+    quiet = 1'b0;
+    read(18'h0_0020, low);
+    idle(5);
+    read(18'h0_0024, high);
+    if ({high, low} < TIMESTAMP_BASE) fail("timestamp latch");
+    read(18'h0_0034, low);
+    read(18'h0_0038, high);
+    read(18'h0_0038, high);
+    for (int k = 0; k < NUM_CHANNELS; k++) begin
+      read(18'(chan_base(k) + 'h110), low);
+      idle(3);
+      read(18'(chan_base(k) + 'h114), high);
+    end
+  endtask
+
+  task automatic test_actions();
+    quiet = 1'b0;
+    for (int k = 0; k < NUM_CHANNELS; k++) begin
+      write(18'(chan_base(k) + 'h118), 32'h1);
+      write(18'(chan_base(k) + 'h11C), 32'h3);
+      write(18'(chan_base(k) + 'h11C), 32'h2);
+    end
+  endtask
+
+  task automatic test_reset_mid_transfer();
+    logic [31:0] data;
+    // a write abandoned in its access phase
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = 18'h0_0014;
+    pwdata = 32'h1F;
+    pstrb = 4'hF;
+    next_clock();
+    penable = 1'b1;
+    #2;
+    rst_n = 1'b0;
+    next_clock();
+    psel = 1'b0;
+    penable = 1'b0;
+    idle(2);
+    rst_n = 1'b1;
+    read_expect(18'h0_0014, 32'h0);
+    // a window read abandoned in its wait states
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = 18'h2_0040;
+    next_clock();
+    penable = 1'b1;
+    next_clock();
+    rst_n = 1'b0;
+    psel  = 1'b1;
+    idle(2);
+    psel = 1'b0;
+    penable = 1'b0;
+    // access in the first clock after the release
+    rst_n = 1'b1;
+    write(18'h0_0014, 32'h3);
+    read_expect(18'h0_0014, 32'h3);
+    reset_block(2);
+    read_expect(18'h0_0000, 32'h5542_4C52);
+  endtask
+
+  function automatic logic [31:0] random_data(int addr);
+    logic [31:0] v;
+    v = $urandom;
+    if (addr >= 'h4000 && addr < 'h5800 && (addr % 'h400) == 'h03C && chance(85)) begin
+      v[4:0]   = 5'($urandom_range(1, 31));
+      v[12:8]  = 5'($urandom_range(1, 31));
+      v[20:16] = 5'($urandom_range(0, v[12:8] - 1));
+    end
+    return v;
+  endfunction
+
+  task automatic test_random(int transfers);
+    logic [31:0] data;
+    logic [17:0] addr;
+    logic [3:0] strb;
+    bit err;
+    int pick;
+    quiet = 1'b0;
+    random_hold = 1'b1;
+    land_percent = 60;
+    refuse_percent = 20;
+    event_percent = 5;
+    for (int n = 0; n < transfers; n++) begin
+      pick = $urandom_range(0, 99);
+      if (pick < 60) begin
+        addr = 18'(map_q[$urandom_range(0, map_q.size()-1)].addr);
+      end else if (pick < 75) begin
+        addr = 18'h0_0008;
+      end else if (pick < 85) begin
+        addr = 18'(chan_base($urandom_range(0, NUM_CHANNELS - 1)) + 'h03C);
+      end else if (pick < 92) begin
+        addr = 18'($urandom_range(0, 'h1FFFF));
+      end else begin
+        addr = 18'h2_0000 + 18'($urandom_range(0, 'h1FFFF));
+      end
+      addr[1:0] = 2'($urandom);
+      strb = chance(90) ? 4'hF : 4'($urandom);
+      if (addr[17:2] == 16'h0002 && chance(80)) begin
+        data = '0;
+        data[0] = chance(40);
+        data[1] = chance(40);
+        for (int k = 0; k < 6; k++) data[8+k] = chance(k < NUM_CHANNELS ? 40 : 3);
+        apb(1'b1, addr, data, strb, data, err);
+      end else begin
+        apb(chance(50), addr, random_data(32'(addr) & ~3), strb, data, err);
+      end
+      if (chance(30)) idle($urandom_range(0, 20));
+    end
+    random_hold = 1'b0;
+    hold = 1'b0;
+    idle(40);
+  endtask
+
+  // SEQUENCE
+  initial begin
+    errors = 0;
+    quiet = 1'b1;
+    random_hold = 1'b0;
+    land_percent = 70;
+    refuse_percent = 20;
+    event_percent = 5;
+    hold = 1'b0;
+    force_pll_events = '0;
+    force_overrange = '0;
+    for (int k = 0; k < NUM_CHANNELS; k++) begin
+      force_chan_events[k] = '0;
+      window_pending[k] = 1'b0;
+      window_stage[k] = 1'b0;
+    end
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    pprot = '0;
+    cyc = -1;
+    build_map();
+    model_reset();
+
+    // reset asserted before the first edge, with an access phase on the bus
+    rst_n = 1'b1;
+    #1;
+    rst_n = 1'b0;
+    psel = 1'b1;
+    penable = 1'b1;
+    pwrite = 1'b1;
+    paddr = 18'h0_0014;
+    pwdata = '1;
+    pstrb = 4'hF;
+    idle(4);
+    psel = 1'b0;
+    penable = 1'b0;
+    rst_n = 1'b1;
+
+    $display("map: %0d registers, %0d channels", map_q.size(), NUM_CHANNELS);
+    test_reset_values();
+    test_access_types();
+    test_unmapped();
+    test_windows();
+    test_control_commit();
+    test_synth_hold();
+    test_channel_commit();
+    test_w1c_and_irq();
+    test_latches();
+    test_actions();
+    test_reset_mid_transfer();
+    test_random(RANDOM_TRANSFERS);
+
+    // the run must have reached every case it claims to check
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (n_copy[b] < 2) fail($sformatf("bank %0d copied only %0d times", b, n_copy[b]));
+    end
+    if (n_refused_write == 0) fail("no refused shadow write");
+    if (n_write_in_copy == 0) fail("no shadow write in a copy clock");
+    if (n_refuse == 0) fail("no refused ratio load");
+    if (n_commit_error == 0) fail("no COMMIT error");
+    if (n_window_read == 0) fail("no window read");
+    if (n_w1c_event == 0) fail("no clear meeting an event");
+    if (n_unmapped == 0 || n_partial == 0 || n_ro_write == 0) fail("error responses not reached");
+    if (n_deferred == 0) fail("no deferred synthesizer commit");
+    $display("copies %0d %0d, refused writes %0d, writes in copy clock %0d, refused loads %0d",
+             n_copy[0], n_copy[1], n_refused_write, n_write_in_copy, n_refuse);
+    $display("commit errors %0d, window reads %0d, clears meeting events %0d, unmapped %0d",
+             n_commit_error, n_window_read, n_w1c_event, n_unmapped);
+    $display("clocks %0d, errors %0d", cyc, errors);
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,388 @@
+// Channel bank and local registers of one channel
+module ub_regfile_bank_chan
+  import ub_pkg::*;
+  import ub_reg_pkg::*;
+(
+  input  logic                clk_i,
+  input  logic                rst_ni,
+  input  logic         [ 7:0] word_i,         // word offset in the channel
+  input  logic                write_i,        // accepted full-word write
+  input  logic                read_i,         // completing read without error
+  input  logic         [31:0] wdata_i,
+  output logic         [31:0] rdata_o,
+  output logic                hit_o,
+  output logic                read_only_o,
+  output logic                writable_o,     // low for a bank word while the bank is pending
+  output logic                ratio_valid_o,  // shadow ratio may be committed
+  input  logic                request_i,
+  input  logic                slot_last_i,
+  input  logic                land_i,
+  input  logic                refuse_i,
+  output chan_bank_t          active_o,
+  output chan_bank_t          shadow_o,
+  output logic                pending_o,
+  output logic                commit_o,
+  output logic                load_req_o,
+  input  chan_status_t        status_i,
+  input  chan_events_t        events_i,
+  output chan_cmd_t           cmd_o,
+  output logic                irq_o
+);
+
+`include "ub_assert.svh"
+
+  localparam chan_bank_t BANK_RESET = chan_bank_reset();
+  localparam logic [7:0] CAV_TAP_WORD = REG_CAV_TAP[9:2];
+  localparam logic [7:0] FWD_TAP_WORD = REG_FWD_TAP[9:2];
+  localparam int unsigned TAP_WORD_STRIDE = 32'(TAP_STRIDE[11:2]);
+  localparam int unsigned TAP_IM_WORD = 32'(TAP_IM_OFFSET[11:2]);
+
+  chan_bank_t                   shadow;
+  chan_bank_t                   shadow_next;
+  chan_bank_t                   active;
+  logic                         bank_space;
+  logic                         local_space;
+  logic                         bank_hit;
+  logic                         bank_writable;
+  logic       [           31:0] bank_rdata;
+  logic                         local_hit;
+  logic                         local_read_only;
+  logic       [           31:0] local_rdata;
+  logic                         ratio_change;
+  logic                         boundary;
+  logic       [CH_STATUS_W-1:0] status_q;
+  logic       [CH_STATUS_W-1:0] status_d;
+  logic       [CH_STATUS_W-1:0] status_event;
+  logic       [CH_STATUS_W-1:0] status_clear;
+  logic       [CH_STATUS_W-1:0] irq_enable_q;
+  logic       [CH_STATUS_W-1:0] irq_enable_d;
+  logic       [           31:0] trip_time_hi_q;
+  logic       [           31:0] trip_time_hi_d;
+  chan_cmd_t                    cmd_q;
+  chan_cmd_t                    cmd_d;
+
+  assign bank_space  = word_i[7:6] == 2'd0;
+  assign local_space = word_i[7:6] == 2'd1;
+
+  // BANK DECODE
+  always_comb begin
+    shadow_next = shadow;
+    bank_rdata  = '0;
+    bank_hit    = 1'b1;
+    unique case (word_i)
+      REG_CH_CTRL[9:2]: begin
+        bank_rdata[CH_CTRL_MODE] = shadow.mode;
+        shadow_next.mode         = loop_mode_e'(wdata_i[CH_CTRL_MODE]);
+      end
+      REG_SP_AMP[9:2]: begin
+        bank_rdata         = 32'(shadow.sp_amp);
+        shadow_next.sp_amp = wdata_i[AMP_W-1:0];
+      end
+      REG_SP_PHASE[9:2]: begin
+        bank_rdata           = 32'(shadow.sp_phase);
+        shadow_next.sp_phase = wdata_i[PHASE_W-1:0];
+      end
+      REG_RAMP_AMP_STEP[9:2]: begin
+        bank_rdata                = 32'(shadow.ramp_amp_step);
+        shadow_next.ramp_amp_step = wdata_i[AMP_W-1:0];
+      end
+      REG_RAMP_PHASE_STEP[9:2]: begin
+        bank_rdata                  = 32'(shadow.ramp_phase_step);
+        shadow_next.ramp_phase_step = wdata_i[PHASE_W-1:0];
+      end
+      REG_KP_RE[9:2]: begin
+        bank_rdata        = 32'(shadow.kp_re);
+        shadow_next.kp_re = wdata_i[GAIN_W-1:0];
+      end
+      REG_KP_IM[9:2]: begin
+        bank_rdata        = 32'(shadow.kp_im);
+        shadow_next.kp_im = wdata_i[GAIN_W-1:0];
+      end
+      REG_KI_RE[9:2]: begin
+        bank_rdata        = 32'(shadow.ki_re);
+        shadow_next.ki_re = wdata_i[GAIN_W-1:0];
+      end
+      REG_KI_IM[9:2]: begin
+        bank_rdata        = 32'(shadow.ki_im);
+        shadow_next.ki_im = wdata_i[GAIN_W-1:0];
+      end
+      REG_AP_KP_AMP[9:2]: begin
+        bank_rdata            = 32'(shadow.ap_kp_amp);
+        shadow_next.ap_kp_amp = wdata_i[GAIN_W-1:0];
+      end
+      REG_AP_KP_PHASE[9:2]: begin
+        bank_rdata              = 32'(shadow.ap_kp_phase);
+        shadow_next.ap_kp_phase = wdata_i[GAIN_W-1:0];
+      end
+      REG_AP_KI_AMP[9:2]: begin
+        bank_rdata            = 32'(shadow.ap_ki_amp);
+        shadow_next.ap_ki_amp = wdata_i[GAIN_W-1:0];
+      end
+      REG_AP_KI_PHASE[9:2]: begin
+        bank_rdata              = 32'(shadow.ap_ki_phase);
+        shadow_next.ap_ki_phase = wdata_i[GAIN_W-1:0];
+      end
+      REG_INT_LIMIT[9:2]: begin
+        bank_rdata            = 32'(shadow.int_limit);
+        shadow_next.int_limit = wdata_i[IQ_W-2:0];
+      end
+      REG_OUT_LIMIT[9:2]: begin
+        bank_rdata            = 32'(shadow.out_limit);
+        shadow_next.out_limit = wdata_i[IQ_W-2:0];
+      end
+      REG_RATIO[9:2]: begin
+        bank_rdata[RATIO_P_LSB+:RATIO_W]     = shadow.ratio.p;
+        bank_rdata[RATIO_Q_LSB+:RATIO_W]     = shadow.ratio.q;
+        bank_rdata[RATIO_ALIGN_LSB+:RATIO_W] = shadow.ratio.align;
+        shadow_next.ratio.p                  = wdata_i[RATIO_P_LSB+:RATIO_W];
+        shadow_next.ratio.q                  = wdata_i[RATIO_Q_LSB+:RATIO_W];
+        shadow_next.ratio.align              = wdata_i[RATIO_ALIGN_LSB+:RATIO_W];
+      end
+      REG_COLLAPSE_THRESHOLD[9:2]: begin
+        bank_rdata                     = 32'(shadow.collapse_threshold);
+        shadow_next.collapse_threshold = wdata_i[AMP_W-1:0];
+      end
+      REG_COLLAPSE_FRAMES[9:2]: begin
+        bank_rdata                  = 32'(shadow.collapse_frames);
+        shadow_next.collapse_frames = wdata_i[15:0];
+      end
+      REG_FWD_THRESHOLD[9:2]: begin
+        bank_rdata                = 32'(shadow.fwd_threshold);
+        shadow_next.fwd_threshold = wdata_i[AMP_W-1:0];
+      end
+      REG_FWD_FRAMES[9:2]: begin
+        bank_rdata             = 32'(shadow.fwd_frames);
+        shadow_next.fwd_frames = wdata_i[15:0];
+      end
+      REG_TUNER_CTRL[9:2]: begin
+        bank_rdata[TUNER_ENABLE_BIT]           = shadow.tuner_enable;
+        bank_rdata[TUNER_AVG_LSB+:TUNER_AVG_W] = shadow.tuner_avg_log2;
+        shadow_next.tuner_enable               = wdata_i[TUNER_ENABLE_BIT];
+        shadow_next.tuner_avg_log2             = wdata_i[TUNER_AVG_LSB+:TUNER_AVG_W];
+      end
+      REG_TUNER_SETPOINT[9:2]: begin
+        bank_rdata                 = 32'(shadow.tuner_setpoint);
+        shadow_next.tuner_setpoint = wdata_i[PHASE_W-1:0];
+      end
+      REG_TUNER_DEADBAND[9:2]: begin
+        bank_rdata                 = 32'(shadow.tuner_deadband);
+        shadow_next.tuner_deadband = wdata_i[PHASE_W-1:0];
+      end
+      REG_TUNER_PULSE[9:2]: begin
+        bank_rdata[TUNER_PULSE_W-1:0]                 = shadow.tuner_pulse_width;
+        bank_rdata[TUNER_INTERVAL_LSB+:TUNER_PULSE_W] = shadow.tuner_interval;
+        shadow_next.tuner_pulse_width                 = wdata_i[TUNER_PULSE_W-1:0];
+        shadow_next.tuner_interval                    = wdata_i[TUNER_INTERVAL_LSB+:TUNER_PULSE_W];
+      end
+      REG_TUNER_MIN_AMP[9:2]: begin
+        bank_rdata                = 32'(shadow.tuner_min_amp);
+        shadow_next.tuner_min_amp = wdata_i[AMP_W-1:0];
+      end
+      REG_CAPTURE_CTRL[9:2]: begin
+        bank_rdata[CAPTURE_SOURCE_LSB+:CAPTURE_SOURCE_W] = shadow.capture_source;
+        bank_rdata[CAPTURE_DECIM_LSB+:CAPTURE_DECIM_W] = shadow.capture_decim_log2;
+        bank_rdata[CAPTURE_POST_LSB+:CAPTURE_ADDR_W] = shadow.capture_post_count;
+        shadow_next.capture_source =
+            capture_source_e'(wdata_i[CAPTURE_SOURCE_LSB+:CAPTURE_SOURCE_W]);
+        shadow_next.capture_decim_log2 = wdata_i[CAPTURE_DECIM_LSB+:CAPTURE_DECIM_W];
+        shadow_next.capture_post_count = wdata_i[CAPTURE_POST_LSB+:CAPTURE_ADDR_W];
+      end
+      default: begin
+        bank_hit = 1'b0;
+      end
+    endcase
+
+    // compensator taps
+    for (int t = 0; t < NUM_TAPS; t++) begin
+      if (word_i == CAV_TAP_WORD + 8'(t * TAP_WORD_STRIDE)) begin
+        bank_hit                   = 1'b1;
+        bank_rdata                 = 32'(shadow.cav_taps[t].re);
+        shadow_next.cav_taps[t].re = wdata_i[TAP_W-1:0];
+      end
+      if (word_i == CAV_TAP_WORD + 8'(t * TAP_WORD_STRIDE + TAP_IM_WORD)) begin
+        bank_hit                   = 1'b1;
+        bank_rdata                 = 32'(shadow.cav_taps[t].im);
+        shadow_next.cav_taps[t].im = wdata_i[TAP_W-1:0];
+      end
+      if (word_i == FWD_TAP_WORD + 8'(t * TAP_WORD_STRIDE)) begin
+        bank_hit                   = 1'b1;
+        bank_rdata                 = 32'(shadow.fwd_taps[t].re);
+        shadow_next.fwd_taps[t].re = wdata_i[TAP_W-1:0];
+      end
+      if (word_i == FWD_TAP_WORD + 8'(t * TAP_WORD_STRIDE + TAP_IM_WORD)) begin
+        bank_hit                   = 1'b1;
+        bank_rdata                 = 32'(shadow.fwd_taps[t].im);
+        shadow_next.fwd_taps[t].im = wdata_i[TAP_W-1:0];
+      end
+    end
+
+    bank_hit = bank_hit & bank_space;
+  end
+
+  // LOCAL DECODE
+  always_comb begin
+    local_rdata     = '0;
+    local_hit       = 1'b1;
+    local_read_only = 1'b1;
+    unique case (word_i)
+      REG_CH_STATUS[9:2]: begin
+        local_rdata[CH_STATUS_W-1:0] = status_q;
+        local_read_only              = 1'b0;
+      end
+      REG_CH_IRQ_ENABLE[9:2]: begin
+        local_rdata[CH_STATUS_W-1:0] = irq_enable_q;
+        local_read_only              = 1'b0;
+      end
+      REG_CH_STATE[9:2]: begin
+        local_rdata[CH_STATE_TRIPPED]        = status_i.tripped;
+        local_rdata[CH_STATE_ESTABLISHED]    = status_i.established;
+        local_rdata[CH_STATE_MODE]           = active.mode;
+        local_rdata[CH_STATE_CAPTURE_FROZEN] = status_i.capture_frozen;
+        local_rdata[CH_STATE_TUNER_MOVING]   = status_i.tuner_moving;
+        local_rdata[CH_STATE_RATIO_PENDING]  = load_req_o;
+      end
+      REG_TRIP_CAUSE[9:2]: begin
+        local_rdata[TRIP_CAUSE_FIRST_LSB+:TRIP_CAUSE_W] = status_i.first_cause;
+        local_rdata[TRIP_CAUSE_ALL_LSB+:TRIP_CAUSE_W]   = status_i.causes;
+      end
+      REG_TRIP_TIME_LO[9:2]: begin
+        local_rdata = status_i.trip_time[31:0];
+      end
+      REG_TRIP_TIME_HI[9:2]: begin
+        local_rdata = trip_time_hi_q;
+      end
+      REG_REARM[9:2], REG_CAPTURE_CMD[9:2]: begin
+        local_read_only = 1'b0;
+      end
+      REG_CAPTURE_POINTER[9:2]: begin
+        local_rdata[CAPTURE_ADDR_W-1:0] = status_i.capture_pointer;
+      end
+      REG_TUNER_STEPS[9:2]: begin
+        local_rdata = status_i.tuner_steps;
+      end
+      REG_CAV_AMP[9:2]: begin
+        local_rdata = 32'(status_i.cavity.amp);
+      end
+      REG_CAV_PHASE[9:2]: begin
+        local_rdata = 32'(status_i.cavity.phase);
+      end
+      REG_FWD_AMP[9:2]: begin
+        local_rdata = 32'(status_i.forward.amp);
+      end
+      REG_FWD_PHASE[9:2]: begin
+        local_rdata = 32'(status_i.forward.phase);
+      end
+      REG_DRIVE_I[9:2]: begin
+        local_rdata = 32'(status_i.drive.i);
+      end
+      REG_DRIVE_Q[9:2]: begin
+        local_rdata = 32'(status_i.drive.q);
+      end
+      default: begin
+        local_hit = 1'b0;
+      end
+    endcase
+  end
+
+  assign hit_o = bank_hit | local_hit;
+  assign read_only_o = local_space & local_read_only;
+  assign writable_o = ~bank_space | bank_writable;
+  assign rdata_o = local_space ? local_rdata : bank_rdata;
+
+  // COMMIT ROUTING
+  assign ratio_valid_o = (shadow.ratio.p != '0) && (shadow.ratio.q != '0)
+                         && (shadow.ratio.align < shadow.ratio.q);
+  assign ratio_change = shadow.ratio != active.ratio;
+  assign load_req_o = pending_o & ratio_change;
+  assign boundary = ratio_change ? land_i : slot_last_i;
+
+  ub_regfile_bank #(
+    .WIDTH      ($bits(chan_bank_t)),
+    .RESET_VALUE(BANK_RESET)
+  ) u_bank (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .write_i     (write_i & bank_hit),
+    .write_data_i(shadow_next),
+    .request_i   (request_i),
+    .boundary_i  (boundary),
+    .refuse_i    (refuse_i & ratio_change),
+    .shadow_o    (shadow),
+    .active_o    (active),
+    .pending_o   (pending_o),
+    .copy_o      (),
+    .writable_o  (bank_writable),
+    .commit_o    (commit_o)
+  );
+
+  assign active_o                               = active;
+  assign shadow_o                               = shadow;
+
+  // STATUS AND ACTIONS
+
+  assign status_event[CH_STATUS_TRIP]           = events_i.trip;
+  assign status_event[CH_STATUS_REARM_REFUSED]  = events_i.rearm_refused;
+  assign status_event[CH_STATUS_RATIO_REFUSED]  = events_i.ratio_refused | refuse_i;
+  assign status_event[CH_STATUS_CAPTURE_FROZEN] = events_i.capture_frozen;
+  assign status_event[CH_STATUS_TUNER_LIMIT]    = events_i.tuner_limit;
+
+  always_comb begin
+    status_clear   = '0;
+    irq_enable_d   = irq_enable_q;
+    trip_time_hi_d = trip_time_hi_q;
+    cmd_d          = '0;
+    if (write_i) begin
+      unique case (word_i)
+        REG_CH_STATUS[9:2]: begin
+          status_clear = wdata_i[CH_STATUS_W-1:0];
+        end
+        REG_CH_IRQ_ENABLE[9:2]: begin
+          irq_enable_d = wdata_i[CH_STATUS_W-1:0];
+        end
+        REG_REARM[9:2]: begin
+          cmd_d.rearm = wdata_i[REARM_BIT];
+        end
+        REG_CAPTURE_CMD[9:2]: begin
+          cmd_d.capture_trigger = wdata_i[CAPTURE_CMD_TRIGGER];
+          cmd_d.capture_rearm   = wdata_i[CAPTURE_CMD_REARM];
+        end
+        default: begin
+        end
+      endcase
+    end
+    if (read_i && word_i == REG_TRIP_TIME_LO[9:2]) begin
+      trip_time_hi_d = status_i.trip_time[63:32];
+    end
+  end
+
+  // An event in the clock of the clearing write wins
+  assign status_d = (status_q & ~status_clear) | status_event;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      status_q       <= '0;
+      irq_enable_q   <= '0;
+      trip_time_hi_q <= '0;
+      cmd_q          <= '0;
+    end else begin
+      status_q       <= status_d;
+      irq_enable_q   <= irq_enable_d;
+      trip_time_hi_q <= trip_time_hi_d;
+      cmd_q          <= cmd_d;
+    end
+  end
+
+  assign cmd_o = cmd_q;
+  // Next-state values, so the registered OR follows the visible status bits
+  assign irq_o = |(status_d & irq_enable_d);
+
+  // ASSERTIONS
+  `UB_ASSERT(a_write_is_mapped, write_i |-> hit_o && (!read_only_o))
+  `UB_ASSERT(a_land_only_for_load, land_i |-> load_req_o)
+  `UB_ASSERT(a_refuse_only_for_load, refuse_i |-> load_req_o)
+  `UB_ASSERT(a_land_or_refuse, !(land_i && refuse_i))
+  `UB_ASSERT(a_active_ratio_valid, (active.ratio.p != '0) && (active.ratio.q != '0))
+  `UB_COVER(c_ratio_load, land_i)
+  `UB_COVER(c_ratio_refused, refuse_i)
+
+endmodule
