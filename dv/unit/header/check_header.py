@@ -1,0 +1,490 @@
+#!/usr/bin/env python3
+
+import argparse
+import os
+import re
+import subprocess
+import sys
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", ".."))
+
+SIZED = re.compile(r"^(\d+)?'([hdbo])([0-9a-fA-F_xz]+)$")
+LOCALPARAM = re.compile(r"^\s*localparam\s+(?:int\s+unsigned|int|logic(?:\s*\[[^\]]+\])?)\s+"
+                        r"(\w+)\s*=\s*([^;]+);")
+ENUM_ITEM = re.compile(r"^\s*(CAUSE_\w+)\s*=\s*([^,\s]+)\s*,?")
+DEFINE = re.compile(r"^#define\s+(\w+)(\((\w)\))?\s+(.+?)\s*$")
+
+ARG_RANGE = {"k": 6, "t": 3, "i": 13}
+
+
+class Failure(Exception):
+    pass
+
+
+def literal(text, known):
+    text = text.strip().split("//")[0].strip()
+    match = SIZED.match(text)
+    if match:
+        base = {"h": 16, "d": 10, "b": 2, "o": 8}[match.group(2)]
+        return int(match.group(3).replace("_", ""), base)
+    if re.fullmatch(r"\d+", text):
+        return int(text)
+    # small integer expressions of earlier parameters
+    if re.fullmatch(r"[\w\s+\-*()]+", text):
+        names = re.findall(r"[A-Za-z_]\w*", text)
+        if all(n in known for n in names):
+            return eval(text, {"__builtins__": {}}, dict(known))
+    return None
+
+
+def parse_package(path, strict):
+    values = {}
+    unparsed = []
+    in_function = False
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            stripped = line.strip()
+            if stripped.startswith("function"):
+                in_function = True
+            if in_function:
+                if stripped.startswith("endfunction"):
+                    in_function = False
+                continue
+            if "localparam" in stripped:
+                match = LOCALPARAM.match(line)
+                value = literal(match.group(2), values) if match else None
+                if value is None:
+                    unparsed.append(f"{path}:{number}: {stripped}")
+                    continue
+                values[match.group(1)] = value
+                continue
+            match = ENUM_ITEM.match(line)
+            if match:
+                value = literal(match.group(2), values)
+                if value is not None:
+                    values[match.group(1)] = value
+    if strict and unparsed:
+        raise Failure("unparsed package lines:\n  " + "\n  ".join(unparsed))
+    return values
+
+
+class Tracker:
+    """Parameter lookup that records which names were used."""
+
+    def __init__(self, values, label):
+        self.values = values
+        self.label = label
+        self.used = set()
+
+    def __getitem__(self, name):
+        if name not in self.values:
+            raise Failure(f"{self.label} has no parameter {name}")
+        self.used.add(name)
+        return self.values[name]
+
+
+def parse_header(path):
+    macros = []
+    with open(path) as handle:
+        text = handle.read()
+    text = re.sub(r"/\*.*?\*/", "", text, flags=re.S)
+    for number, line in enumerate(text.splitlines(), 1):
+        line = line.strip()
+        if not line or line in ("#endif",) or line.startswith("#ifndef"):
+            continue
+        if re.fullmatch(r"#define\s+UB_LLRF_REGS_H", line):
+            continue
+        match = DEFINE.match(line)
+        if not match:
+            raise Failure(f"{path}:{number}: unparsed line: {line}")
+        macros.append((match.group(1), match.group(3)))
+    return macros
+
+
+# The header is compiled and every macro printed, so the values are the ones a C compiler sees
+def evaluate_header(path, macros, build, compiler):
+    names = []
+    lines = ["#include <stdio.h>", f'#include "{path}"', "int main(void) {"]
+    for name, arg in macros:
+        uses = [f"{name}({n})" for n in range(ARG_RANGE[arg])] if arg else [name]
+        for use in uses:
+            names.append(use)
+            lines.append(f'  printf("%s %lu\\n", "{use}", (unsigned long)({use}));')
+    lines += ["  return 0;", "}"]
+    source = os.path.join(build, "print_regs.c")
+    program = os.path.join(build, "print_regs")
+    with open(source, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    subprocess.run([compiler, "-std=c99", "-Wall", "-Wextra", "-Werror", "-pedantic", "-O0",
+                    "-o", program, source], check=True)
+    output = subprocess.run([program], check=True, capture_output=True, text=True).stdout
+    values = {}
+    for line in output.splitlines():
+        name, value = line.rsplit(" ", 1)
+        values[name] = int(value)
+    if set(values) != set(names):
+        raise Failure("the header program did not print every macro")
+    return values
+
+
+def bit(n):
+    return 1 << n
+
+
+def field(lsb, width):
+    return ((1 << width) - 1) << lsb
+
+
+def expected_values(reg, base):
+    """Header value of every macro, derived from the packages."""
+    e = {}
+    max_channels = base["MAX_CHANNELS"]
+    max_inputs = base["MAX_INPUTS"]
+    word = reg["DATA_W"] // 8
+
+    e["UB_ID_VALUE"] = reg["ID_VALUE"]
+    e["UB_REVISION"] = reg["REVISION"]
+    e["UB_CAPTURE_WAIT_STATES"] = reg["CAPTURE_WAIT_STATES"]
+    e["UB_CAPTURE_WORDS"] = base["CAPTURE_DEPTH"]
+
+    e["UB_GLOBAL_BASE"] = reg["GLOBAL_BASE"]
+    e["UB_CTRL_BASE"] = reg["CTRL_BANK_BASE"]
+    e["UB_SYNTH_BASE"] = reg["SYNTH_BANK_BASE"]
+    e["UB_CHAN_STRIDE"] = reg["CHAN_STRIDE"]
+    e["UB_CHAN_LOCAL"] = reg["CHAN_LOCAL_BASE"]
+    e["UB_CAPTURE_STRIDE"] = reg["CAPTURE_STRIDE"]
+    for k in range(ARG_RANGE["k"]):
+        e[f"UB_CHAN_BASE({k})"] = reg["CHAN_BASE"] + k * reg["CHAN_STRIDE"]
+        e[f"UB_CAPTURE_BASE({k})"] = reg["CAPTURE_BASE"] + k * reg["CAPTURE_STRIDE"]
+        e[f"UB_COMMIT_CHAN({k})"] = bit(reg["COMMIT_CHAN_BIT"] + k)
+
+    # register offsets share their names with the package
+    grouped = {"REG_REF_TAP", "REG_FE_TRIM", "REG_CAV_TAP", "REG_FWD_TAP"}
+    for name in reg.values:
+        if name.startswith("REG_") and name not in grouped:
+            e["UB_" + name] = reg[name]
+    for tap in ("REF_TAP", "CAV_TAP", "FWD_TAP"):
+        for t in range(ARG_RANGE["t"]):
+            start = reg["REG_" + tap] + t * reg["TAP_STRIDE"]
+            e[f"UB_REG_{tap}_RE({t})"] = start
+            e[f"UB_REG_{tap}_IM({t})"] = start + reg["TAP_IM_OFFSET"]
+    for i in range(ARG_RANGE["i"]):
+        e[f"UB_REG_FE_TRIM({i})"] = reg["REG_FE_TRIM"] + word * i
+
+    e["UB_BUILD_CHANNELS_SHIFT"] = reg["BUILD_CHANNELS_LSB"]
+    e["UB_BUILD_CHANNELS_MASK"] = field(reg["BUILD_CHANNELS_LSB"], reg["BUILD_COUNT_W"])
+    e["UB_BUILD_INPUTS_SHIFT"] = reg["BUILD_INPUTS_LSB"]
+    e["UB_BUILD_INPUTS_MASK"] = field(reg["BUILD_INPUTS_LSB"], reg["BUILD_COUNT_W"])
+    e["UB_BUILD_REVISION_SHIFT"] = reg["BUILD_REVISION_LSB"]
+    e["UB_BUILD_REVISION_MASK"] = field(reg["BUILD_REVISION_LSB"],
+                                        reg["DATA_W"] - reg["BUILD_REVISION_LSB"])
+
+    e["UB_COMMIT_CTRL"] = bit(reg["COMMIT_CTRL_BIT"])
+    e["UB_COMMIT_SYNTH"] = bit(reg["COMMIT_SYNTH_BIT"])
+
+    for name in ("PLL_UNLOCK", "REF_LOSS", "REF_RETURN", "ROT_DONE", "ROT_REFUSED"):
+        e["UB_STATUS_" + name] = bit(reg["STATUS_" + name])
+    for name in ("LOCKED", "HOLD", "REF_PRESENT", "ENABLED"):
+        e["UB_PLL_STATE_" + name] = bit(reg["PLL_STATE_" + name])
+    e["UB_ROT_STATE_BUSY"] = bit(reg["ROT_STATE_BUSY"])
+    e["UB_ROT_STATE_REMAINING_SHIFT"] = reg["ROT_REMAINING_LSB"]
+    e["UB_ROT_STATE_REMAINING_MASK"] = field(reg["ROT_REMAINING_LSB"], reg["ROT_REMAINING_W"])
+
+    e["UB_CTRL_PLL_ENABLE"] = bit(reg["CTRL_PLL_ENABLE"])
+    e["UB_FE_TRIM_OFFSET_SHIFT"] = 0
+    e["UB_FE_TRIM_OFFSET_MASK"] = field(0, reg["FE_OFFSET_W"])
+    e["UB_FE_TRIM_GAIN_SHIFT"] = reg["FE_GAIN_LSB"]
+    e["UB_FE_TRIM_GAIN_MASK"] = field(reg["FE_GAIN_LSB"], reg["FE_GAIN_W"])
+
+    e["UB_FREQ_HI_MASK"] = field(0, base["ACC_W"] - reg["DATA_W"])
+    e["UB_ROT_START"] = bit(reg["ROT_START_BIT"])
+
+    e["UB_CH_CTRL_MODE"] = bit(reg["CH_CTRL_MODE"])
+    for name in ("P", "Q", "ALIGN"):
+        e[f"UB_RATIO_{name}_SHIFT"] = reg[f"RATIO_{name}_LSB"]
+        e[f"UB_RATIO_{name}_MASK"] = field(reg[f"RATIO_{name}_LSB"], base["RATIO_W"])
+    e["UB_TUNER_CTRL_ENABLE"] = bit(reg["TUNER_ENABLE_BIT"])
+    e["UB_TUNER_CTRL_AVG_SHIFT"] = reg["TUNER_AVG_LSB"]
+    e["UB_TUNER_CTRL_AVG_MASK"] = field(reg["TUNER_AVG_LSB"], reg["TUNER_AVG_W"])
+    e["UB_TUNER_PULSE_WIDTH_SHIFT"] = 0
+    e["UB_TUNER_PULSE_WIDTH_MASK"] = field(0, reg["TUNER_PULSE_W"])
+    e["UB_TUNER_PULSE_INTERVAL_SHIFT"] = reg["TUNER_INTERVAL_LSB"]
+    e["UB_TUNER_PULSE_INTERVAL_MASK"] = field(reg["TUNER_INTERVAL_LSB"], reg["TUNER_PULSE_W"])
+    e["UB_CAPTURE_CTRL_SOURCE_SHIFT"] = reg["CAPTURE_SOURCE_LSB"]
+    e["UB_CAPTURE_CTRL_SOURCE_MASK"] = field(reg["CAPTURE_SOURCE_LSB"], reg["CAPTURE_SOURCE_W"])
+    e["UB_CAPTURE_CTRL_DECIM_SHIFT"] = reg["CAPTURE_DECIM_LSB"]
+    e["UB_CAPTURE_CTRL_DECIM_MASK"] = field(reg["CAPTURE_DECIM_LSB"], reg["CAPTURE_DECIM_W"])
+    e["UB_CAPTURE_CTRL_POST_SHIFT"] = reg["CAPTURE_POST_LSB"]
+    e["UB_CAPTURE_CTRL_POST_MASK"] = field(reg["CAPTURE_POST_LSB"], base["CAPTURE_ADDR_W"])
+
+    for name in ("TRIP", "REARM_REFUSED", "RATIO_REFUSED", "CAPTURE_FROZEN", "TUNER_LIMIT"):
+        e["UB_CH_STATUS_" + name] = bit(reg["CH_STATUS_" + name])
+    for name in ("TRIPPED", "ESTABLISHED", "MODE", "CAPTURE_FROZEN", "TUNER_MOVING",
+                 "RATIO_PENDING"):
+        e["UB_CH_STATE_" + name] = bit(reg["CH_STATE_" + name])
+    e["UB_TRIP_CAUSE_FIRST_SHIFT"] = reg["TRIP_CAUSE_FIRST_LSB"]
+    e["UB_TRIP_CAUSE_FIRST_MASK"] = field(reg["TRIP_CAUSE_FIRST_LSB"], reg["TRIP_CAUSE_W"])
+    e["UB_TRIP_CAUSE_ALL_SHIFT"] = reg["TRIP_CAUSE_ALL_LSB"]
+    e["UB_TRIP_CAUSE_ALL_MASK"] = field(reg["TRIP_CAUSE_ALL_LSB"], reg["TRIP_CAUSE_W"])
+    for name in ("INTERLOCK", "COLLAPSE", "FORWARD"):
+        e["UB_TRIP_CAUSE_" + name] = base["CAUSE_" + name]
+    e["UB_REARM"] = bit(reg["REARM_BIT"])
+    e["UB_CAPTURE_CMD_TRIGGER"] = bit(reg["CAPTURE_CMD_TRIGGER"])
+    e["UB_CAPTURE_CMD_REARM"] = bit(reg["CAPTURE_CMD_REARM"])
+    e["UB_CAPTURE_POINTER_MASK"] = field(0, base["CAPTURE_ADDR_W"])
+
+    e["UB_MON_DEBOUNCE_RESET"] = reg["MON_DEBOUNCE_RESET"]
+    e["UB_HOLD_HISTORY_RESET"] = reg["HOLD_HISTORY_RESET"]
+    e["UB_TAP_RE0_RESET"] = reg["TAP_UNITY"]
+    e["UB_FE_TRIM_RESET"] = reg["FE_TRIM_RESET"]
+    e["UB_ROT_INTERVAL_RESET"] = reg["ROT_INTERVAL_RESET"]
+    e["UB_INT_LIMIT_RESET"] = reg["LIMIT_MAX"]
+    e["UB_OUT_LIMIT_RESET"] = reg["LIMIT_MAX"]
+    e["UB_RATIO_RESET"] = reg["RATIO_RESET"]
+    e["UB_FWD_THRESHOLD_RESET"] = reg["FWD_THRESHOLD_RESET"]
+    return e
+
+
+def package_self_checks(reg, base):
+    """Package constants that must agree with each other."""
+    problems = []
+    if reg["FE_TRIM_RESET"] != reg["FE_GAIN_UNITY"] << reg["FE_GAIN_LSB"]:
+        problems.append("FE_TRIM_RESET is not unity gain")
+    if reg["RATIO_RESET"] != (1 << reg["RATIO_P_LSB"]) | (1 << reg["RATIO_Q_LSB"]):
+        problems.append("RATIO_RESET is not 1/1")
+    if reg["STATUS_W"] != 5 or reg["CH_STATUS_W"] != 5:
+        problems.append("status widths differ from their bit lists")
+    if reg["CHAN_LOCAL_BASE"] >= reg["CHAN_STRIDE"]:
+        problems.append("channel local registers outside the channel")
+    for name in ("GLOBAL_BASE", "CTRL_BANK_BASE", "SYNTH_BANK_BASE", "CHAN_BASE", "CAPTURE_BASE"):
+        if reg[name] >= 1 << reg["ADDR_W"]:
+            problems.append(f"{name} beyond the address width")
+    top = reg["CAPTURE_BASE"] + base["MAX_CHANNELS"] * reg["CAPTURE_STRIDE"]
+    if top > 1 << reg["ADDR_W"]:
+        problems.append("capture windows beyond the address width")
+    if reg["COMMIT_CHAN_BIT"] + base["MAX_CHANNELS"] > reg["DATA_W"]:
+        problems.append("commit bits beyond the data width")
+    return problems
+
+
+# SPECIFICATION TABLES
+def list_tables(path):
+    """Yield (title, rows) for every list-table, each row a list of cell strings."""
+    with open(path) as handle:
+        lines = handle.read().splitlines()
+    n = 0
+    while n < len(lines):
+        match = re.match(r"^\.\. list-table::\s*(.*)$", lines[n])
+        if not match:
+            n += 1
+            continue
+        title = match.group(1).strip()
+        rows = []
+        n += 1
+        while n < len(lines) and (lines[n].startswith("   ") or not lines[n].strip()):
+            line = lines[n]
+            if re.match(r"^   \* - ", line):
+                rows.append([line[7:].strip()])
+            elif re.match(r"^     - ", line) and rows:
+                rows[-1].append(line[7:].strip())
+            elif line.startswith("       ") and rows:
+                rows[-1][-1] += " " + line.strip()
+            n += 1
+        yield title, rows
+
+
+def offsets_of(cell):
+    parts = [p.strip() for p in cell.split(",")]
+    result = []
+    for part in parts:
+        match = re.fullmatch(r"0x([0-9A-Fa-f]+)(?:\s*\+\s*(0x[0-9A-Fa-f]+|\d+)\s*([kti]))?", part)
+        if not match:
+            raise Failure(f"unparsed offset: {cell}")
+        result.append((int(match.group(1), 16), int(match.group(2) or "0", 0), match.group(3)))
+    return result
+
+
+def names_of(cell):
+    names = re.findall(r"``(\w+)(\((\w)\))?``", cell)
+    if not names:
+        raise Failure(f"unparsed name: {cell}")
+    return [(n, a or None) for n, _, a in names]
+
+
+def check_spec(path, header):
+    problems = []
+    checked = 0
+    seen = set()
+    resets_used = set()
+    tables = {title: rows for title, rows in list_tables(path)}
+    layouts = {
+        "Global registers (0x00000)": (1, 3),
+        "Control bank (0x01000), type BANK": (1, 2),
+        "Synthesizer bank (0x02000), type BANK": (1, 2),
+        "Channel bank (0x04000 + 0x400 k), type BANK": (1, 2),
+        "Channel local registers (0x04100 + 0x400 k)": (1, None),
+    }
+    for title, (name_column, reset_column) in layouts.items():
+        if title not in tables:
+            raise Failure(f"specification table missing: {title}")
+        rows = tables[title][1:]
+        if not rows:
+            raise Failure(f"specification table empty: {title}")
+        for row in rows:
+            offsets = offsets_of(row[0])
+            names = names_of(row[name_column])
+            if len(offsets) != len(names):
+                raise Failure(f"offsets and names differ in count: {row}")
+            reset = row[reset_column] if reset_column is not None else "0"
+            for (start, step, var), (name, arg) in zip(offsets, names):
+                if arg is not None and arg != var:
+                    raise Failure(f"argument mismatch in {row}")
+                macro = "UB_REG_" + name
+                seen.add(macro)
+                uses = range(ARG_RANGE[arg]) if arg else [None]
+                for use in uses:
+                    key = f"{macro}({use})" if arg else macro
+                    want = start + step * (use or 0)
+                    if key not in header:
+                        problems.append(f"{key} missing from the header")
+                    elif header[key] != want:
+                        problems.append(f"{key} is {header[key]:#x}, specification {want:#x}")
+                    checked += 1
+                problems += check_reset(name, reset, header, resets_used)
+
+    # region table
+    regions = tables.get("Regions")
+    if not regions:
+        raise Failure("specification region table missing")
+    bases = {"global registers": "UB_GLOBAL_BASE", "control bank": "UB_CTRL_BASE",
+             "synthesizer bank": "UB_SYNTH_BASE"}
+    for row in regions[1:]:
+        region = row[2]
+        offsets = offsets_of(row[0])
+        start, step, var = offsets[0]
+        if region in bases:
+            macro = bases[region]
+            if header[macro] != start:
+                problems.append(f"{macro} differs from the specification")
+        elif region.startswith("channel k"):
+            for k in range(ARG_RANGE["k"]):
+                if header[f"UB_CHAN_BASE({k})"] != start + step * k:
+                    problems.append("UB_CHAN_BASE differs from the specification")
+            local = re.search(r"local registers at \+0x([0-9A-Fa-f]+)", region)
+            if not local or header["UB_CHAN_LOCAL"] != int(local.group(1), 16):
+                problems.append("UB_CHAN_LOCAL differs from the specification")
+        elif region.startswith("capture window"):
+            for k in range(ARG_RANGE["k"]):
+                if header[f"UB_CAPTURE_BASE({k})"] != start + step * k:
+                    problems.append("UB_CAPTURE_BASE differs from the specification")
+            words = re.search(r"([\d,]+) words", region)
+            if not words or header["UB_CAPTURE_WORDS"] != int(words.group(1).replace(",", "")):
+                problems.append("UB_CAPTURE_WORDS differs from the specification")
+        else:
+            raise Failure(f"unknown region: {region}")
+        checked += 1
+
+    header_registers = {re.sub(r"\(\d+\)$", "", name) for name in header
+                        if name.startswith("UB_REG_")}
+    for macro in sorted(header_registers - seen):
+        problems.append(f"{macro} is not a register of the specification")
+    resets = {name for name in header if name.endswith("_RESET")}
+    for macro in sorted(resets - resets_used):
+        problems.append(f"{macro} has no non-zero reset in the specification")
+    return problems, checked
+
+
+def check_reset(name, text, header, used):
+    """Compare one reset cell with the header's reset macros."""
+    text = text.strip()
+    problems = []
+    if name in ("BUILD",):
+        return problems
+    if name == "ID":
+        want = int(text, 16)
+        if header["UB_ID_VALUE"] != want:
+            problems.append("UB_ID_VALUE differs from the specification")
+        return problems
+    if re.match(r"^(REF|CAV|FWD)_TAP_(RE|IM)$", name):
+        if name.endswith("_IM"):
+            if text != "0" and not text.startswith("as ``REF_TAP``"):
+                problems.append(f"{name} reset is not zero")
+            return problems
+        if text.startswith("as ``REF_TAP``"):
+            return problems
+        match = re.fullmatch(r"0x([0-9A-Fa-f]+) for t = 0, else 0", text)
+        if not match:
+            raise Failure(f"unparsed reset for {name}: {text}")
+        used.add("UB_TAP_RE0_RESET")
+        if header["UB_TAP_RE0_RESET"] != int(match.group(1), 16):
+            problems.append("UB_TAP_RE0_RESET differs from the specification")
+        return problems
+    if re.fullmatch(r"0x[0-9A-Fa-f]+", text):
+        want = int(text, 16)
+    elif re.fullmatch(r"\d+", text):
+        want = int(text)
+    else:
+        raise Failure(f"unparsed reset for {name}: {text}")
+    macro = f"UB_{name}_RESET"
+    if want == 0:
+        if macro in header:
+            problems.append(f"{macro} defined for a register that resets to zero")
+    elif macro not in header:
+        problems.append(f"{macro} missing for reset {want:#x}")
+    else:
+        used.add(macro)
+        if header[macro] != want:
+            problems.append(f"{macro} is {header[macro]:#x}, specification {want:#x}")
+    return problems
+
+
+def main():
+    parser = argparse.ArgumentParser(
+        description="Compare the C register header with the register package and the specification")
+    parser.add_argument("--header", default=os.path.join(ROOT, "sw", "ub_llrf_regs.h"))
+    parser.add_argument("--package", default=os.path.join(ROOT, "rtl", "ub_reg_pkg.sv"))
+    parser.add_argument("--base-package", default=os.path.join(ROOT, "rtl", "ub_pkg.sv"))
+    parser.add_argument("--spec", default=os.path.join(ROOT, "doc", "interface.rst"))
+    parser.add_argument("--build", default=os.path.join(ROOT, "build", "header"))
+    parser.add_argument("--cc", default=os.environ.get("CC", "cc"))
+    args = parser.parse_args()
+
+    try:
+        os.makedirs(args.build, exist_ok=True)
+        reg = Tracker(parse_package(args.package, strict=True), "ub_reg_pkg")
+        base = Tracker(parse_package(args.base_package, strict=False), "ub_pkg")
+        macros = parse_header(args.header)
+        header = evaluate_header(os.path.abspath(args.header), macros, args.build, args.cc)
+
+        problems = []
+        expected = expected_values(reg, base)
+        for name in sorted(set(header) | set(expected)):
+            if name not in expected:
+                problems.append(f"{name} is in the header but not derived from the package")
+            elif name not in header:
+                problems.append(f"{name} is missing from the header")
+            elif header[name] != expected[name]:
+                problems.append(f"{name} is {header[name]:#x}, package gives {expected[name]:#x}")
+        problems += package_self_checks(reg, base)
+        unused = sorted(set(reg.values) - reg.used)
+        for name in unused:
+            problems.append(f"package parameter {name} is not compared with the header")
+
+        spec_problems, spec_rows = check_spec(args.spec, header)
+        problems += spec_problems
+    except (Failure, subprocess.CalledProcessError, OSError) as error:
+        print(f"header check failed: {error}")
+        return 1
+
+    for problem in problems:
+        print("MISMATCH:", problem)
+    print(f"{len(header)} header values against the package, {spec_rows} against the specification")
+    if problems:
+        print(f"header check failed: {len(problems)} mismatches")
+        return 1
+    print("header check passed")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
