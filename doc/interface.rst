@@ -383,9 +383,9 @@ frames above ``MON_HIGH``. Hold acts only while the PLL is enabled.
   during a re-lock restores the last set from a settled loop, never a transient
   one. With no set saved since the PLL was enabled, entry keeps the current
   integrator and word. Clearing ``CTRL.pll_enable`` discards every saved set.
-- A channel ratio load discards every older set of that channel and recomputes
-  the stored steps for the new ratio. Hold therefore never restores steps that
-  belong to an earlier ratio.
+- A channel ratio load discards every set saved before the load began, for
+  all channels, so that the remaining sets stay consistent. Hold therefore
+  never restores steps that belong to an earlier ratio.
 - From entry until return the integrator, the frequency word, every step, the
   rotator and all ratio state are frozen. Synthesizer-bank commits and
   ratio-changing channel commits stay pending.
@@ -400,7 +400,8 @@ Accumulators
 
 The PLL accumulator ``P`` and the base accumulator ``B`` advance by the applied
 word ``F_j`` per sample in slot j. The global rotator adds its steps to ``B``
-at slot boundaries, so ``B - P`` is the global phase. After reset ``P``, ``B``
+at slot boundaries, so ``B - P`` is the global phase. The word ``F_j`` first
+applies to sample ``32j``, so ``P(32j) = P(32j - 1) + F_j``. After reset ``P``, ``B``
 and the wrap count are zero and ``F`` is zero until the first synthesizer
 commit. ``W`` counts forward wraps of ``B`` minus backward ones, and only
 ``W mod q`` is kept for q = 2 to 31. The applied word must stay below 2^47.

@@ -1,0 +1,168 @@
+// Proof harness: one ratio NCO on the synthesizer at reduced widths, with free stimulus
+module rational_formal
+  import ub_pkg::*;
+  import ub_synth_pkg::*;
+(
+  input logic               clk_i,
+  input logic               rst_ni,
+  input logic               pll_enable_i,
+  input logic [2:0]         hold_history_i,
+  input logic               hold_i,
+  input logic               qualified_i,
+  input logic [5:0]         freq_corr_i,
+  input logic               synth_commit_i,
+  input logic [5:0]         freq_i,
+  input logic [7:0]         rot_step_i,
+  input logic signed [2:0]  rot_count_i,
+  input logic [1:0]         rot_interval_i,
+  input logic               rot_start_i,
+  input logic               chan_commit_i,
+  input ratio_t             ratio_i
+);
+
+  localparam int unsigned W = 8;
+  localparam int unsigned TOP_Q = 7;
+
+  // RESET AT THE START
+  logic started_q = 1'b0;
+
+  always @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  always @(*) begin
+    assume (rst_ni == started_q);
+  end
+
+  // TIMER
+  timing_t timing;
+
+  ub_timer u_timer (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .timing_o(timing)
+  );
+
+  // REGISTER FILE: shadows change only while not pending
+  ctrl_bank_t  ctrl;
+  synth_bank_t synth_shadow_q;
+  logic        synth_pending_q;
+  ratio_t      chan_shadow_q;
+  ratio_t      chan_active_q;
+  logic        chan_pending_q;
+  logic        synth_land;
+  logic [0:0]  chan_land;
+  logic        refuse;
+
+  always_comb begin
+    ctrl              = '0;
+    ctrl.pll_enable   = pll_enable_i;
+    ctrl.hold_history = hold_history_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      synth_shadow_q  <= '0;
+      synth_pending_q <= 1'b0;
+      chan_shadow_q   <= '{p: 5'd1, q: 5'd1, align: 5'd0};
+      chan_active_q   <= '{p: 5'd1, q: 5'd1, align: 5'd0};
+      chan_pending_q  <= 1'b0;
+    end else begin
+      if (synth_land) begin
+        synth_pending_q          <= 1'b0;
+        synth_shadow_q.rot_start <= 1'b0;
+      end else if (!synth_pending_q && synth_commit_i) begin
+        synth_pending_q             <= 1'b1;
+        synth_shadow_q.freq         <= ACC_W'(freq_i);
+        synth_shadow_q.rot_step     <= 32'(rot_step_i);
+        synth_shadow_q.rot_count    <= 16'(rot_count_i);
+        synth_shadow_q.rot_interval <= 16'(rot_interval_i);
+        synth_shadow_q.rot_start    <= rot_start_i;
+      end
+      if (chan_land[0]) begin
+        chan_pending_q <= 1'b0;
+        if (!refuse) begin
+          chan_active_q <= chan_shadow_q;
+        end
+      end else if (chan_pending_q && timing.slot_last && (chan_shadow_q == chan_active_q)) begin
+        chan_pending_q <= 1'b0;
+      end else if (!chan_pending_q && chan_commit_i) begin
+        chan_pending_q <= 1'b1;
+        chan_shadow_q  <= ratio_i;
+      end
+    end
+  end
+
+  // Ratios the register file accepts, within the reduced denominators
+  always @(*) begin
+    assume (ratio_i.p != '0 && ratio_i.p <= 5'(TOP_Q));
+    assume (ratio_i.q != '0 && ratio_i.q <= 5'(TOP_Q));
+    assume (ratio_i.align < ratio_i.q);
+  end
+
+  // DEVICE
+  synth_bus_t   synth_bus;
+  nco_phase_t   phase;
+  sincos_pair_t ref_carrier;
+  sincos_pair_t carrier;
+  logic [ACC_W-1:0] freq_applied;
+  rot_status_t  rot_status;
+  logic         rot_done;
+  logic         rot_refused;
+
+  ub_rational_synth #(
+    .NUM_CHANNELS(1),
+    .PHASE_WIDTH (W),
+    .TOP_Q       (TOP_Q),
+    .STEP_SHIFT  (0)
+  ) u_synth (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .timing_i       (timing),
+    .ctrl_i         (ctrl),
+    .synth_shadow_i (synth_shadow_q),
+    .synth_pending_i(synth_pending_q),
+    .synth_land_o   (synth_land),
+    .chan_load_req_i(chan_pending_q && (chan_shadow_q != chan_active_q)),
+    .chan_land_o    (chan_land),
+    .freq_corr_i    (ACC_W'(freq_corr_i)),
+    .hold_i         (hold_i),
+    .qualified_i    (qualified_i),
+    .ref_carrier_o  (ref_carrier),
+    .synth_bus_o    (synth_bus),
+    .freq_applied_o (freq_applied),
+    .rot_status_o   (rot_status),
+    .rot_done_o     (rot_done),
+    .rot_refused_o  (rot_refused)
+  );
+
+  ub_ratio_nco #(
+    .CHANNEL    (0),
+    .PHASE_WIDTH(W)
+  ) u_nco (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .timing_i      (timing),
+    .synth_bus_i   (synth_bus),
+    .ratio_shadow_i(chan_shadow_q),
+    .refuse_o      (refuse),
+    .carrier_o     (carrier),
+    .phase_o       (phase)
+  );
+
+  // PROPERTY
+  rational_invariant #(
+    .PHASE_WIDTH(W)
+  ) u_invariant (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .synth_bus_i(synth_bus),
+    .phase_i    (phase)
+  );
+
+  // The applied word stays below half a turn, as the host must keep it
+  always @(*) begin
+    assert (freq_applied < ACC_W'(1 << (W - 1)));
+  end
+
+endmodule
