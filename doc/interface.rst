@@ -636,12 +636,12 @@ fields are sign-extended on reads. Unused bits read zero and ignore writes.
    * - 0x020
      - ``TIMESTAMP_LO``
      - RO
-     - counter
+     - 0
      - clock count [31:0], latches [63:32]
    * - 0x024
      - ``TIMESTAMP_HI``
      - RO
-     - counter
+     - 0
      - latched clock count [63:32]
    * - 0x028
      - ``DROPOUT_COUNT``
