@@ -114,7 +114,6 @@ module ub_ctrl_ap
   logic signed [      RAW_W-1:0] amp_raw_q;
   logic        [PHASE_INT_W-1:0] phase_raw_q;
   logic signed [  PRODUCT_W-1:0] amp_increment_q;
-  logic signed [  PRODUCT_W-1:0] amp_increment_hold_q;
   logic signed [  PRODUCT_W-1:0] phase_increment_q;
   logic signed [  PRODUCT_W-1:0] phase_increment_hold_q;
 
@@ -123,7 +122,6 @@ module ub_ctrl_ap
       amp_raw_q              <= '0;
       phase_raw_q            <= '0;
       amp_increment_q        <= '0;
-      amp_increment_hold_q   <= '0;
       phase_increment_q      <= '0;
       phase_increment_hold_q <= '0;
     end else begin
@@ -132,7 +130,6 @@ module ub_ctrl_ap
       phase_raw_q <= PHASE_INT_W'(product_d1_q[KP_PHASE] <<< (FRAC_W - KP_FRAC_W))
                    + phase_integrator_q;
       amp_increment_q <= product_d1_q[KI_AMP];
-      amp_increment_hold_q <= amp_increment_q;
       phase_increment_q <= product_d1_q[KI_PHASE];
       phase_increment_hold_q <= phase_increment_q;
     end
@@ -143,8 +140,6 @@ module ub_ctrl_ap
   logic [AMP_W-1:0] amp_drive;
   logic             above;
   logic             below;
-  logic             above_q;
-  logic             below_q;
   logic [RAW_W-1:0] out_bound;
 
   assign out_bound = RAW_W'({out_limit_i, HALF});
@@ -165,12 +160,8 @@ module ub_ctrl_ap
     if (!rst_ni) begin
       drive_o <= '0;
       valid_o <= 1'b0;
-      above_q <= 1'b0;
-      below_q <= 1'b0;
     end else begin
       valid_o       <= run_q[LATENCY-2];
-      above_q       <= above;
-      below_q       <= below;
       drive_o.phase <= phase_raw_q[FRAC_W+:PHASE_W];
       if (trip_i || tripped_q[LATENCY-2]) begin
         drive_o.amp <= '0;
@@ -181,7 +172,9 @@ module ub_ctrl_ap
   end
 
   // INTEGRATOR UPDATE
+  // The increment is gated in the clamp clock, as in the I/Q loop
   logic signed [PRODUCT_W-1:0] amp_gated;
+  logic signed [PRODUCT_W-1:0] amp_gated_q;
   logic signed [    SUM_W-1:0] amp_sum_q;
   logic signed [    INT_W-1:0] amp_next;
   logic signed [    INT_W-1:0] int_bound;
@@ -189,20 +182,22 @@ module ub_ctrl_ap
   assign int_bound = $signed(INT_W'({int_limit_i, HALF}));
 
   always_comb begin
-    amp_gated = amp_increment_hold_q;
-    if (above_q && !amp_increment_hold_q[PRODUCT_W-1] && amp_increment_hold_q != '0) begin
+    amp_gated = amp_increment_q;
+    if (above && !amp_increment_q[PRODUCT_W-1] && amp_increment_q != '0) begin
       amp_gated = '0;
     end
-    if (below_q && amp_increment_hold_q[PRODUCT_W-1]) begin
+    if (below && amp_increment_q[PRODUCT_W-1]) begin
       amp_gated = '0;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      amp_sum_q <= '0;
+      amp_gated_q <= '0;
+      amp_sum_q   <= '0;
     end else begin
-      amp_sum_q <= SUM_W'(amp_integrator_q) + SUM_W'(amp_gated);
+      amp_gated_q <= amp_gated;
+      amp_sum_q   <= SUM_W'(amp_integrator_q) + SUM_W'(amp_gated_q);
     end
   end
 

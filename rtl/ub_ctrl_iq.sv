@@ -131,21 +131,18 @@ module ub_ctrl_iq
   term_t proportional_q;
   term_t increment_q;
   term_t increment_delay_q;
-  term_t increment_hold_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       proportional_q    <= '0;
       increment_q       <= '0;
       increment_delay_q <= '0;
-      increment_hold_q  <= '0;
     end else begin
       proportional_q.i  <= TERM_W'(product_q[KP_RE_E_RE]) - TERM_W'(product_q[KP_IM_E_IM]);
       proportional_q.q  <= TERM_W'(product_q[KP_RE_E_IM]) + TERM_W'(product_q[KP_IM_E_RE]);
       increment_q.i     <= TERM_W'(product_q[KI_RE_E_RE]) - TERM_W'(product_q[KI_IM_E_IM]);
       increment_q.q     <= TERM_W'(product_q[KI_RE_E_IM]) + TERM_W'(product_q[KI_IM_E_RE]);
       increment_delay_q <= increment_q;
-      increment_hold_q  <= increment_delay_q;
     end
   end
 
@@ -165,8 +162,6 @@ module ub_ctrl_iq
   // OUTPUT CLAMP
   // The integrator and the sum carry half an LSB, so the clamp bounds carry it too
   logic signed [ IQ_W-1:0] drive     [2];
-  logic        [      1:0] above_q;
-  logic        [      1:0] below_q;
   logic        [      1:0] above;
   logic        [      1:0] below;
   logic signed [ IQ_W-1:0] out_limit;
@@ -197,12 +192,8 @@ module ub_ctrl_iq
     if (!rst_ni) begin
       drive_o <= '0;
       valid_o <= 1'b0;
-      above_q <= '0;
-      below_q <= '0;
     end else begin
       valid_o <= run_q[LATENCY-2];
-      above_q <= above;
-      below_q <= below;
       if (trip_i || tripped_q[LATENCY-2]) begin
         drive_o <= '0;
       end else begin
@@ -213,13 +204,16 @@ module ub_ctrl_iq
   end
 
   // INTEGRATOR UPDATE
-  // Anti-windup drops an increment that pushes a clamped component further out
-  logic signed [SUM_W-1:0] sum_q          [2];
-  logic signed [INT_W-1:0] int_bound;
-  logic signed [INT_W-1:0] int_floor;
-  logic signed [INT_W-1:0] integrator_next[2];
-  logic signed [INT_W-1:0] integrator_load[2];
-  logic signed [ IQ_W-1:0] int_limit;
+  // Anti-windup drops an increment that pushes a clamped component further out.
+  // The increment is gated in the clamp clock, so the integrator add starts
+  // from a register.
+  logic signed [TERM_W-1:0] gated_q        [2];
+  logic signed [ SUM_W-1:0] sum_q          [2];
+  logic signed [ INT_W-1:0] int_bound;
+  logic signed [ INT_W-1:0] int_floor;
+  logic signed [ INT_W-1:0] integrator_next[2];
+  logic signed [ INT_W-1:0] integrator_load[2];
+  logic signed [  IQ_W-1:0] int_limit;
 
   assign int_limit = $signed({1'b0, int_limit_i});
   assign int_bound = $signed({1'b0, int_limit_i, HALF});
@@ -233,23 +227,25 @@ module ub_ctrl_iq
     logic signed [TERM_W-1:0] gated;
     logic signed [ SUM_W-1:0] lifted;
 
-    assign increment = (part == 0) ? increment_hold_q.i : increment_hold_q.q;
+    assign increment = (part == 0) ? increment_delay_q.i : increment_delay_q.q;
 
     always_comb begin
       gated = increment;
-      if (above_q[part] && !increment[TERM_W-1] && increment != '0) begin
+      if (above[part] && !increment[TERM_W-1] && increment != '0) begin
         gated = '0;
       end
-      if (below_q[part] && increment[TERM_W-1]) begin
+      if (below[part] && increment[TERM_W-1]) begin
         gated = '0;
       end
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        sum_q[part] <= '0;
+        gated_q[part] <= '0;
+        sum_q[part]   <= '0;
       end else begin
-        sum_q[part] <= SUM_W'(integrator_q[part]) + SUM_W'(gated);
+        gated_q[part] <= gated;
+        sum_q[part]   <= SUM_W'(integrator_q[part]) + SUM_W'(gated_q[part]);
       end
     end
 

@@ -22,8 +22,9 @@ module ub_polar_to_iq
   localparam int unsigned PRODUCT_DROP_W = 21;
   localparam int unsigned AMP_LOW_W = AMP_W / 2;
   localparam int unsigned TRIG_LOW_W = TRIG_W / 2;
+  localparam int unsigned SCALED_LOW_W = SCALED_W / 2;
   localparam int unsigned AMP_PARTIAL_W = AMP_LOW_W + INVERSE_GAIN_W;
-  localparam int unsigned TRIG_PARTIAL_W = SCALED_W + TRIG_W - TRIG_LOW_W + 1;
+  localparam int unsigned TRIG_PARTIAL_W = SCALED_W - SCALED_LOW_W + TRIG_W - TRIG_LOW_W + 1;
   localparam int unsigned PRODUCT_W = SCALED_W + TRIG_W;
   localparam int unsigned IQ_MAX = 2 ** (IQ_W - 1) - 1;
 
@@ -77,31 +78,49 @@ module ub_polar_to_iq
   end
 
   // COMPONENT PRODUCTS
+  // Four quarter products keep the multiply stage as short as the sum after it
   logic signed [1:0][IQ_W-1:0] component;
+  logic signed [SCALED_LOW_W:0] scaled_low;
+  logic signed [SCALED_W-SCALED_LOW_W-1:0] scaled_high;
+
+  assign scaled_low  = $signed({1'b0, scaled_delay_q[SCALED_LOW_W-1:0]});
+  assign scaled_high = scaled_delay_q[SCALED_W-1:SCALED_LOW_W];
 
   for (genvar part = 0; part < 2; part++) begin : g_component
     logic signed [                  TRIG_W-1:0] trig;
-    logic signed [          TRIG_PARTIAL_W-1:0] partial_low_q;
-    logic signed [          TRIG_PARTIAL_W-1:0] partial_high_q;
+    logic signed [                TRIG_LOW_W:0] trig_low;
+    logic signed [       TRIG_W-TRIG_LOW_W-1:0] trig_high;
+    logic signed [          TRIG_PARTIAL_W-1:0] low_low_q;
+    logic signed [          TRIG_PARTIAL_W-1:0] low_high_q;
+    logic signed [          TRIG_PARTIAL_W-1:0] high_low_q;
+    logic signed [          TRIG_PARTIAL_W-1:0] high_high_q;
     logic signed [               PRODUCT_W-1:0] product_q;
     logic signed [               PRODUCT_W-1:0] product_sum;
     logic signed [PRODUCT_W-PRODUCT_DROP_W-1:0] rounded;
 
     assign trig = (part == 0) ? sincos.cos : sincos.sin;
+    assign trig_low = $signed({1'b0, trig[TRIG_LOW_W-1:0]});
+    assign trig_high = trig[TRIG_W-1:TRIG_LOW_W];
 
-    assign product_sum = (PRODUCT_W'(partial_high_q) <<< TRIG_LOW_W)
-                       + PRODUCT_W'(partial_low_q)
+    assign product_sum = (PRODUCT_W'(high_high_q) <<< (SCALED_LOW_W + TRIG_LOW_W))
+                       + (PRODUCT_W'(high_low_q) <<< SCALED_LOW_W)
+                       + (PRODUCT_W'(low_high_q) <<< TRIG_LOW_W)
+                       + PRODUCT_W'(low_low_q)
                        + PRODUCT_W'(2 ** (PRODUCT_DROP_W - 1));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        partial_low_q  <= '0;
-        partial_high_q <= '0;
-        product_q      <= '0;
+        low_low_q   <= '0;
+        low_high_q  <= '0;
+        high_low_q  <= '0;
+        high_high_q <= '0;
+        product_q   <= '0;
       end else begin
-        partial_low_q  <= scaled_delay_q * $signed({1'b0, trig[TRIG_LOW_W-1:0]});
-        partial_high_q <= scaled_delay_q * $signed(trig[TRIG_W-1:TRIG_LOW_W]);
-        product_q      <= product_sum;
+        low_low_q   <= scaled_low * trig_low;
+        low_high_q  <= scaled_low * trig_high;
+        high_low_q  <= scaled_high * trig_low;
+        high_high_q <= scaled_high * trig_high;
+        product_q   <= product_sum;
       end
     end
 
