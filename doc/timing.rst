@@ -1,0 +1,179 @@
+Timing at the slow corner
+=========================
+
+The block runs on one clock of 80 MHz (12.5 ns). We synthesize every unit as
+its own top at the slow corner of IHP SG13G2 (1.08 V, 125 C) with the
+technology LEF, and registers keep their own polarity. Every unit is
+constrained by the shared ``syn/ub_llrf.sdc``:
+
+- clock ``clk_i`` at 12.5 ns with 0.25 ns of setup uncertainty;
+- a quarter of the period (3.125 ns) of external delay on every input and
+  every output, as if the neighbouring unit launched and captured on the
+  same edge;
+- inputs driven by ``sg13g2_buf_4`` and outputs loaded with 20 fF.
+
+A quarter of the period is a fair budget at a unit boundary, because most
+units register their outputs and the wire between two units takes most of it.
+Inside a whole build these paths run register to register, so the whole-build
+run is the final judge.
+
+Two slack figures
+-----------------
+
+Synthesis reports two figures, and they differ by more than a nanosecond on
+most units:
+
+- The estimate slack counts the wires, the clock tree and the port buffers
+  that layout will add. Synthesis sizes the netlist against it and trades any
+  time left over for area, so a unit whose estimate just meets is as small as
+  it can be and no faster.
+- The netlist slack is static timing of the synthesized netlist with an ideal
+  clock, wires by fan-out and no buffering. The make targets print it and fail
+  when it is negative.
+
+Because of the trade for area, a unit whose estimate meets with a few tens of
+picoseconds to spare shows a netlist slack of -0.4 to -1.5 ns spread over many
+unrelated paths. A netlist slack that is positive means that even the smallest
+netlist meets the clock (front end, detector, sine and cosine). A missed
+estimate is a real failure and names one path to fix first.
+
+Results
+-------
+
+Area is the cell area in um². Slacks are in ns. Each row comes from
+``make synth-unit-<top>`` (``make synth-units`` runs them all, one after the
+other, on four threads each).
+
+.. list-table::
+   :header-rows: 1
+
+   * - top
+     - cells
+     - area
+     - estimate slack
+     - netlist slack
+     - worst netlist path
+   * - ``ub_llrf_small``
+     - 387,296
+     - 5,320,762
+     - -0.66
+     - -2.907
+     - ``u_nco.rot_q`` to ``u_nco.rot_plus_q[47]`` in channel 1 (the estimate
+       names ``u_nco.u_divider.carry_q`` to ``shift_q[59]``)
+   * - ``ub_channel``
+     - 108,726
+     - 1,477,390
+     - -0.06
+     - -1.821
+     - ``u_nco.rot_q[0]`` to ``u_nco.rot_plus_q[47]``
+   * - ``ub_rational_synth``
+     - 15,691
+     - 220,137
+     - 0.14
+     - -0.985
+     - ``synth_shadow_i[0]`` to ``freq_next_q[47]``
+   * - ``ub_ref_pll``
+     - 10,398
+     - 165,840
+     - 0.25
+     - -0.244
+     - ``u_i_square.low_pair_q[11]`` to ``u_i_square.product_q[35]``
+   * - ``ub_regfile_large``
+     - 39,553
+     - 735,097
+     - 0.02
+     - -0.010
+     - ``synth_land_i`` to a channel shadow register
+   * - ``ub_frontend``
+     - 3,120
+     - 41,525
+     - 2.13
+     - 3.298
+     - ``gain_q[8]`` to the gain multiply
+   * - ``ub_ratio_nco``
+     - 17,498
+     - 245,990
+     - 0.14
+     - -1.159
+     - ``new_rot_mag_rem_q[1]`` to ``new_rot_q[47]``
+   * - ``ub_ddc``
+     - 17,844
+     - 255,045
+     - 0.07
+     - -2.079
+     - ``carrier_i`` to a mixer partial product
+   * - ``ub_cordic_vec``
+     - 5,379
+     - 89,204
+     - 2.43
+     - 3.056
+     - ``stage_q[7]`` to ``stage_q[8]``
+   * - ``ub_chan_ctrl``
+     - 29,960
+     - 406,787
+     - 0.05
+     - -1.543
+     - ``u_ctrl_iq.integrator_q`` to ``u_ctrl_iq.sum_q``
+   * - ``ub_upconv``
+     - 6,227
+     - 82,392
+     - 0.57
+     - -0.396
+     - ``carrier_q`` to a slice product
+   * - ``ub_sincos``
+     - 3,822
+     - 43,944
+     - 0.11
+     - 0.140
+     - ``phase_i`` to the table register
+
+``ub_regfile_large`` is a thin wrapper in ``syn/units/`` that fixes
+``NUM_CHANNELS`` to 6, because the synthesis script takes no parameters.
+Each run takes under a minute, and the small build whole takes about
+25 seconds.
+
+Failing paths
+-------------
+
+Only the whole small build and the channel miss the estimate, and both by the
+same unit:
+
+- The ratio NCO's rotator update adds a 48-bit step to ``rot_q`` and carries
+  the remainder correction into the same sum (``rot_plus_q``). The
+  remainder compare and the wide add should sit in separate clocks.
+- The ratio NCO's divider runs four dependent quotient steps per clock over
+  a 60-bit remainder (``carry_q`` to ``shift_q``). Two or three steps per
+  clock, or a carry-save remainder, would close it.
+- The step sums that leave the synthesizer bus (``synth_bus_i`` to
+  ``inc_even_q`` and ``inc_odd_q``) enter a 48-bit add directly. A register
+  at the channel input would take the port delay off that add.
+
+The DDC mixer multiplies the carrier straight from its input port, so in the
+unit run the port delay and the first partial product share one clock. In the
+channel run the carrier comes from a register of the NCO, and no mixer path
+is negative.
+
+Controller path
+---------------
+
+The controller, the polar to I/Q conversion and the upconverter meet the
+estimate, and the estimate of no larger run names one of their paths. Two
+stages were rebalanced without changing a result bit or a latency:
+
+- the anti-windup gate now acts in the clamp clock, so the integrator add
+  (``sum_q`` in the I/Q loop, ``amp_sum_q`` in the amplitude/phase loop)
+  starts from a register instead of a zero test and a gate;
+- the amplitude times sine and cosine product of ``ub_polar_to_iq`` is formed
+  as four quarter products, summed in the clock that follows.
+
+In whole small build runs before and after these changes, the controller's
+negative netlist endpoints fell from 291 to 70 and its worst netlist slack
+rose from -2.7 ns to -0.8 ns. The rest are spread over the gain multiplies
+and integrators, in the pattern that the trade for area leaves.
+
+The gain multiplies take their gains straight from ``bank_i``, which shows in
+the channel run as a netlist slack of -1.2 ns from the port. A new bank must
+reach those multiplies in the clock after the bank copy, so a register on the
+gains would apply a commit one frame late, and we left them as they are. In
+the whole build the path starts at the register file's active bank, so it is
+the path to watch when the channels are placed far from the register file.
