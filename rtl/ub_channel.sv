@@ -1,0 +1,213 @@
+// One RF channel from its two ADC inputs to its DAC output
+module ub_channel
+  import ub_pkg::*;
+  import ub_synth_pkg::*;
+#(
+  parameter int unsigned CHANNEL = 0
+) (
+  input  logic         clk_i,
+  input  logic         rst_ni,
+  input  timing_t      timing_i,
+  input  sample_pair_t cav_adc_i,
+  input  sample_pair_t fwd_adc_i,
+  input  fe_trim_t     cav_trim_i,
+  input  fe_trim_t     fwd_trim_i,
+  input  chan_bank_t   bank_i,
+  input  logic         commit_i,
+  input  ratio_t       ratio_shadow_i,
+  input  synth_bus_t   synth_bus_i,
+  input  logic         trip_i,
+  output sample_pair_t dac_o,
+  output logic [1:0]   overrange_o,     // cavity, forward
+  output logic         refuse_o,
+  output chan_status_t status_o
+);
+
+`include "ub_assert.svh"
+
+  // FRONT ENDS
+  sample_pair_t cav_data;
+  sample_pair_t fwd_data;
+
+  ub_frontend u_cav_frontend (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .adc_i            (cav_adc_i),
+    .trim_i           (cav_trim_i),
+    .data_o           (cav_data),
+    .overrange_o      (),
+    .overrange_event_o(overrange_o[0])
+  );
+
+  ub_frontend u_fwd_frontend (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .adc_i            (fwd_adc_i),
+    .trim_i           (fwd_trim_i),
+    .data_o           (fwd_data),
+    .overrange_o      (),
+    .overrange_event_o(overrange_o[1])
+  );
+
+  // RATIO NCO
+  sincos_pair_t carrier;
+
+  ub_ratio_nco #(
+    .CHANNEL(CHANNEL)
+  ) u_nco (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .timing_i      (timing_i),
+    .synth_bus_i   (synth_bus_i),
+    .ratio_shadow_i(ratio_shadow_i),
+    .refuse_o      (refuse_o),
+    .carrier_o     (carrier),
+    .phase_o       ()
+  );
+
+  // DDCS
+  iq_t  cav_iq;
+  logic cav_valid;
+  iq_t  fwd_iq;
+  logic fwd_valid;
+
+  ub_ddc u_cav_ddc (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .timing_i (timing_i),
+    .data_i   (cav_data),
+    .carrier_i(carrier),
+    .taps_i   (bank_i.cav_taps),
+    .iq_o     (cav_iq),
+    .valid_o  (cav_valid)
+  );
+
+  ub_ddc u_fwd_ddc (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .timing_i (timing_i),
+    .data_i   (fwd_data),
+    .carrier_i(carrier),
+    .taps_i   (bank_i.fwd_taps),
+    .iq_o     (fwd_iq),
+    .valid_o  (fwd_valid)
+  );
+
+  // DETECTOR SCHEDULE
+  // The cavity enters in the clock its DDC output appears, the forward sample and the
+  // drive in the two clocks after, so one CORDIC serves all three streams.
+  drive_t  drive;
+  logic    drive_valid;
+  logic    forward_turn_q;
+  logic    drive_turn_q;
+  iq_t     detector_iq;
+  stream_e detector_stream;
+  logic    detector_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      forward_turn_q <= 1'b0;
+      drive_turn_q   <= 1'b0;
+    end else begin
+      forward_turn_q <= cav_valid;
+      drive_turn_q   <= forward_turn_q;
+    end
+  end
+
+  always_comb begin
+    detector_valid = cav_valid || forward_turn_q || drive_turn_q;
+    if (cav_valid) begin
+      detector_iq     = cav_iq;
+      detector_stream = STREAM_CAVITY;
+    end else if (forward_turn_q) begin
+      detector_iq     = fwd_iq;
+      detector_stream = STREAM_FORWARD;
+    end else begin
+      detector_iq     = drive.iq;
+      detector_stream = STREAM_DRIVE;
+    end
+  end
+
+  polar_t  polar;
+  stream_e polar_stream;
+  logic    polar_valid;
+
+  ub_cordic_vec u_detector (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .iq_i    (detector_iq),
+    .stream_i(detector_stream),
+    .valid_i (detector_valid),
+    .polar_o (polar),
+    .stream_o(polar_stream),
+    .valid_o (polar_valid)
+  );
+
+  logic cav_polar_valid;
+  logic drive_polar_valid;
+  logic fwd_polar_valid;
+
+  assign cav_polar_valid   = polar_valid && (polar_stream == STREAM_CAVITY);
+  assign fwd_polar_valid   = polar_valid && (polar_stream == STREAM_FORWARD);
+  assign drive_polar_valid = polar_valid && (polar_stream == STREAM_DRIVE);
+
+  // CONTROLLER
+  ub_chan_ctrl u_ctrl (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .timing_i           (timing_i),
+    .bank_i             (bank_i),
+    .commit_i           (commit_i),
+    .trip_i             (trip_i),
+    .cav_iq_i           (cav_iq),
+    .cav_iq_valid_i     (cav_valid),
+    .cav_polar_i        (polar),
+    .cav_polar_valid_i  (cav_polar_valid),
+    .drive_polar_i      (polar),
+    .drive_polar_valid_i(drive_polar_valid),
+    .drive_o            (drive),
+    .drive_valid_o      (drive_valid)
+  );
+
+  // UPCONVERTER
+  ub_upconv u_upconv (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .drive_i      (drive),
+    .drive_valid_i(drive_valid),
+    .mode_i       (bank_i.mode),
+    .carrier_i    (carrier),
+    .trip_i       (trip_i),
+    .dac_o        (dac_o)
+  );
+
+  // READBACK
+  polar_t cav_polar_q;
+  polar_t fwd_polar_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cav_polar_q <= '0;
+      fwd_polar_q <= '0;
+    end else begin
+      if (cav_polar_valid) begin
+        cav_polar_q <= polar;
+      end
+      if (fwd_polar_valid) begin
+        fwd_polar_q <= polar;
+      end
+    end
+  end
+
+  always_comb begin
+    status_o         = '0;
+    status_o.cavity  = cav_polar_q;
+    status_o.forward = fwd_polar_q;
+    status_o.drive   = drive.iq;
+  end
+
+  // ASSERTIONS
+  `UB_ASSERT(a_ddcs_aligned, cav_valid == fwd_valid)
+  `UB_ASSERT(a_detector_slots_apart, cav_valid |-> !(forward_turn_q || drive_turn_q))
+
+endmodule
