@@ -1,0 +1,17 @@
+`verilator_config
+
+// Shared packages hold constants for every unit, the testbenches and the
+// register header, so a build that leaves some of them unread is expected.
+lint_off -rule UNUSEDPARAM -file "*rtl/ub_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/ub_reg_pkg.sv"
+
+// An output that a unit leaves open is connected by name to nothing, on
+// purpose, so the open pin stays visible. Missing pins are still refused.
+lint_off -rule PINCONNECTEMPTY
+
+// Every unit takes the whole timing and bank buses and reads only the fields
+// it needs. A bus that a unit does not read at all is still reported.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/*.sv" -match "Bits of signal are not used: 'timing_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/*.sv" -match "Bits of signal are not used: 'ctrl_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/*.sv" -match "Bits of signal are not used: 'bank_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/*.sv" -match "Bits of signal are not used: 'synth_bus_i'*"
