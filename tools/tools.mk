@@ -33,10 +33,13 @@ endef
 # declared by the kit's models. Those models are trusted and their specify
 # blocks are dropped (GUESS-107), so that one code is allowed and its message
 # is ignored only where it names the kit's files.
-UB_ELAB_OPTIONS = --rules chip --no-latches --portable \
-  -D UB_SRAM_MACROS \
+# A build without SRAM (UB_ELAB_SRAM empty) is read without the macro define,
+# because an unread define on the command line is refused (GUESS-116).
+UB_ELAB_SRAM_OPTIONS = -D UB_SRAM_MACROS \
   $(foreach model,$(SRAM_MODELS),--ours $(model)) \
   $(foreach macro,$(SRAM_MACROS),--blackbox $(macro))
+UB_ELAB_OPTIONS = --rules chip --no-latches --portable \
+  $(if $(UB_ELAB_SRAM),$(UB_ELAB_SRAM_OPTIONS))
 
 ub_elab_command = timeout $(UB_ELAB_TIMEOUT) $(SYNTHESIS) --no-guess --allow GUESS-107 \
   --run-record $(3).json lint --top $(2) $(UB_ELAB_OPTIONS) $(4) -F $(1)
