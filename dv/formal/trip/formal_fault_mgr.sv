@@ -1,0 +1,117 @@
+// Trip latency and hold of ub_fault_mgr, with free inputs at the full package widths
+module formal_fault_mgr
+  import ub_pkg::*;
+(
+  input logic                   clk_i,
+  input logic                   rst_ni,
+  input timing_t                timing_i,
+  input logic                   interlock_ni,
+  input chan_bank_t             bank_i,
+  input logic       [AMP_W-1:0] cav_amp_i,
+  input logic                   cav_valid_i,
+  input logic       [AMP_W-1:0] fwd_amp_i,
+  input logic                   fwd_valid_i,
+  input logic                   rearm_i
+);
+
+  logic               trip;
+  logic               established;
+  trip_cause_e        first_cause;
+  logic        [ 2:0] causes;
+  logic        [63:0] trip_time;
+  logic               trip_event;
+  logic               rearm_refused;
+
+  ub_fault_mgr dut (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .timing_i       (timing_i),
+    .interlock_ni   (interlock_ni),
+    .bank_i         (bank_i),
+    .cav_amp_i      (cav_amp_i),
+    .cav_valid_i    (cav_valid_i),
+    .fwd_amp_i      (fwd_amp_i),
+    .fwd_valid_i    (fwd_valid_i),
+    .rearm_i        (rearm_i),
+    .trip_o         (trip),
+    .established_o  (established),
+    .first_cause_o  (first_cause),
+    .causes_o       (causes),
+    .trip_time_o    (trip_time),
+    .trip_event_o   (trip_event),
+    .rearm_refused_o(rearm_refused)
+  );
+
+  // INTERLOCK HISTORY
+  // low_q[0] holds the sample of the last edge, low_q[2] the one three edges back
+  logic [2:0] low_q;
+  logic       past_valid_q;
+  logic       past_trip_q;
+  logic       past_rearm_q;
+  logic       past_sync_low_q;
+  logic       fwd_over_q;  // latest forward frame over its threshold
+  logic       past_fwd_over_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      low_q           <= '0;
+      past_valid_q    <= 1'b0;
+      past_trip_q     <= 1'b0;
+      past_rearm_q    <= 1'b0;
+      past_sync_low_q <= 1'b0;
+      fwd_over_q      <= 1'b0;
+      past_fwd_over_q <= 1'b0;
+    end else begin
+      low_q           <= {low_q[1:0], !interlock_ni};
+      past_valid_q    <= 1'b1;
+      past_trip_q     <= trip;
+      past_rearm_q    <= rearm_i;
+      past_sync_low_q <= low_q[1];
+      past_fwd_over_q <= fwd_over_q;
+      if (fwd_valid_i) begin
+        fwd_over_q <= fwd_amp_i > bank_i.fwd_threshold;
+      end
+    end
+  end
+
+  // The flops start anywhere, so the first clock is spent in reset.
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_ni);
+    end
+  end
+
+  // PROPERTIES
+  // a low sample at edge n is latched by edge n + 2, seen here in the clock after it
+  a_interlock_latency :
+  assert property (@(posedge clk_i) !rst_ni || !low_q[2] || trip);
+
+  // a trip stays set through every clock without a re-arm
+  a_held_without_rearm :
+  assert property (@(posedge clk_i) !rst_ni || !past_trip_q || past_rearm_q || trip);
+
+  // and falls only on a re-arm with the synchronized interlock high and the
+  // latest forward amplitude within its threshold
+  a_falls_on_accepted_rearm :
+  assert property (@(posedge clk_i)
+    !rst_ni || !past_trip_q || trip || (past_rearm_q && !past_sync_low_q && !past_fwd_over_q));
+
+  // nothing is tripped in the first clock after reset
+  a_clear_after_reset :
+  assert property (@(posedge clk_i) !rst_ni || past_valid_q || !trip);
+
+  // reachability
+  c_interlock_trip :
+  cover property (@(posedge clk_i) rst_ni && low_q[2] && trip && !past_trip_q);
+  c_rearm_accepted :
+  cover property (@(posedge clk_i) rst_ni && past_trip_q && !trip);
+  c_rearm_refused :
+  cover property (@(posedge clk_i) rst_ni && past_trip_q && past_rearm_q && trip);
+
+endmodule

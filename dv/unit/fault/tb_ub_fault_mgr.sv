@@ -1,0 +1,798 @@
+// Fault manager and DAC trip gate against a clock-by-clock reference of the trip rules
+`timescale 1ns / 1ps
+module tb_ub_fault_mgr;
+  import ub_pkg::*;
+
+  parameter int unsigned RANDOM_FRAMES = 6000;
+
+  localparam real PERIOD = 12.5;
+  localparam real SETUP_MARGIN = 0.5;  // ns kept clear of each edge by interlock changes
+  localparam int unsigned WATCHDOG_CLOCKS = 400000;
+
+  // Edges from the start edge to the trip latch, and the limit to the DAC zero
+  localparam int unsigned INTERLOCK_LATCH_EDGES = 2;
+  localparam int unsigned FRAME_LATCH_EDGES = 1;
+  localparam int unsigned ZERO_EDGES = TRIP_LATENCY_LIMIT - 1;
+
+  // Frame phases of the detector strobes and of the drive
+  localparam int unsigned CAV_PHASE = 2;
+  localparam int unsigned FWD_PHASE = 3;
+  localparam int unsigned DRIVE_PHASE = 0;
+
+  localparam logic signed [IQ_W-1:0] DRIVE_I = 18'sd65536;
+  localparam logic signed [TRIG_W-1:0] CARRIER_COS = 18'sd131071;
+
+  // DUT SIGNALS
+  logic                     clk;
+  logic                     rst_n;
+  timing_t                  timing;
+  logic                     interlock_n;
+  chan_bank_t               bank;
+  logic         [AMP_W-1:0] cav_amp;
+  logic                     cav_valid;
+  logic         [AMP_W-1:0] fwd_amp;
+  logic                     fwd_valid;
+  logic                     rearm;
+  logic                     trip;
+  logic                     established;
+  trip_cause_e              first_cause;
+  logic         [      2:0] causes;
+  logic         [     63:0] trip_time;
+  logic                     trip_event;
+  logic                     rearm_refused;
+  drive_t                   drive;
+  logic                     drive_valid;
+  sincos_pair_t             carrier;
+  sample_pair_t             dac;
+
+  ub_fault_mgr u_dut (
+    .clk_i          (clk),
+    .rst_ni         (rst_n),
+    .timing_i       (timing),
+    .interlock_ni   (interlock_n),
+    .bank_i         (bank),
+    .cav_amp_i      (cav_amp),
+    .cav_valid_i    (cav_valid),
+    .fwd_amp_i      (fwd_amp),
+    .fwd_valid_i    (fwd_valid),
+    .rearm_i        (rearm),
+    .trip_o         (trip),
+    .established_o  (established),
+    .first_cause_o  (first_cause),
+    .causes_o       (causes),
+    .trip_time_o    (trip_time),
+    .trip_event_o   (trip_event),
+    .rearm_refused_o(rearm_refused)
+  );
+
+  ub_upconv u_upconv (
+    .clk_i        (clk),
+    .rst_ni       (rst_n),
+    .drive_i      (drive),
+    .drive_valid_i(drive_valid),
+    .mode_i       (MODE_IQ),
+    .carrier_i    (carrier),
+    .trip_i       (trip),
+    .dac_o        (dac)
+  );
+
+  initial clk = 1'b0;
+  always #(PERIOD / 2) clk = ~clk;
+
+  // CLOCK COUNT AND TIMESTAMP
+  // The timestamp starts from a high value so that every latched bit moves
+  logic [63:0] timestamp_base;
+  logic [63:0] clock_q;
+  int unsigned edge_count;
+
+  initial begin
+    timestamp_base = {32'hFFFF_FFF0 ^ $urandom(), $urandom()};
+    edge_count     = 0;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clock_q <= '0;
+    end else begin
+      clock_q <= clock_q + 64'd1;
+    end
+  end
+
+  always @(posedge clk) edge_count <= edge_count + 1;
+
+  always_comb begin
+    timing             = '0;
+    timing.timestamp   = timestamp_base + clock_q;
+    timing.frame_phase = clock_q[1:0];
+    timing.slot_phase  = clock_q[3:0];
+    timing.frame_last  = &clock_q[1:0];
+    timing.slot_last   = &clock_q[3:0];
+  end
+
+  // DETECTOR AND DRIVE STREAMS
+  // Test levels once per frame, noise between strobes
+  logic [AMP_W-1:0] cav_level;
+  logic [AMP_W-1:0] fwd_level;
+  logic             streams_on;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cav_valid   <= 1'b0;
+      fwd_valid   <= 1'b0;
+      cav_amp     <= '0;
+      fwd_amp     <= '0;
+      drive_valid <= 1'b0;
+    end else begin
+      cav_valid   <= streams_on && ((clock_q + 1) % FRAME_CLOCKS == CAV_PHASE);
+      fwd_valid   <= streams_on && ((clock_q + 1) % FRAME_CLOCKS == FWD_PHASE);
+      cav_amp     <= ((clock_q + 1) % FRAME_CLOCKS == CAV_PHASE) ? cav_level : AMP_W'($urandom());
+      fwd_amp     <= ((clock_q + 1) % FRAME_CLOCKS == FWD_PHASE) ? fwd_level : AMP_W'($urandom());
+      drive_valid <= ((clock_q + 1) % FRAME_CLOCKS == DRIVE_PHASE);
+    end
+  end
+
+  always_comb begin
+    drive          = '0;
+    drive.mode     = MODE_IQ;
+    drive.iq.i     = DRIVE_I;
+    carrier        = '0;
+    carrier.s0.cos = CARRIER_COS;
+    carrier.s1.cos = CARRIER_COS;
+  end
+
+  // REFERENCE
+  // Each edge takes the values of the clock that it ends
+  logic ref_low_q[2];  // interlock as the first and second synchronizer edges saw it
+  logic ref_trip_q;
+  logic ref_established_q;
+  trip_cause_e ref_first_q;
+  logic [2:0] ref_causes_q;
+  logic [63:0] ref_time_q;
+  int unsigned ref_cav_run_q;
+  int unsigned ref_fwd_run_q;
+  logic ref_fwd_over_q;
+  int unsigned ref_start_edge_q;  // start edge of the running trip
+  int unsigned ref_latch_edge_q;
+
+  // Case tallies
+  int unsigned count_trip[3];
+  int unsigned count_first[3];
+  int unsigned count_added;
+  int unsigned count_refused_interlock;
+  int unsigned count_refused_forward;
+  int unsigned count_rearm_after_collapse;
+  int unsigned count_retrip;
+  int unsigned count_zero_checks;
+  int unsigned count_frame_latency;
+  int unsigned count_interlock_latency;
+  int unsigned failures;
+
+  function automatic int unsigned frames_needed(input logic [15:0] frames);
+    return (frames == 0) ? 1 : int'(frames);
+  endfunction
+
+  task automatic fail(input string message);
+    failures++;
+    $error("clock %0d: %s", clock_q, message);
+    if (failures > 20) begin
+      $fatal(1, "too many failures");
+    end
+  endtask
+
+  initial begin
+    count_trip                 = '{default: 0};
+    count_first                = '{default: 0};
+    count_added                = 0;
+    count_refused_interlock    = 0;
+    count_refused_forward      = 0;
+    count_rearm_after_collapse = 0;
+    count_retrip               = 0;
+    count_zero_checks          = 0;
+    count_frame_latency        = 0;
+    count_interlock_latency    = 0;
+    failures                   = 0;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_low_q         <= '{default: 1'b0};
+      ref_trip_q        <= 1'b0;
+      ref_established_q <= 1'b0;
+      ref_first_q       <= CAUSE_NONE;
+      ref_causes_q      <= '0;
+      ref_time_q        <= '0;
+      ref_cav_run_q     <= 0;
+      ref_fwd_run_q     <= 0;
+      ref_fwd_over_q    <= 1'b0;
+      ref_start_edge_q  <= 0;
+      ref_latch_edge_q  <= 0;
+    end else begin
+      logic              interlock_hit;
+      logic              cav_low;
+      logic              cav_high;
+      logic              collapse_hit;
+      logic              fwd_over;
+      logic              fwd_hit;
+      logic              refused;
+      logic              accepted;
+      logic              starts;
+      logic              trip_next;
+      logic        [2:0] hit_set;
+      int unsigned       cav_run;
+      int unsigned       fwd_run;
+      int unsigned       start_edge;
+
+      interlock_hit = ref_low_q[1];
+
+      cav_low       = cav_valid && (cav_amp < bank.collapse_threshold);
+      cav_high      = cav_valid && (cav_amp > bank.collapse_threshold);
+      cav_run       = ref_cav_run_q;
+      if (cav_valid) begin
+        cav_run = (ref_established_q && cav_low) ? ref_cav_run_q + 1 : 0;
+      end
+      collapse_hit = cav_low && ref_established_q &&
+        (cav_run >= frames_needed(bank.collapse_frames));
+
+      fwd_over = fwd_valid && (fwd_amp > bank.fwd_threshold);
+      fwd_run = ref_fwd_run_q;
+      if (fwd_valid) begin
+        fwd_run = fwd_over ? ref_fwd_run_q + 1 : 0;
+      end
+      fwd_hit   = fwd_over && (fwd_run >= frames_needed(bank.fwd_frames));
+
+      refused   = rearm && (ref_low_q[1] || ref_fwd_over_q);
+      accepted  = rearm && !refused;
+      hit_set   = {fwd_hit, collapse_hit, interlock_hit};
+      starts    = (hit_set != '0) && (!ref_trip_q || accepted);
+      trip_next = (hit_set != '0) || (ref_trip_q && !accepted);
+
+      // Events of the ending clock
+      if (trip_event !== starts) begin
+        fail($sformatf("trip event %b, expected %b", trip_event, starts));
+      end
+      if (rearm_refused !== refused) begin
+        fail($sformatf("re-arm refused %b, expected %b", rearm_refused, refused));
+      end
+
+      // Start edge of the trip, for the latency checks. This edge is number
+      // edge_count, and a frame strobe follows the edge that registered it.
+      start_edge = edge_count - FRAME_LATCH_EDGES;
+      if (interlock_hit) begin
+        start_edge = edge_count - INTERLOCK_LATCH_EDGES;
+      end
+
+      if (starts) begin
+        if (interlock_hit) begin
+          ref_first_q <= CAUSE_INTERLOCK;
+          count_first[0]++;
+        end else if (fwd_hit) begin
+          ref_first_q <= CAUSE_FORWARD;
+          count_first[2]++;
+        end else begin
+          ref_first_q <= CAUSE_COLLAPSE;
+          count_first[1]++;
+        end
+        ref_causes_q     <= hit_set;
+        ref_time_q       <= timing.timestamp;
+        ref_start_edge_q <= start_edge;
+        ref_latch_edge_q <= edge_count;
+        if (ref_trip_q) begin
+          count_retrip++;
+        end
+        for (int source = 0; source < 3; source++) begin
+          if (hit_set[source]) begin
+            count_trip[source]++;
+          end
+        end
+      end else if (ref_trip_q) begin
+        if ((hit_set & ~ref_causes_q) != '0) begin
+          count_added++;
+        end
+        ref_causes_q <= ref_causes_q | hit_set;
+      end
+
+      if (refused && ref_trip_q) begin
+        if (ref_low_q[1]) begin
+          count_refused_interlock++;
+        end else begin
+          count_refused_forward++;
+        end
+      end
+      if (accepted && ref_trip_q && ref_causes_q[1] && !trip_next) begin
+        count_rearm_after_collapse++;
+      end
+
+      // Established flag and collapse run
+      if (trip_next) begin
+        ref_established_q <= 1'b0;
+        ref_cav_run_q     <= 0;
+      end else begin
+        if (cav_high) begin
+          ref_established_q <= 1'b1;
+        end
+        ref_cav_run_q <= cav_run;
+      end
+      ref_fwd_run_q <= fwd_run;
+      if (fwd_valid) begin
+        ref_fwd_over_q <= fwd_over;
+      end
+
+      ref_trip_q   <= trip_next;
+      ref_low_q[0] <= !interlock_n;
+      ref_low_q[1] <= ref_low_q[0];
+    end
+  end
+
+  // REGISTERED OUTPUTS
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      if (trip !== 1'b0 || established !== 1'b0 || causes !== '0 || first_cause !== CAUSE_NONE ||
+          trip_time !== '0 || dac !== '0) begin
+        fail("outputs not at their reset values in reset");
+      end
+    end else begin
+      if (trip !== ref_trip_q) begin
+        fail($sformatf("trip %b, expected %b", trip, ref_trip_q));
+      end
+      if (established !== ref_established_q) begin
+        fail($sformatf("established %b, expected %b", established, ref_established_q));
+      end
+      if (first_cause !== ref_first_q || causes !== ref_causes_q) begin
+        fail(
+          $sformatf(
+          "first cause %b causes %b, expected %b %b", first_cause, causes, ref_first_q, ref_causes_q
+          ));
+      end
+      if (trip_time !== ref_time_q) begin
+        fail($sformatf("trip time %0h, expected %0h", trip_time, ref_time_q));
+      end
+
+      // DAC zero from start edge + 3
+      if (ref_trip_q) begin
+        if (ref_latch_edge_q > ref_start_edge_q + ZERO_EDGES - 1) begin
+          fail($sformatf("trip latched at start edge + %0d", ref_latch_edge_q - ref_start_edge_q));
+        end
+        // After edge n, edge_count is n + 1
+        if (edge_count >= ref_start_edge_q + ZERO_EDGES + 1) begin
+          count_zero_checks++;
+          if (dac !== '0) begin
+            fail($sformatf(
+                 "DAC %h at start edge + %0d of a trip", dac, edge_count - 1 - ref_start_edge_q));
+          end
+        end
+      end
+    end
+  end
+
+  // Concurrent forms of the trip rules at the block's ports. A register loaded
+  // at edge n is sampled at edge n + 1.
+  a_interlock_dac_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) !interlock_n |-> ##(ZERO_EDGES+1) dac == '0);
+  a_interlock_trip_edge :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !interlock_n |-> ##(INTERLOCK_LATCH_EDGES + 1) trip);
+  a_trip_until_rearm :
+  assert property (@(posedge clk) disable iff (!rst_n) trip && !rearm |=> trip);
+  a_trip_gates_dac :
+  assert property (@(posedge clk) disable iff (!rst_n) trip |=> dac == '0);
+
+  // STIMULUS HELPERS
+  // Stimulus set after this lands between edges
+  task automatic clocks(input int unsigned count);
+    repeat (count) @(posedge clk);
+    #(PERIOD / 4);
+  endtask
+
+  // Settled values after the next edge
+  task automatic after_edge();
+    @(posedge clk);
+    #(PERIOD / 4);
+  endtask
+
+  task automatic pulse_rearm();
+    @(posedge clk);
+    rearm <= 1'b1;
+    @(posedge clk);
+    rearm <= 1'b0;
+  endtask
+
+  // Interlock change clear of both edges
+  task automatic interlock_set(input logic level);
+    real offset;
+    @(posedge clk);
+    offset = SETUP_MARGIN + (PERIOD - 2 * SETUP_MARGIN) * real'($urandom_range(1000)) / 1000.0;
+    #(offset);
+    interlock_n = level;
+  endtask
+
+  task automatic expect_value(input logic value, input logic expected, input string what);
+    if (value !== expected) begin
+      fail($sformatf("%s is %b, expected %b", what, value, expected));
+    end
+  endtask
+
+  // Levels change only between edges, never in an edge's time step
+  task automatic wait_frames(input int unsigned count);
+    repeat (count * FRAME_CLOCKS) after_edge();
+  endtask
+
+  task automatic wait_dac_live();
+    int unsigned waited;
+    waited = 0;
+    while (dac.s0 == '0 && waited < 64) begin
+      after_edge();
+      waited++;
+    end
+    if (dac.s0 == '0) begin
+      fail("DAC does not carry the drive");
+    end
+  endtask
+
+  task automatic quiet_bank();
+    bank                    = '0;
+    bank.collapse_threshold = AMP_W'(1000);
+    bank.collapse_frames    = 16'd1;
+    bank.fwd_threshold      = AMP_W'(5000);
+    bank.fwd_frames         = 16'd1;
+  endtask
+
+  task automatic rearm_clean();
+    interlock_n = 1'b1;
+    fwd_level   = '0;
+    wait_frames(2);
+    pulse_rearm();
+    after_edge();
+    expect_value(trip, 1'b0, "trip after a clean re-arm");
+  endtask
+
+  // Clear the established flag
+  task automatic clear_established();
+    cav_level = '0;
+    interlock_set(1'b0);
+    clocks(4);
+    rearm_clean();
+    expect_value(established, 1'b0, "established after a trip and re-arm");
+  endtask
+
+  // DIRECTED CASES
+
+  // Interlock latency at the limit
+  task automatic interlock_latency_case();
+    logic [63:0] stamp;
+    wait_dac_live();
+    interlock_set(1'b0);
+    after_edge();  // E0
+    expect_value(trip, 1'b0, "trip after E0");
+    after_edge();  // E0 + 1
+    expect_value(trip, 1'b0, "trip after E0 + 1");
+    expect_value(dac.s0 != '0, 1'b1, "DAC live after E0 + 1");
+    stamp = timing.timestamp;
+    after_edge();  // E0 + 2
+    expect_value(trip, 1'b1, "trip after E0 + 2");
+    expect_value(dac.s0 != '0, 1'b1, "DAC live after E0 + 2");
+    if (first_cause !== CAUSE_INTERLOCK || causes !== 3'b001 || trip_time !== stamp) begin
+      fail($sformatf(
+           "interlock trip recorded %b %b %h, expected %b 001 %h",
+           first_cause,
+           causes,
+           trip_time,
+           CAUSE_INTERLOCK,
+           stamp
+           ));
+    end
+    after_edge();  // E0 + 3
+    expect_value(dac == '0, 1'b1, "DAC zero after E0 + 3");
+    count_interlock_latency++;
+
+    // Refused and clean re-arm
+    clocks($urandom_range(12));
+    pulse_rearm();
+    after_edge();
+    expect_value(trip, 1'b1, "trip after a re-arm with the interlock low");
+    interlock_set(1'b1);
+    clocks(3);
+    pulse_rearm();
+    after_edge();
+    expect_value(trip, 1'b0, "trip after re-arm");
+  endtask
+
+  // Glitch between two edges
+  task automatic interlock_glitch_case();
+    @(posedge clk);
+    #(PERIOD * 0.3);
+    interlock_n = 1'b0;
+    #(PERIOD * 0.3);
+    interlock_n = 1'b1;
+    clocks(4);
+    expect_value(trip, 1'b0, "trip after a glitch between edges");
+  endtask
+
+  // Collapse and the re-arm after it
+  task automatic collapse_case(input logic [15:0] frames);
+    int unsigned needed;
+    clear_established();
+    needed               = frames_needed(frames);
+    bank.collapse_frames = frames;
+    cav_level            = bank.collapse_threshold - AMP_W'(1);
+    wait_frames(needed + 3);
+    expect_value(trip, 1'b0, "trip on a low field never established");
+    expect_value(established, 1'b0, "established below the threshold");
+
+    cav_level = bank.collapse_threshold;
+    wait_frames(2);
+    expect_value(established, 1'b0, "established at the threshold");
+    cav_level = bank.collapse_threshold + AMP_W'(1);
+    wait_frames(2);
+    expect_value(established, 1'b1, "established above the threshold");
+    wait_dac_live();
+
+    // Broken run
+    if (needed > 1) begin
+      cav_level = bank.collapse_threshold - AMP_W'(1);
+      wait_frames(needed - 1);
+      cav_level = bank.collapse_threshold;
+      wait_frames(1);
+      expect_value(trip, 1'b0, "trip on a broken collapse run");
+    end
+
+    // Full run, frame by frame
+    cav_level = bank.collapse_threshold - AMP_W'(1);
+    for (int unsigned frame = 0; frame < needed; frame++) begin
+      while (!(cav_valid && cav_amp == cav_level)) begin
+        after_edge();
+      end
+      if (frame + 1 < needed) begin
+        after_edge();
+        expect_value(trip, 1'b0, "trip before the last collapse frame");
+      end
+    end
+    after_edge();  // start edge + 1
+    expect_value(trip, 1'b1, "trip at start edge + 1 of a collapse");
+    expect_value(dac.s0 != '0, 1'b1, "DAC live at start edge + 1");
+    after_edge();  // start edge + 2
+    expect_value(dac == '0, 1'b1, "DAC zero at start edge + 2 of a collapse");
+    expect_value(established, 1'b0, "established after a trip");
+    count_frame_latency++;
+
+    // Re-arm with the field collapsed
+    wait_frames(3);
+    pulse_rearm();
+    after_edge();
+    expect_value(trip, 1'b0, "trip after re-arm with the field collapsed");
+    expect_value(rearm_refused, 1'b0, "re-arm refused with the field collapsed");
+    wait_frames(needed + 3);
+    expect_value(trip, 1'b0, "trip on the collapsed field after re-arm");
+    cav_level = bank.collapse_threshold + AMP_W'(1);
+    wait_frames(2);
+  endtask
+
+  task automatic forward_case(input logic [15:0] frames);
+    int unsigned needed;
+    needed          = frames_needed(frames);
+    bank.fwd_frames = frames;
+    wait_dac_live();
+    if (needed > 1) begin
+      fwd_level = bank.fwd_threshold + AMP_W'(1);
+      wait_frames(needed - 1);
+      fwd_level = bank.fwd_threshold;
+      wait_frames(1);
+      expect_value(trip, 1'b0, "trip on a broken forward run");
+    end
+    fwd_level = bank.fwd_threshold + AMP_W'(1);
+    for (int unsigned frame = 0; frame < needed; frame++) begin
+      while (!(fwd_valid && fwd_amp == fwd_level)) begin
+        after_edge();
+      end
+      if (frame + 1 < needed) begin
+        after_edge();
+        expect_value(trip, 1'b0, "trip before the last forward frame");
+      end
+    end
+    after_edge();
+    expect_value(trip, 1'b1, "trip at start edge + 1 of a forward trip");
+    after_edge();
+    expect_value(dac == '0, 1'b1, "DAC zero at start edge + 2 of a forward trip");
+    count_frame_latency++;
+    if (first_cause !== CAUSE_FORWARD || causes !== 3'b100) begin
+      fail($sformatf("forward trip recorded %b %b", first_cause, causes));
+    end
+
+    // Refused re-arm with forward high
+    wait_frames(2);
+    pulse_rearm();
+    after_edge();
+    expect_value(trip, 1'b1, "trip after a re-arm with forward high");
+
+    // Added cause
+    interlock_set(1'b0);
+    clocks(4);
+    if (first_cause !== CAUSE_FORWARD || causes !== 3'b101) begin
+      fail($sformatf("causes after the interlock joined: %b %b", first_cause, causes));
+    end
+    interlock_set(1'b1);
+    fwd_level = bank.fwd_threshold;
+    wait_frames(2);
+    pulse_rearm();
+    after_edge();
+    expect_value(trip, 1'b0, "trip after the forward amplitude fell");
+    wait_frames(2);
+  endtask
+
+  // RANDOM TRAFFIC
+  function automatic logic [AMP_W-1:0] near(input logic [AMP_W-1:0] threshold);
+    logic [AMP_W-1:0] level;
+    case ($urandom_range(
+      9
+    ))
+      0, 1: level = threshold - AMP_W'(1);
+      2: level = threshold;
+      3, 4: level = threshold + AMP_W'(1);
+      5: level = AMP_W'($urandom_range(threshold));
+      default: level = threshold + AMP_W'($urandom_range(3000));
+    endcase
+    return level;
+  endfunction
+
+  task automatic random_levels(input int unsigned frames);
+    int unsigned left;
+    left = 0;
+    for (int unsigned frame = 0; frame < frames; frame++) begin
+      if (left == 0) begin
+        cav_level = near(bank.collapse_threshold);
+        fwd_level = ($urandom_range(3) == 0) ? near(bank.fwd_threshold) :
+          AMP_W'($urandom_range(bank.fwd_threshold));
+        left = $urandom_range(1, 6);
+      end
+      left--;
+      wait_frames(1);
+    end
+  endtask
+
+  task automatic random_interlock(input int unsigned frames);
+    int unsigned spent;
+    spent = 0;
+    while (spent < frames * FRAME_CLOCKS) begin
+      int unsigned gap;
+      gap = $urandom_range(20, 400);
+      clocks(gap);
+      interlock_set(1'b0);
+      clocks($urandom_range(0, 8));
+      interlock_set(1'b1);
+      spent += gap + 10;
+    end
+  endtask
+
+  task automatic random_rearm(input int unsigned frames);
+    for (int unsigned clock = 0; clock < frames * FRAME_CLOCKS; clock++) begin
+      @(posedge clk);
+      rearm <= ($urandom_range(40) == 0);
+    end
+    @(posedge clk);
+    rearm <= 1'b0;
+  endtask
+
+  task automatic random_bank(input int unsigned frames);
+    for (int unsigned slot = 0; slot < frames / 4; slot++) begin
+      @(posedge clk iff timing.slot_last);
+      if ($urandom_range(7) == 0) begin
+        bank.collapse_threshold <= AMP_W'($urandom_range(500, 1500));
+        bank.fwd_threshold      <= AMP_W'($urandom_range(4000, 6000));
+        bank.collapse_frames    <= 16'($urandom_range(0, 4));
+        bank.fwd_frames         <= 16'($urandom_range(0, 4));
+      end
+    end
+  endtask
+
+  task automatic random_traffic(input int unsigned frames);
+    fork
+      random_levels(frames);
+      random_interlock(frames);
+      random_rearm(frames);
+      random_bank(frames);
+    join
+  endtask
+
+  // Reset in traffic
+  task automatic reset_in_traffic();
+    fork
+      random_traffic(400);
+      begin
+        clocks($urandom_range(200, 1200));
+        #(PERIOD * real'($urandom_range(100, 900)) / 1000.0);
+        rst_n = 1'b0;
+        clocks(3);
+        expect_value(trip, 1'b0, "trip in reset");
+        @(posedge clk);
+        rst_n <= 1'b1;
+      end
+    join
+  endtask
+
+  // MAIN SEQUENCE
+  initial begin
+    rst_n       = 1'b0;
+    interlock_n = 1'b1;
+    rearm       = 1'b0;
+    streams_on  = 1'b0;
+    cav_level   = '0;
+    fwd_level   = '0;
+    quiet_bank();
+    clocks(3);
+    @(posedge clk);
+    rst_n <= 1'b1;
+
+    // Nothing tripped after reset
+    clocks(10);
+    expect_value(trip, 1'b0, "trip after reset");
+    streams_on = 1'b1;
+    wait_frames(4);
+    expect_value(trip, 1'b0, "trip after reset with streams");
+
+    repeat (40) begin
+      interlock_latency_case();
+    end
+    repeat (10) begin
+      interlock_glitch_case();
+    end
+
+    bank.collapse_threshold = AMP_W'(1000);
+    for (int unsigned frames = 0; frames <= 4; frames++) begin
+      collapse_case(16'(frames));
+    end
+    collapse_case(16'd9);
+
+    bank.fwd_threshold = AMP_W'(5000);
+    for (int unsigned frames = 0; frames <= 4; frames++) begin
+      forward_case(16'(frames));
+    end
+
+    random_traffic(RANDOM_FRAMES / 2);
+    repeat (3) begin
+      reset_in_traffic();
+    end
+    rearm_clean();
+    random_traffic(RANDOM_FRAMES / 2);
+    clocks(20);
+
+    $display("trips by source (interlock, collapse, forward): %0d %0d %0d", count_trip[0],
+             count_trip[1], count_trip[2]);
+    $display("first causes (interlock, collapse, forward): %0d %0d %0d", count_first[0],
+             count_first[1], count_first[2]);
+    $display("causes added while tripped: %0d", count_added);
+    $display("re-arms refused (interlock, forward): %0d %0d", count_refused_interlock,
+             count_refused_forward);
+    $display("re-arms after collapse: %0d, new trips at re-arm: %0d", count_rearm_after_collapse,
+             count_retrip);
+    $display("latency cases (interlock, frame): %0d %0d, DAC zero checks: %0d",
+             count_interlock_latency, count_frame_latency, count_zero_checks);
+
+    if (count_trip[0] < 50 || count_trip[1] < 10 || count_trip[2] < 10) begin
+      fail("too few trips from some source");
+    end
+    if (count_first[1] < 10 || count_first[2] < 10 || count_added < 10) begin
+      fail("too few first causes or added causes");
+    end
+    if (count_refused_interlock < 5 || count_refused_forward < 5 ||
+        count_rearm_after_collapse < 5) begin
+      fail("too few re-arm cases");
+    end
+    if (failures != 0) begin
+      $fatal(1, "%0d failures", failures);
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  // WATCHDOG
+  int unsigned watchdog;
+
+  initial watchdog = 0;
+
+  always @(posedge clk) begin
+    watchdog <= watchdog + 1;
+    if (watchdog > WATCHDOG_CLOCKS) begin
+      $fatal(1, "watchdog: no result after %0d clocks", watchdog);
+    end
+  end
+
+endmodule

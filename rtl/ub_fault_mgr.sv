@@ -1,0 +1,226 @@
+// Trip detection, cause and timestamp latch and re-arm for one channel
+module ub_fault_mgr
+  import ub_pkg::*;
+(
+  input  logic                    clk_i,
+  input  logic                    rst_ni,
+  input  timing_t                 timing_i,
+  input  logic                    interlock_ni,    // asynchronous
+  input  chan_bank_t              bank_i,
+  input  logic        [AMP_W-1:0] cav_amp_i,       // cavity detector amplitude
+  input  logic                    cav_valid_i,
+  input  logic        [AMP_W-1:0] fwd_amp_i,       // forward detector amplitude
+  input  logic                    fwd_valid_i,
+  input  logic                    rearm_i,
+  output logic                    trip_o,
+  output logic                    established_o,
+  output trip_cause_e             first_cause_o,
+  output logic        [      2:0] causes_o,
+  output logic        [     63:0] trip_time_o,
+  output logic                    trip_event_o,
+  output logic                    rearm_refused_o
+);
+
+`include "ub_assert.svh"
+
+  localparam int unsigned RUN_W = 16;
+  localparam int unsigned CAUSE_W = 3;
+
+  typedef logic [RUN_W-1:0] run_t;
+
+  // INTERLOCK SYNCHRONIZER
+  // Resets high, so a channel is not tripped by the synchronizer's own reset value
+  logic interlock_n_sync;
+  logic interlock_low;
+
+  ub_sync #(
+    .WIDTH      (1),
+    .RESET_VALUE(1'b1)
+  ) u_interlock_sync (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .async_i(interlock_ni),
+    .sync_o (interlock_n_sync)
+  );
+
+  assign interlock_low = !interlock_n_sync;
+
+  // TRIP AND ESTABLISHED STATE
+  logic trip_q;
+  logic trip_d;
+  logic established_q;
+
+  // FRAME RUNS
+  // A run counter holds one more than the qualifying frames so far, so the
+  // frame in hand completes the run when the counter reaches the frame count.
+  // This keeps the last compare free of arithmetic, and a count of zero acts as one.
+  localparam run_t RUN_START = run_t'(1);
+
+  // COLLAPSE DETECTION
+  logic cav_below;
+  logic cav_above;
+  logic collapse_last;
+  logic collapse_hit;
+  run_t collapse_run_q;
+
+  assign cav_below = cav_amp_i < bank_i.collapse_threshold;
+  assign cav_above = cav_amp_i > bank_i.collapse_threshold;
+  assign collapse_last = collapse_run_q >= bank_i.collapse_frames;
+  assign collapse_hit = cav_valid_i && established_q && cav_below && collapse_last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      collapse_run_q <= RUN_START;
+    end else if (trip_d || !established_q) begin
+      collapse_run_q <= RUN_START;
+    end else if (cav_valid_i) begin
+      if (!cav_below) begin
+        collapse_run_q <= RUN_START;
+      end else if (collapse_run_q != '1) begin
+        collapse_run_q <= collapse_run_q + run_t'(1);
+      end
+    end
+  end
+
+  // FORWARD DETECTION
+  logic fwd_above;
+  logic fwd_last;
+  logic fwd_hit;
+  logic fwd_above_q;  // latest forward frame over its threshold
+  run_t fwd_run_q;
+
+  assign fwd_above = fwd_amp_i > bank_i.fwd_threshold;
+  assign fwd_last  = fwd_run_q >= bank_i.fwd_frames;
+  assign fwd_hit   = fwd_valid_i && fwd_above && fwd_last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fwd_run_q   <= RUN_START;
+      fwd_above_q <= 1'b0;
+    end else if (fwd_valid_i) begin
+      fwd_above_q <= fwd_above;
+      if (!fwd_above) begin
+        fwd_run_q <= RUN_START;
+      end else if (fwd_run_q != '1) begin
+        fwd_run_q <= fwd_run_q + run_t'(1);
+      end
+    end
+  end
+
+  // RE-ARM
+  logic rearm_refused;
+  logic rearm_accepted;
+
+  assign rearm_refused  = rearm_i && (interlock_low || fwd_above_q);
+  assign rearm_accepted = rearm_i && !rearm_refused;
+
+  // TRIP LATCH
+  // A hit in the clock of an accepted re-arm starts a new trip with its own cause and time
+  logic [CAUSE_W-1:0] hits;
+  logic               fresh;
+  logic               trip_start;
+
+  assign hits       = {fwd_hit, collapse_hit, interlock_low};
+  assign fresh      = !trip_q || rearm_accepted;
+  assign trip_start = (|hits) && fresh;
+  assign trip_d     = (|hits) || (trip_q && !rearm_accepted);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trip_q <= 1'b0;
+    end else begin
+      trip_q <= trip_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      established_q <= 1'b0;
+    end else if (trip_d) begin
+      established_q <= 1'b0;
+    end else if (cav_valid_i && cav_above) begin
+      established_q <= 1'b1;
+    end
+  end
+
+  // CAUSE AND TIME
+  // Simultaneous sources report the interlock first, then forward, then collapse
+  trip_cause_e               first_cause_q;
+  trip_cause_e               first_cause_d;
+  logic        [CAUSE_W-1:0] causes_q;
+  logic        [       63:0] trip_time_q;
+
+  always_comb begin
+    if (hits[0]) begin
+      first_cause_d = CAUSE_INTERLOCK;
+    end else if (hits[2]) begin
+      first_cause_d = CAUSE_FORWARD;
+    end else begin
+      first_cause_d = CAUSE_COLLAPSE;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_cause_q <= CAUSE_NONE;
+      causes_q      <= '0;
+      trip_time_q   <= '0;
+    end else if (trip_start) begin
+      first_cause_q <= first_cause_d;
+      causes_q      <= hits;
+      trip_time_q   <= timing_i.timestamp;
+    end else if (trip_q) begin
+      causes_q <= causes_q | hits;
+    end
+  end
+
+  // OUTPUTS
+  assign trip_o          = trip_q;
+  assign established_o   = established_q;
+  assign first_cause_o   = first_cause_q;
+  assign causes_o        = causes_q;
+  assign trip_time_o     = trip_time_q;
+  assign trip_event_o    = trip_start;
+  assign rearm_refused_o = rearm_refused;
+
+  // ASSERTIONS
+  `UB_STATIC_ASSERT(s_collapse_frames_width, $bits(bank_i.collapse_frames) == RUN_W)
+  `UB_STATIC_ASSERT(s_fwd_frames_width, $bits(bank_i.fwd_frames) == RUN_W)
+  `UB_STATIC_ASSERT(s_cause_interlock, CAUSE_INTERLOCK == 3'b001)
+  `UB_STATIC_ASSERT(s_cause_collapse, CAUSE_COLLAPSE == 3'b010)
+  `UB_STATIC_ASSERT(s_cause_forward, CAUSE_FORWARD == 3'b100)
+  `UB_ASSERT_KNOWN(a_rearm_known, rearm_i)
+  `UB_ASSERT_KNOWN(a_cav_valid_known, cav_valid_i)
+  `UB_ASSERT_KNOWN(a_fwd_valid_known, fwd_valid_i)
+  `UB_ASSERT_KNOWN(a_trip_known, trip_q)
+  `UB_ASSERT(a_cav_known, cav_valid_i |-> !$isunknown(cav_amp_i))
+  `UB_ASSERT(a_fwd_known, fwd_valid_i |-> !$isunknown(fwd_amp_i))
+
+  // An interlock sample taken low at edge n is latched at edge n + 2
+  `UB_ASSERT(a_interlock_latency, !interlock_ni |-> ##3 trip_q)
+  `UB_ASSERT(a_sync_latency, interlock_low |=> trip_q)
+  `UB_ASSERT(a_collapse_latency, collapse_hit |=> trip_q)
+  `UB_ASSERT(a_forward_latency, fwd_hit |=> trip_q)
+
+  // Held until an accepted re-arm
+  `UB_ASSERT(a_trip_held, trip_q && !rearm_i |=> trip_q)
+  `UB_ASSERT(a_refused_rearm_holds, trip_q && rearm_refused |=> trip_q)
+  `UB_ASSERT(a_trip_has_source, $rose(trip_q) |-> $past(|hits))
+  `UB_ASSERT(a_rearm_exclusive, !(rearm_refused && rearm_accepted))
+
+  // Cause bookkeeping
+  `UB_ASSERT(a_first_in_causes, trip_q |-> (causes_q & first_cause_q) != '0)
+  `UB_ASSERT(a_first_one_hot, trip_q |-> $onehot(first_cause_q))
+  `UB_ASSERT(a_not_established_tripped, trip_q |-> !established_q)
+  `UB_ASSERT(a_collapse_needs_established, collapse_hit |-> established_q)
+  `UB_ASSERT(a_runs_start_at_one, collapse_run_q != '0 && fwd_run_q != '0)
+
+  `UB_COVER(c_interlock_trip, trip_start && hits[0])
+  `UB_COVER(c_collapse_trip, trip_start && hits[1])
+  `UB_COVER(c_forward_trip, trip_start && hits[2])
+  `UB_COVER(c_cause_added, trip_q && !fresh && (hits & ~causes_q) != '0)
+  `UB_COVER(c_rearm_refused, trip_q && rearm_refused)
+  `UB_COVER(c_rearm_accepted, trip_q && rearm_accepted)
+  `UB_COVER(c_retrip_at_rearm, trip_q && rearm_accepted && (|hits))
+
+endmodule
