@@ -85,7 +85,7 @@ lint: $(LINT_VERILATOR) $(LINT_ASSERT) $(LINT_SLANG)
 $(LINT_VERILATOR): lint-verilator-%: $(LIST_DIR)/%.f
 	@echo "verilator $*"
 	@$(VERILATOR) --quiet --lint-only -Wall -DUB_NO_ASSERT \
-	  $(LINT_DIR)/verilator.vlt -F $(LIST_DIR)/$*.f --top-module $*
+	  $(LINT_DIR)/verilator.vlt $(LINT_DIR)/verilator_noassert.vlt -F $(LIST_DIR)/$*.f --top-module $*
 
 $(LINT_ASSERT): lint-assert-%: $(LIST_DIR)/%.f
 	@echo "verilator $* with assertions"

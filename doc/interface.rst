@@ -464,6 +464,21 @@ while the interlock input is low or the forward amplitude is above its
 threshold. Trips do not depend on the PLL state. After reset no channel is
 tripped.
 
+- A frame count of 0 acts as 1. Below and above are strict, so an amplitude
+  equal to a threshold neither counts towards a run nor sets the established
+  flag.
+- When sources start in the same clock, the first cause is taken in the order
+  interlock, forward, collapse. While tripped, later causes are added to the
+  set of causes.
+- ``TRIP_TIME`` is the timestamp of the clock that ends with the latch edge.
+  ``TRIP_CAUSE`` and ``TRIP_TIME`` keep their values after a re-arm until the
+  next trip.
+- A re-arm in the same clock as a new trip condition starts a new trip with its
+  own cause and time. A re-arm while not tripped changes nothing, but it is
+  still refused and flagged while a source is active. The forward check for a
+  re-arm uses the latest forward frame.
+- ``CH_STATUS.trip`` is set at the same edge as ``CH_STATE.tripped``.
+
 Capture
 -------
 
@@ -557,7 +572,9 @@ the status and enable bits it depends on. ``CH_STATE.active mode`` is
 ``CH_CTRL.mode`` of the active bank and ``PLL_STATE.enabled`` is
 ``CTRL.pll_enable`` of the active bank. ``CH_STATUS.ratio_refused`` is set in
 the clock after the synthesizer refuses the load. ``CAPTURE_CTRL.source`` value
-3 is reserved and reads back as written.
+3 is reserved and reads back as written. ``CH_STATUS.tuner_limit`` is set in
+every clock in which either end-of-travel switch of the channel reads low after
+its synchronizer.
 
 Map
 ~~~

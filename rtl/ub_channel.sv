@@ -3,66 +3,70 @@ module ub_channel
   import ub_pkg::*;
   import ub_synth_pkg::*;
 #(
-  parameter int unsigned CHANNEL = 0
+    parameter int unsigned CHANNEL = 0
 ) (
-  input  logic         clk_i,
-  input  logic         rst_ni,
-  input  timing_t      timing_i,
-  input  sample_pair_t cav_adc_i,
-  input  sample_pair_t fwd_adc_i,
-  input  fe_trim_t     cav_trim_i,
-  input  fe_trim_t     fwd_trim_i,
-  input  chan_bank_t   bank_i,
-  input  logic         commit_i,
-  input  ratio_t       ratio_shadow_i,
-  input  synth_bus_t   synth_bus_i,
-  input  logic         trip_i,
-  output sample_pair_t dac_o,
-  output logic [1:0]   overrange_o,     // cavity, forward
-  output logic         refuse_o,
-  output chan_status_t status_o
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    input  timing_t            timing_i,
+    input  sample_pair_t       cav_adc_i,
+    input  sample_pair_t       fwd_adc_i,
+    input  fe_trim_t           cav_trim_i,
+    input  fe_trim_t           fwd_trim_i,
+    input  chan_bank_t         bank_i,
+    input  logic               commit_i,
+    input  ratio_t             ratio_shadow_i,
+    input  synth_bus_t         synth_bus_i,
+    input  logic               interlock_ni,
+    input  logic               rearm_i,
+    output logic               trip_o,
+    output logic               trip_event_o,
+    output logic               rearm_refused_o,
+    output sample_pair_t       dac_o,
+    output logic         [1:0] overrange_o,      // cavity, forward
+    output logic               refuse_o,
+    output chan_status_t       status_o
 );
 
-`include "ub_assert.svh"
+  `include "ub_assert.svh"
 
   // FRONT ENDS
   sample_pair_t cav_data;
   sample_pair_t fwd_data;
 
   ub_frontend u_cav_frontend (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .adc_i            (cav_adc_i),
-    .trim_i           (cav_trim_i),
-    .data_o           (cav_data),
-    .overrange_o      (),
-    .overrange_event_o(overrange_o[0])
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .adc_i            (cav_adc_i),
+      .trim_i           (cav_trim_i),
+      .data_o           (cav_data),
+      .overrange_o      (),
+      .overrange_event_o(overrange_o[0])
   );
 
   ub_frontend u_fwd_frontend (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .adc_i            (fwd_adc_i),
-    .trim_i           (fwd_trim_i),
-    .data_o           (fwd_data),
-    .overrange_o      (),
-    .overrange_event_o(overrange_o[1])
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .adc_i            (fwd_adc_i),
+      .trim_i           (fwd_trim_i),
+      .data_o           (fwd_data),
+      .overrange_o      (),
+      .overrange_event_o(overrange_o[1])
   );
 
   // RATIO NCO
   sincos_pair_t carrier;
 
   ub_ratio_nco #(
-    .CHANNEL(CHANNEL)
+      .CHANNEL(CHANNEL)
   ) u_nco (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .timing_i      (timing_i),
-    .synth_bus_i   (synth_bus_i),
-    .ratio_shadow_i(ratio_shadow_i),
-    .refuse_o      (refuse_o),
-    .carrier_o     (carrier),
-    .phase_o       ()
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .timing_i      (timing_i),
+      .synth_bus_i   (synth_bus_i),
+      .ratio_shadow_i(ratio_shadow_i),
+      .refuse_o      (refuse_o),
+      .carrier_o     (carrier),
+      .phase_o       ()
   );
 
   // DDCS
@@ -72,25 +76,25 @@ module ub_channel
   logic fwd_valid;
 
   ub_ddc u_cav_ddc (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .timing_i (timing_i),
-    .data_i   (cav_data),
-    .carrier_i(carrier),
-    .taps_i   (bank_i.cav_taps),
-    .iq_o     (cav_iq),
-    .valid_o  (cav_valid)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .timing_i (timing_i),
+      .data_i   (cav_data),
+      .carrier_i(carrier),
+      .taps_i   (bank_i.cav_taps),
+      .iq_o     (cav_iq),
+      .valid_o  (cav_valid)
   );
 
   ub_ddc u_fwd_ddc (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .timing_i (timing_i),
-    .data_i   (fwd_data),
-    .carrier_i(carrier),
-    .taps_i   (bank_i.fwd_taps),
-    .iq_o     (fwd_iq),
-    .valid_o  (fwd_valid)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .timing_i (timing_i),
+      .data_i   (fwd_data),
+      .carrier_i(carrier),
+      .taps_i   (bank_i.fwd_taps),
+      .iq_o     (fwd_iq),
+      .valid_o  (fwd_valid)
   );
 
   // DETECTOR SCHEDULE
@@ -109,7 +113,7 @@ module ub_channel
       forward_turn_q <= 1'b0;
       drive_turn_q   <= 1'b0;
     end else begin
-      forward_turn_q <= cav_valid;
+      forward_turn_q <= fwd_valid;
       drive_turn_q   <= forward_turn_q;
     end
   end
@@ -133,14 +137,14 @@ module ub_channel
   logic    polar_valid;
 
   ub_cordic_vec u_detector (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .iq_i    (detector_iq),
-    .stream_i(detector_stream),
-    .valid_i (detector_valid),
-    .polar_o (polar),
-    .stream_o(polar_stream),
-    .valid_o (polar_valid)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .iq_i    (detector_iq),
+      .stream_i(detector_stream),
+      .valid_i (detector_valid),
+      .polar_o (polar),
+      .stream_o(polar_stream),
+      .valid_o (polar_valid)
   );
 
   logic cav_polar_valid;
@@ -151,34 +155,63 @@ module ub_channel
   assign fwd_polar_valid   = polar_valid && (polar_stream == STREAM_FORWARD);
   assign drive_polar_valid = polar_valid && (polar_stream == STREAM_DRIVE);
 
+  // FAULT MANAGER
+  logic               trip;
+  logic               established;
+  trip_cause_e        first_cause;
+  logic        [ 2:0] causes;
+  logic        [63:0] trip_time;
+
+  ub_fault_mgr u_fault (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .timing_i       (timing_i),
+      .interlock_ni   (interlock_ni),
+      .bank_i         (bank_i),
+      .cav_amp_i      (polar.amp),
+      .cav_valid_i    (cav_polar_valid),
+      .fwd_amp_i      (polar.amp),
+      .fwd_valid_i    (fwd_polar_valid),
+      .rearm_i        (rearm_i),
+      .trip_o         (trip),
+      .established_o  (established),
+      .first_cause_o  (first_cause),
+      .causes_o       (causes),
+      .trip_time_o    (trip_time),
+      .trip_event_o   (trip_event_o),
+      .rearm_refused_o(rearm_refused_o)
+  );
+
+  assign trip_o = trip;
+
   // CONTROLLER
   ub_chan_ctrl u_ctrl (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_ni),
-    .timing_i           (timing_i),
-    .bank_i             (bank_i),
-    .commit_i           (commit_i),
-    .trip_i             (trip_i),
-    .cav_iq_i           (cav_iq),
-    .cav_iq_valid_i     (cav_valid),
-    .cav_polar_i        (polar),
-    .cav_polar_valid_i  (cav_polar_valid),
-    .drive_polar_i      (polar),
-    .drive_polar_valid_i(drive_polar_valid),
-    .drive_o            (drive),
-    .drive_valid_o      (drive_valid)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .timing_i           (timing_i),
+      .bank_i             (bank_i),
+      .commit_i           (commit_i),
+      .trip_i             (trip),
+      .cav_iq_i           (cav_iq),
+      .cav_iq_valid_i     (cav_valid),
+      .cav_polar_i        (polar),
+      .cav_polar_valid_i  (cav_polar_valid),
+      .drive_polar_i      (polar),
+      .drive_polar_valid_i(drive_polar_valid),
+      .drive_o            (drive),
+      .drive_valid_o      (drive_valid)
   );
 
   // UPCONVERTER
   ub_upconv u_upconv (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .drive_i      (drive),
-    .drive_valid_i(drive_valid),
-    .mode_i       (bank_i.mode),
-    .carrier_i    (carrier),
-    .trip_i       (trip_i),
-    .dac_o        (dac_o)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .drive_i      (drive),
+      .drive_valid_i(drive_valid),
+      .mode_i       (bank_i.mode),
+      .carrier_i    (carrier),
+      .trip_i       (trip),
+      .dac_o        (dac_o)
   );
 
   // READBACK
@@ -200,10 +233,15 @@ module ub_channel
   end
 
   always_comb begin
-    status_o         = '0;
-    status_o.cavity  = cav_polar_q;
-    status_o.forward = fwd_polar_q;
-    status_o.drive   = drive.iq;
+    status_o             = '0;
+    status_o.cavity      = cav_polar_q;
+    status_o.forward     = fwd_polar_q;
+    status_o.drive       = drive.iq;
+    status_o.tripped     = trip;
+    status_o.established = established;
+    status_o.first_cause = first_cause;
+    status_o.causes      = causes;
+    status_o.trip_time   = trip_time;
   end
 
   // ASSERTIONS

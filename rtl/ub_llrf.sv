@@ -3,35 +3,35 @@ module ub_llrf
   import ub_pkg::*;
   import ub_synth_pkg::*;
 #(
-  parameter int unsigned NUM_CHANNELS = 3,
-  localparam int unsigned NUM_INPUTS = 2 * NUM_CHANNELS + 1
+    parameter  int unsigned NUM_CHANNELS = 3,
+    localparam int unsigned NUM_INPUTS   = 2 * NUM_CHANNELS + 1
 ) (
-  input  logic                                     clk_i,
-  input  logic                                     rst_ni,
-  // CONVERTERS
-  input  sample_pair_t [NUM_INPUTS-1:0]            adc_data_i,
-  output sample_pair_t [NUM_CHANNELS-1:0]          dac_data_o,
-  // INTERLOCKS AND TUNERS
-  input  logic         [NUM_CHANNELS-1:0]          interlock_ni,
-  output logic         [NUM_CHANNELS-1:0]          trip_o,
-  output logic         [NUM_CHANNELS-1:0]          tuner_step_o,
-  output logic         [NUM_CHANNELS-1:0]          tuner_dir_o,
-  input  logic         [NUM_CHANNELS-1:0][1:0]     tuner_limit_ni,
-  // APB4
-  input  logic                                     psel_i,
-  input  logic                                     penable_i,
-  input  logic                                     pwrite_i,
-  input  logic         [17:0]                      paddr_i,
-  input  logic         [31:0]                      pwdata_i,
-  input  logic         [3:0]                       pstrb_i,
-  input  logic         [2:0]                       pprot_i,
-  output logic         [31:0]                      prdata_o,
-  output logic                                     pready_o,
-  output logic                                     pslverr_o,
-  output logic                                     irq_o
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    // CONVERTERS
+    input  sample_pair_t [  NUM_INPUTS-1:0]      adc_data_i,
+    output sample_pair_t [NUM_CHANNELS-1:0]      dac_data_o,
+    // INTERLOCKS AND TUNERS
+    input  logic         [NUM_CHANNELS-1:0]      interlock_ni,
+    output logic         [NUM_CHANNELS-1:0]      trip_o,
+    output logic         [NUM_CHANNELS-1:0]      tuner_step_o,
+    output logic         [NUM_CHANNELS-1:0]      tuner_dir_o,
+    input  logic         [NUM_CHANNELS-1:0][1:0] tuner_limit_ni,
+    // APB4
+    input  logic                                 psel_i,
+    input  logic                                 penable_i,
+    input  logic                                 pwrite_i,
+    input  logic         [            17:0]      paddr_i,
+    input  logic         [            31:0]      pwdata_i,
+    input  logic         [             3:0]      pstrb_i,
+    input  logic         [             2:0]      pprot_i,
+    output logic         [            31:0]      prdata_o,
+    output logic                                 pready_o,
+    output logic                                 pslverr_o,
+    output logic                                 irq_o
 );
 
-`include "ub_assert.svh"
+  `include "ub_assert.svh"
 
   // BUILD CHECK
   if (NUM_CHANNELS != 3 && NUM_CHANNELS != 6) begin : g_bad_channel_count
@@ -42,77 +42,73 @@ module ub_llrf
   timing_t timing;
 
   ub_timer u_timer (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .timing_o(timing)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .timing_o(timing)
   );
 
   // REGISTER FILE
-  ctrl_bank_t                                ctrl_active;
-  logic                                      ctrl_commit;
-  synth_bank_t                               synth_active;
-  synth_bank_t                               synth_shadow;
-  logic                                      synth_pending;
-  logic                                      synth_commit;
-  logic                                      synth_land;
-  chan_bank_t    [NUM_CHANNELS-1:0]          chan_active;
-  chan_bank_t    [NUM_CHANNELS-1:0]          chan_shadow;
-  logic          [NUM_CHANNELS-1:0]          chan_commit;
-  logic          [NUM_CHANNELS-1:0]          chan_load_req;
-  logic          [NUM_CHANNELS-1:0]          chan_land;
-  logic          [NUM_CHANNELS-1:0]          chan_refuse;
-  pll_status_t                               pll_status;
-  pll_events_t                               pll_events;
-  rot_status_t                               rot_status;
-  logic          [NUM_INPUTS-1:0]            overrange;
-  chan_status_t  [NUM_CHANNELS-1:0]          chan_status;
-  chan_events_t  [NUM_CHANNELS-1:0]          chan_events;
-  chan_cmd_t     [NUM_CHANNELS-1:0]          chan_cmd;
-  capture_read_t [NUM_CHANNELS-1:0]          capture_read;
-  logic          [NUM_CHANNELS-1:0][31:0]    capture_rdata;
-  logic                                      hold;
+  ctrl_bank_t                            ctrl_active;
+  synth_bank_t                           synth_shadow;
+  logic                                  synth_pending;
+  logic                                  synth_land;
+  chan_bank_t   [NUM_CHANNELS-1:0]       chan_active;
+  chan_bank_t   [NUM_CHANNELS-1:0]       chan_shadow;
+  logic         [NUM_CHANNELS-1:0]       chan_commit;
+  logic         [NUM_CHANNELS-1:0]       chan_load_req;
+  logic         [NUM_CHANNELS-1:0]       chan_land;
+  logic         [NUM_CHANNELS-1:0]       chan_refuse;
+  pll_status_t                           pll_status;
+  pll_events_t                           pll_events;
+  rot_status_t                           rot_status;
+  logic         [  NUM_INPUTS-1:0]       overrange;
+  chan_status_t [NUM_CHANNELS-1:0]       chan_status;
+  chan_events_t [NUM_CHANNELS-1:0]       chan_events;
+  chan_cmd_t    [NUM_CHANNELS-1:0]       chan_cmd;
+  logic         [NUM_CHANNELS-1:0][31:0] capture_rdata;
+  logic                                  hold;
 
   ub_regfile #(
-    .NUM_CHANNELS(NUM_CHANNELS)
+      .NUM_CHANNELS(NUM_CHANNELS)
   ) u_regfile (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .psel_i         (psel_i),
-    .penable_i      (penable_i),
-    .pwrite_i       (pwrite_i),
-    .paddr_i        (paddr_i),
-    .pwdata_i       (pwdata_i),
-    .pstrb_i        (pstrb_i),
-    .pprot_i        (pprot_i),
-    .prdata_o       (prdata_o),
-    .pready_o       (pready_o),
-    .pslverr_o      (pslverr_o),
-    .irq_o          (irq_o),
-    .timing_i       (timing),
-    .ctrl_active_o  (ctrl_active),
-    .ctrl_commit_o  (ctrl_commit),
-    .synth_active_o (synth_active),
-    .synth_shadow_o (synth_shadow),
-    .synth_pending_o(synth_pending),
-    .synth_commit_o (synth_commit),
-    .synth_land_i   (synth_land),
-    .chan_active_o  (chan_active),
-    .chan_shadow_o  (chan_shadow),
-    .chan_commit_o  (chan_commit),
-    .chan_load_req_o(chan_load_req),
-    .chan_land_i    (chan_land & ~chan_refuse),
-    .chan_refuse_i  (chan_refuse),
-    .hold_i         (hold),
-    .pll_status_i   (pll_status),
-    .pll_events_i   (pll_events),
-    .rot_status_i   (rot_status),
-    .dropout_count_i(32'd0),
-    .overrange_i    (overrange),
-    .chan_status_i  (chan_status),
-    .chan_events_i  (chan_events),
-    .chan_cmd_o     (chan_cmd),
-    .capture_read_o (capture_read),
-    .capture_rdata_i(capture_rdata)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .psel_i         (psel_i),
+      .penable_i      (penable_i),
+      .pwrite_i       (pwrite_i),
+      .paddr_i        (paddr_i),
+      .pwdata_i       (pwdata_i),
+      .pstrb_i        (pstrb_i),
+      .pprot_i        (pprot_i),
+      .prdata_o       (prdata_o),
+      .pready_o       (pready_o),
+      .pslverr_o      (pslverr_o),
+      .irq_o          (irq_o),
+      .timing_i       (timing),
+      .ctrl_active_o  (ctrl_active),
+      .ctrl_commit_o  (),
+      .synth_active_o (),
+      .synth_shadow_o (synth_shadow),
+      .synth_pending_o(synth_pending),
+      .synth_commit_o (),
+      .synth_land_i   (synth_land),
+      .chan_active_o  (chan_active),
+      .chan_shadow_o  (chan_shadow),
+      .chan_commit_o  (chan_commit),
+      .chan_load_req_o(chan_load_req),
+      .chan_land_i    (chan_land & ~chan_refuse),
+      .chan_refuse_i  (chan_refuse),
+      .hold_i         (hold),
+      .pll_status_i   (pll_status),
+      .pll_events_i   (pll_events),
+      .rot_status_i   (rot_status),
+      .dropout_count_i(32'd0),
+      .overrange_i    (overrange),
+      .chan_status_i  (chan_status),
+      .chan_events_i  (chan_events),
+      .chan_cmd_o     (chan_cmd),
+      .capture_read_o (),
+      .capture_rdata_i(capture_rdata)
   );
 
   // REFERENCE PATH
@@ -123,82 +119,95 @@ module ub_llrf
   logic         ref_valid;
 
   ub_frontend u_ref_frontend (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .adc_i            (adc_data_i[0]),
-    .trim_i           (ctrl_active.fe_trim[0]),
-    .data_o           (ref_data),
-    .overrange_o      (),
-    .overrange_event_o(ref_overrange)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .adc_i            (adc_data_i[0]),
+      .trim_i           (ctrl_active.fe_trim[0]),
+      .data_o           (ref_data),
+      .overrange_o      (),
+      .overrange_event_o(ref_overrange)
   );
 
   ub_ddc u_ref_ddc (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .timing_i (timing),
-    .data_i   (ref_data),
-    .carrier_i(ref_carrier),
-    .taps_i   (ctrl_active.ref_taps),
-    .iq_o     (ref_iq),
-    .valid_o  (ref_valid)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .timing_i (timing),
+      .data_i   (ref_data),
+      .carrier_i(ref_carrier),
+      .taps_i   (ctrl_active.ref_taps),
+      .iq_o     (ref_iq),
+      .valid_o  (ref_valid)
   );
 
   assign overrange[0] = ref_overrange;
 
   // REFERENCE PLL
-  logic signed [ACC_W-1:0] freq_corr;
-  logic                    pll_qualified;
-  logic                    pll_locked;
-  logic                    pll_unlock;
-  logic signed [17:0]      pll_detector;
-  logic        [31:0]      ref_power;
+  logic signed [    ACC_W-1:0] freq_corr;
+  logic                        pll_qualified;
+  logic                        pll_locked;
+  logic                        pll_unlock;
+  logic signed [         17:0] pll_detector;
+  logic        [         31:0] ref_power;
+  logic                        history_save;
+  logic                        hold_entry;
+  logic        [HISTORY_W-1:0] restore_index;
+  logic                        restore_valid;
 
   // The reference monitor is not built yet, so hold is never asserted.
   assign hold = 1'b0;
 
   ub_ref_pll u_ref_pll (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .timing_i   (timing),
-    .ctrl_i     (ctrl_active),
-    .ref_iq_i   (ref_iq),
-    .ref_valid_i(ref_valid),
-    .hold_i     (hold),
-    .freq_corr_o(freq_corr),
-    .qualified_o(pll_qualified),
-    .locked_o   (pll_locked),
-    .unlock_o   (pll_unlock),
-    .detector_o (pll_detector),
-    .ref_power_o(ref_power)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .timing_i       (timing),
+      .ctrl_i         (ctrl_active),
+      .ref_iq_i       (ref_iq),
+      .ref_valid_i    (ref_valid),
+      .hold_i         (hold),
+      .history_save_i (history_save),
+      .hold_entry_i   (hold_entry),
+      .restore_index_i(restore_index),
+      .restore_valid_i(restore_valid),
+      .freq_corr_o    (freq_corr),
+      .qualified_o    (pll_qualified),
+      .locked_o       (pll_locked),
+      .unlock_o       (pll_unlock),
+      .detector_o     (pll_detector),
+      .ref_power_o    (ref_power)
   );
 
   // RATIONAL SYNTHESIZER
-  synth_bus_t       synth_bus;
-  logic [ACC_W-1:0] freq_applied;
-  logic             rot_done;
-  logic             rot_refused;
+  synth_bus_t             synth_bus;
+  logic       [ACC_W-1:0] freq_applied;
+  logic                   rot_done;
+  logic                   rot_refused;
 
   ub_rational_synth #(
-    .NUM_CHANNELS(NUM_CHANNELS)
+      .NUM_CHANNELS(NUM_CHANNELS)
   ) u_synth (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .timing_i       (timing),
-    .ctrl_i         (ctrl_active),
-    .synth_shadow_i (synth_shadow),
-    .synth_pending_i(synth_pending),
-    .synth_land_o   (synth_land),
-    .chan_load_req_i(chan_load_req),
-    .chan_land_o    (chan_land),
-    .freq_corr_i    (freq_corr),
-    .hold_i         (hold),
-    .qualified_i    (pll_qualified),
-    .ref_carrier_o  (ref_carrier),
-    .synth_bus_o    (synth_bus),
-    .freq_applied_o (freq_applied),
-    .rot_status_o   (rot_status),
-    .rot_done_o     (rot_done),
-    .rot_refused_o  (rot_refused)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .timing_i       (timing),
+      .ctrl_i         (ctrl_active),
+      .synth_shadow_i (synth_shadow),
+      .synth_pending_i(synth_pending),
+      .synth_land_o   (synth_land),
+      .chan_load_req_i(chan_load_req),
+      .chan_land_o    (chan_land),
+      .chan_refuse_i  (chan_refuse),
+      .freq_corr_i    (freq_corr),
+      .hold_i         (hold),
+      .qualified_i    (pll_qualified),
+      .history_save_o (history_save),
+      .hold_entry_o   (hold_entry),
+      .restore_index_o(restore_index),
+      .restore_valid_o(restore_valid),
+      .ref_carrier_o  (ref_carrier),
+      .synth_bus_o    (synth_bus),
+      .freq_applied_o (freq_applied),
+      .rot_status_o   (rot_status),
+      .rot_done_o     (rot_done),
+      .rot_refused_o  (rot_refused)
   );
 
   // PLL STATUS
@@ -209,47 +218,71 @@ module ub_llrf
   assign pll_status.detector     = pll_detector;
   assign pll_status.ref_power    = ref_power;
 
-  assign pll_events.unlock      = pll_unlock;
-  assign pll_events.ref_loss    = 1'b0;
-  assign pll_events.ref_return  = 1'b0;
-  assign pll_events.rot_done    = rot_done;
-  assign pll_events.rot_refused = rot_refused;
+  assign pll_events.unlock       = pll_unlock;
+  assign pll_events.ref_loss     = 1'b0;
+  assign pll_events.ref_return   = 1'b0;
+  assign pll_events.rot_done     = rot_done;
+  assign pll_events.rot_refused  = rot_refused;
 
   // CHANNELS
   for (genvar k = 0; k < NUM_CHANNELS; k++) begin : g_channel
     logic [1:0] chan_overrange;
+    logic       chan_trip_event;
+    logic       chan_rearm_refused;
 
     ub_channel #(
-      .CHANNEL(k)
+        .CHANNEL(k)
     ) u_channel (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .timing_i      (timing),
-      .cav_adc_i     (adc_data_i[1+2*k]),
-      .fwd_adc_i     (adc_data_i[2+2*k]),
-      .cav_trim_i    (ctrl_active.fe_trim[1+2*k]),
-      .fwd_trim_i    (ctrl_active.fe_trim[2+2*k]),
-      .bank_i        (chan_active[k]),
-      .commit_i      (chan_commit[k]),
-      .ratio_shadow_i(chan_shadow[k].ratio),
-      .synth_bus_i   (synth_bus),
-      .trip_i        (1'b0),
-      .dac_o         (dac_data_o[k]),
-      .overrange_o   (chan_overrange),
-      .refuse_o      (chan_refuse[k]),
-      .status_o      (chan_status[k])
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .timing_i       (timing),
+        .cav_adc_i      (adc_data_i[1+2*k]),
+        .fwd_adc_i      (adc_data_i[2+2*k]),
+        .cav_trim_i     (ctrl_active.fe_trim[1+2*k]),
+        .fwd_trim_i     (ctrl_active.fe_trim[2+2*k]),
+        .bank_i         (chan_active[k]),
+        .commit_i       (chan_commit[k]),
+        .ratio_shadow_i (chan_shadow[k].ratio),
+        .synth_bus_i    (synth_bus),
+        .interlock_ni   (interlock_ni[k]),
+        .rearm_i        (chan_cmd[k].rearm),
+        .trip_o         (trip_o[k]),
+        .trip_event_o   (chan_trip_event),
+        .rearm_refused_o(chan_rearm_refused),
+        .dac_o          (dac_data_o[k]),
+        .overrange_o    (chan_overrange),
+        .refuse_o       (chan_refuse[k]),
+        .status_o       (chan_status[k])
     );
 
     assign overrange[1+2*k] = chan_overrange[0];
     assign overrange[2+2*k] = chan_overrange[1];
 
-    // The fault manager, capture and tuner are not built yet.
-    assign chan_events[k]   = '0;
+    // LIMIT SWITCHES
+    logic [1:0] limit_n;
+
+    ub_sync #(
+        .WIDTH      (2),
+        .RESET_VALUE(2'b11)
+    ) u_limit_sync (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .async_i(tuner_limit_ni[k]),
+        .sync_o (limit_n)
+    );
+
+    always_comb begin
+      chan_events[k]               = '0;
+      chan_events[k].tuner_limit   = !(&limit_n);
+      chan_events[k].trip          = chan_trip_event;
+      chan_events[k].rearm_refused = chan_rearm_refused;
+    end
+
+    // Capture and the tuner are not built yet.
     assign capture_rdata[k] = '0;
   end
 
   // UNBUILT OUTPUTS
-  assign trip_o       = '0;
   assign tuner_step_o = '0;
   assign tuner_dir_o  = '0;
 

@@ -14,13 +14,13 @@ ub_ctrl_ap.sv
 ub_ctrl_iq.sv
 ub_ddc.sv
 ub_divider.sv
+ub_fault_mgr.sv
 ub_frontend.sv
 ub_mixer.sv
 ub_phase_rotator.sv
 ub_pll_filter.sv
 ub_pll_mult.sv
 ub_polar_to_iq.sv
-ub_ram_sp.sv
 ub_ratio_nco.sv
 ub_rational_synth.sv
 ub_ref_pll.sv

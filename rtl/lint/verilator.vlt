@@ -15,3 +15,14 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/*.sv" -match "Bits of signal are not use
 lint_off -rule UNUSEDSIGNAL -file "*rtl/*.sv" -match "Bits of signal are not used: 'ctrl_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/*.sv" -match "Bits of signal are not used: 'bank_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/*.sv" -match "Bits of signal are not used: 'synth_bus_i'*"
+
+// Rounded and truncated results keep only the bits above the rounding point
+// (and, for the odd-sample base phase, below the wrap). The dropped bits are
+// left unloaded on purpose, and synthesis removes their logic.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ub_upconv.sv" -match "Bits of signal are not used: 'sum_q'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ub_ctrl_ap.sv" -match "Bits of signal are not used: 'phase_raw_q'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ub_ctrl_ap.sv" -match "Bits of signal are not used: 'phase_increment_hold_q'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ub_polar_to_iq.sv" -match "Bits of signal are not used: 'scaled_sum'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ub_polar_to_iq.sv" -match "Bits of signal are not used: 'product_q'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ub_sincos.sv" -match "Bits of signal are not used: 'sum'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ub_rational_synth.sv" -match "Bits of signal are not used: 'base_odd_sum'*"
