@@ -1,19 +1,19 @@
 // Single-port 4096 x 32 RAM with one clock of read latency
 module ub_ram_sp #(
-  parameter int unsigned DEPTH = 4096,
-  parameter int unsigned ADDR_W = 12,
-  parameter int unsigned DATA_W = 32
+    parameter int unsigned DEPTH  = 4096,
+    parameter int unsigned ADDR_W = 12,
+    parameter int unsigned DATA_W = 32
 ) (
-  input  logic              clk_i,
-  input  logic              rst_ni,
-  input  logic              req_i,
-  input  logic              write_i,
-  input  logic [ADDR_W-1:0] addr_i,
-  input  logic [DATA_W-1:0] wdata_i,
-  output logic [DATA_W-1:0] rdata_o
+    input  logic              clk_i,
+    input  logic              rst_ni,
+    input  logic              req_i,
+    input  logic              write_i,
+    input  logic [ADDR_W-1:0] addr_i,
+    input  logic [DATA_W-1:0] wdata_i,
+    output logic [DATA_W-1:0] rdata_o
 );
 
-`include "ub_assert.svh"
+  `include "ub_assert.svh"
 
 `ifdef UB_SRAM_MACROS
 
@@ -22,23 +22,23 @@ module ub_ram_sp #(
 
   for (genvar half = 0; half < 2; half++) begin : g_half
     RM_IHPSG13_1P_4096x16_c3_bm_bist u_macro (
-      .A_CLK      (clk_i),
-      .A_MEN      (req_i),
-      .A_WEN      (req_i && write_i),
-      .A_REN      (req_i && !write_i),
-      .A_ADDR     (addr_i),
-      .A_DIN      (wdata_i[half*HALF_W+:HALF_W]),
-      .A_DLY      (1'b1),
-      .A_DOUT     (rdata_o[half*HALF_W+:HALF_W]),
-      .A_BM       ({HALF_W{1'b1}}),
-      .A_BIST_CLK (1'b0),
-      .A_BIST_EN  (1'b0),
-      .A_BIST_MEN (1'b0),
-      .A_BIST_WEN (1'b0),
-      .A_BIST_REN (1'b0),
-      .A_BIST_ADDR('0),
-      .A_BIST_DIN ('0),
-      .A_BIST_BM  ('0)
+        .A_CLK      (clk_i),
+        .A_MEN      (req_i),
+        .A_WEN      (req_i && write_i),
+        .A_REN      (req_i && !write_i),
+        .A_ADDR     (addr_i),
+        .A_DIN      (wdata_i[half*HALF_W+:HALF_W]),
+        .A_DLY      (1'b1),
+        .A_DOUT     (rdata_o[half*HALF_W+:HALF_W]),
+        .A_BM       ({HALF_W{1'b1}}),
+        .A_BIST_CLK (1'b0),
+        .A_BIST_EN  (1'b0),
+        .A_BIST_MEN (1'b0),
+        .A_BIST_WEN (1'b0),
+        .A_BIST_REN (1'b0),
+        .A_BIST_ADDR('0),
+        .A_BIST_DIN ('0),
+        .A_BIST_BM  ('0)
     );
   end
 
@@ -54,11 +54,10 @@ module ub_ram_sp #(
     end
   end
 
-  // Read data holds until the next read, as the macro's output latch does.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rdata_q <= '0;
-    end else if (req_i && !write_i) begin
+  // Read data holds until the next read and is not reset, as the macro's
+  // output latch behaves, so both views agree after a reset.
+  always_ff @(posedge clk_i) begin
+    if (req_i && !write_i) begin
       rdata_q <= mem_q[addr_i];
     end
   end

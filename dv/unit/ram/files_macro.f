@@ -1,0 +1,3 @@
++define+UB_SRAM_MACROS
++define+FUNCTIONAL
+-F files.f
