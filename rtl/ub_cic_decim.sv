@@ -115,13 +115,14 @@ module ub_cic_decim
   assign valid_o = valid_q;
 
   // ASSERTIONS
+  `UB_RESET_AGE(reset_age)
   `UB_STATIC_ASSERT(s_order, CIC_ORDER == 3)
   `UB_STATIC_ASSERT(s_depth, CIC_DEPTH == 4)
 
   `UB_ASSERT(a_first_tripled, first_x3_q == (first_q <<< 1) + first_q)
   `UB_ASSERT(a_frame_gap, last_i |-> !$past(last_i) && !$past(last_i, 2) && !$past(last_i, 3))
-  `UB_ASSERT(a_frame_period, $past(rst_ni, FRAME_CLOCKS) && $past(last_i, FRAME_CLOCKS) |-> last_i)
-  `UB_ASSERT(a_valid_delay, $past(rst_ni, CIC_DEPTH) |-> valid_o == $past(last_i, CIC_DEPTH))
+  `UB_ASSERT(a_frame_period, (reset_age >= 5'(FRAME_CLOCKS)) && $past(last_i, FRAME_CLOCKS) |-> last_i)
+  `UB_ASSERT(a_valid_delay, (reset_age >= 5'(CIC_DEPTH)) |-> valid_o == $past(last_i, CIC_DEPTH))
   `UB_ASSERT(a_output_held, !valid_o && $past(rst_ni) |-> $stable(data_o))
 
 endmodule

@@ -217,12 +217,13 @@ module ub_comp_fir
   assign valid_o = valid_q;
 
   // ASSERTIONS
+  `UB_RESET_AGE(reset_age)
   `UB_STATIC_ASSERT(s_taps, NUM_TAPS == 3)
   `UB_STATIC_ASSERT(s_schedule, COMP_DEPTH == 4)
 
   `UB_ASSERT(a_input_held, !valid_i |-> $stable(data_i))
   `UB_ASSERT(a_frame_gap, valid_i |-> !$past(valid_i) && !$past(valid_i, 2) && !$past(valid_i, 3))
-  `UB_ASSERT(a_valid_delay, $past(rst_ni, COMP_DEPTH) |-> valid_o == $past(valid_i, COMP_DEPTH))
+  `UB_ASSERT(a_valid_delay, (reset_age >= 5'(COMP_DEPTH)) |-> valid_o == $past(valid_i, COMP_DEPTH))
   `UB_ASSERT(a_output_held, !valid_o && $past(rst_ni) |-> $stable(data_o))
 
 endmodule

@@ -116,10 +116,11 @@ module ub_cordic_vec
   assign stream_o = stream_q[STAGES-1];
 
   // ASSERTIONS
+  `UB_RESET_AGE(reset_age)
   `UB_STATIC_ASSERT(s_latency, STAGES == CORDIC_LATENCY)
   `UB_STATIC_ASSERT(s_phase_width, ANGLE_W == PHASE_W + ANGLE_FRAC_W)
 
-  `UB_ASSERT(a_valid_delay, $past(rst_ni, STAGES) |-> valid_o == $past(valid_i, STAGES))
+  `UB_ASSERT(a_valid_delay, (reset_age >= 5'(STAGES)) |-> valid_o == $past(valid_i, STAGES))
   `UB_ASSERT(a_stream_delay, valid_o |-> stream_o == $past(stream_i, STAGES))
   `UB_ASSERT(a_folded_right, valid_q[0] |-> stage_q[0].x >= 0)
   `UB_ASSERT_KNOWN(a_known, {valid_o, stream_o})

@@ -237,7 +237,7 @@ module ub_ctrl_ap
   `UB_ASSERT(a_input_known, cav_polar_valid_i |-> !$isunknown(cav_polar_i))
   `UB_ASSERT(a_one_frame_apart, cav_polar_valid_i |-> !$past(cav_polar_valid_i, 1) && !$past
                                 (cav_polar_valid_i, 2) && !$past(cav_polar_valid_i, 3))
-  `UB_ASSERT(a_amp_clamped, valid_o |-> drive_o.amp <= AMP_W'(out_limit_i))
+  `UB_ASSERT(a_amp_clamped, valid_o |-> drive_o.amp <= AMP_W'($past(out_limit_i)))
   `UB_ASSERT(a_amp_integrator_positive, amp_integrator_q >= 0)
   `UB_ASSERT(a_trip_clears_integrator,
              $past(trip_i)

@@ -134,12 +134,13 @@ module ub_frontend
   assign overrange_event_o = event_q;
 
   // ASSERTIONS
+  `UB_RESET_AGE(reset_age)
   `UB_STATIC_ASSERT(s_depth, FRONTEND_DEPTH == 4)
 
   `UB_ASSERT(a_event_is_either_flag, overrange_event_o == (overrange_o.s0 || overrange_o.s1))
-  `UB_ASSERT(a_rail_flagged_s0, $past(rst_ni, FRONTEND_DEPTH) && $past(adc_rail[0], FRONTEND_DEPTH)
+  `UB_ASSERT(a_rail_flagged_s0, (reset_age >= 5'(FRONTEND_DEPTH)) && $past(adc_rail[0], FRONTEND_DEPTH)
                                 |-> overrange_o.s0)
-  `UB_ASSERT(a_rail_flagged_s1, $past(rst_ni, FRONTEND_DEPTH) && $past(adc_rail[1], FRONTEND_DEPTH)
+  `UB_ASSERT(a_rail_flagged_s1, (reset_age >= 5'(FRONTEND_DEPTH)) && $past(adc_rail[1], FRONTEND_DEPTH)
                                 |-> overrange_o.s1)
   `UB_ASSERT(a_quiet_before_fill, !live_q[FRONTEND_DEPTH-1] |=> data_o == '0 && overrange_o == '0)
   `UB_ASSERT_KNOWN(a_known, {data_o, overrange_o, overrange_event_o})

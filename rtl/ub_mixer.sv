@@ -104,9 +104,10 @@ module ub_mixer
   assign last_o = last_q[MIXER_DEPTH-1];
 
   // ASSERTIONS
+  `UB_RESET_AGE(reset_age)
   `UB_STATIC_ASSERT(s_width, PRODUCT_W - SHIFT == MIX_W)
 
-  `UB_ASSERT(a_last_delay, $past(rst_ni, MIXER_DEPTH) |-> last_o == $past(last_i, MIXER_DEPTH))
+  `UB_ASSERT(a_last_delay, (reset_age >= 5'(MIXER_DEPTH)) |-> last_o == $past(last_i, MIXER_DEPTH))
   `UB_ASSERT(a_cos_tripled, data_o.cos.sum_x3 == (data_o.cos.sum <<< 1) + data_o.cos.sum)
   `UB_ASSERT(a_sin_tripled, data_o.sin.sum_x3 == (data_o.sin.sum <<< 1) + data_o.sin.sum)
 

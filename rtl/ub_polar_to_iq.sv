@@ -148,12 +148,13 @@ module ub_polar_to_iq
   end
 
   // ASSERTIONS
+  `UB_RESET_AGE(reset_age)
   `UB_STATIC_ASSERT(s_trig_latency, SINCOS_LATENCY == 3)
   `UB_ASSERT_KNOWN(a_valid_known, valid_i)
   `UB_ASSERT(a_input_known, valid_i |-> !$isunknown(polar_i))
   `UB_ASSERT(a_output_known, valid_o |-> !$isunknown(iq_o))
-  `UB_ASSERT(a_valid_latency, $past(rst_ni, LATENCY) |-> valid_o == $past(valid_i, LATENCY))
-  `UB_ASSERT(a_zero_amplitude, $past(rst_ni, LATENCY) && valid_o && $past(polar_i.amp, LATENCY)
+  `UB_ASSERT(a_valid_latency, (reset_age >= 5'(LATENCY)) |-> valid_o == $past(valid_i, LATENCY))
+  `UB_ASSERT(a_zero_amplitude, (reset_age >= 5'(LATENCY)) && valid_o && $past(polar_i.amp, LATENCY)
                                == '0 |-> iq_o == '0)
 
 endmodule

@@ -155,6 +155,7 @@ module ub_sincos
   end
 
   // ASSERTIONS
+  `UB_RESET_AGE(reset_age)
   `UB_STATIC_ASSERT(s_fraction_split, FRACTION_W == 10 && LOW_W + HIGH_W == FRACTION_W + 1)
   `UB_STATIC_ASSERT(s_latency, SINCOS_LATENCY == 3)
   `UB_ASSERT_KNOWN(a_output_known, sincos_o)
@@ -173,7 +174,7 @@ module ub_sincos
                       + longint'(sincos_o.sin) * longint'(sincos_o.sin) - RADIUS_SQUARED;
 
   `UB_ASSERT(a_unit_circle,
-             $past(rst_ni, SINCOS_LATENCY)
+             (reset_age >= 5'(SINCOS_LATENCY))
              |-> radius_error <= RADIUS_TOLERANCE && radius_error >= -RADIUS_TOLERANCE)
 `endif
 
