@@ -1,0 +1,325 @@
+Umbriel-LLRF test plan
+======================
+
+We verify the block against the interface specification with one floating-point
+reference model, a few unit benches for the hardest units and one top-level
+testbench that drives both builds through behavioral plant models. Expected
+values come from the model or from rules written into the bench, never from the
+design. Every bench starts from a random register state, runs with assertions
+on, prints ``TEST PASSED`` as its last line and has a cycle watchdog.
+
+Reference model
+---------------
+
+The model is the Python package ``ub_model`` in ``dv/model``. It holds the front
+end and the CIC response exactly, the DDC, detector, controllers and PLL filter
+in floating point, and the synthesizer as an exact integer model. ``loop.py``
+runs one closed channel loop clock by clock with the same cavity, converters and
+latency as the bench, and ``gen_top_expect.py`` turns the stimulus in
+``dv/tests/cases/top_loop.json`` into the loop gains, image-null taps and bounds
+that the bench includes (``build/model/top_expect.svh``, with the full results
+in ``top_expect.json``).
+
+Because the latency of the design is only bounded by the specification, the
+model runs the hold cases at every I/Q latency from 16 to 32 clocks and every
+A/P latency from 36 to 64 clocks. The hold tests take the row of the latency
+that the latency test of the same build measured
+(``build/top/<build>/latency.txt``) and allow 10% about it. Without that file
+the bound spans the whole range with 10% added on each side, and the log says
+so. The ramp case runs at three latency pairs (24/44, 28/54 and 32/64).
+
+``make test-model`` runs the model's own checks (``dv/model/test_model.py``):
+
+- the front end on hand-worked rounding, saturation and rail words;
+- the CIC impulse and response against ``scipy.signal.freqz`` and the sinc form;
+- the compensator response against ``freqz`` and the image null at 1/1, 2/1
+  and 1/5 of a 23.06 MHz base, also after quantization to register words;
+- the DDC gain of four at the carrier and the removal of the 1/5 image ripple;
+- the detector gain and phase, the polar conversion, the setpoint ramp (steps,
+  a zero step, the shorter way, exactly half a turn going negative);
+- both controllers on hand-worked cases, with clamps and anti-windup;
+- the PLL detector rule, its single stable zero and the loop filter;
+- the exact synthesizer: the channel phase formula, and an incremental ratio
+  NCO that keeps ``q theta + r`` equal to the numerator over 300 slots of
+  random words and signed rotator steps, including backward wraps.
+
+Plant models
+------------
+
+The plant models sit at the digital ports (``dv/tb``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - model
+     - behavior
+   * - cavity
+     - one complex pole of a real second-order resonator stepped once per
+       sample at 160 MS/s (not an envelope model), 100 kHz half bandwidth,
+       unity gain at resonance, detuning steps and a tuner term per motor step
+   * - beam loading
+     - a carrier current added to the cavity input from a given clock, its
+       phase set against the settled field
+   * - ADC
+     - gain, Gaussian noise (3 LSB in the loop tests), rounding and clipping
+   * - DAC
+     - word to real sample, and a phasor estimate from the two samples of a
+       word at a known carrier
+   * - forward sample
+     - half of the cavity input, through its own ADC
+   * - reference source
+     - carrier at the nominal word plus an offset, phase jumps (180 degrees
+       included) and dropouts, with its unwrapped phase kept for phase checks
+   * - interlock chain
+     - asynchronous active-low outputs that change off the clock grid
+   * - motor driver
+     - step and direction with end-of-travel switches that are low at the
+       limits, flagging any step into a closed switch
+   * - APB4 requester
+     - transfers with zero or more wait states, random ``pprot``, reset in a
+       transfer, and assertions on ``pready``, ``pslverr`` and ``prdata``
+
+The plant is stepped at the falling edge of clock k. It reads the DAC word
+loaded at edge k - 1 and drives the ADC word that edge k registers, so the loop
+outside the block has a delay of two samples. The model uses the same delay.
+The loop error is the deviation of the cavity envelope from its mean over a
+reference window, taken once per frame, so it does not depend on the carrier
+phase of the block against the bench.
+
+Top-level tests
+---------------
+
+Every top-level test has one target per build, ``test-top-<name>-<build>``,
+with ``<build>`` ``small`` or ``large``. The bench is ``dv/top/ub_top_tb.sv``
+and the tests are in ``dv/top/ub_top_tests.svh``. The budget is the watchdog
+limit in clocks. A small-build run of the longest test takes about 1.5 s in the
+simulator.
+
+.. list-table::
+   :header-rows: 1
+
+   * - name
+     - checks
+     - budget
+     - cover points
+   * - ``apb``
+     - access in the first clock after release, ``ID``, ``BUILD``,
+       ``TIMESTAMP_LO`` against the completion clock, reset values, field
+       widths and sign extension, ``pslverr`` with a zero read for gaps,
+       unmapped regions, channels, inputs and capture windows beyond the build,
+       writes to read-only registers and windows, partial strobes, commits of an
+       invalid ratio and, on the small build, of a channel it lacks, a shadow write while pending (refused), a
+       shadow write in the copy clock (accepted, active bank keeps the old
+       mode), reset in the access phase and in the setup phase of a transfer
+     - 6,000
+     - ``c_apb_error``, ``c_apb_first_access``, ``c_reset_in_access``
+   * - ``apb-random``
+     - 4,000 random operations on every read-write and shadowed register of
+       the build against a register model of widths, signs and reset values:
+       writes with full or partial strobes, reads, accesses outside the map,
+       commits of random banks (refused for an invalid ratio) with a shadow
+       write while pending, which is refused unless it lands in the copy clock.
+       The PLL stays disabled and the word below 2^47, because random loop
+       gains could otherwise pull the applied word past 2^47
+     - 40,000
+     - ``c_apb_error``
+   * - ``ratio-refuse``
+     - a channel commit of 26/9 alignment 7 against a word of 0x7000_0000_0000
+       is refused at the load boundary: ``ratio_refused`` and ``irq_o`` set,
+       no ratio load pending, shadow kept, W1C clear, then a valid ratio loads
+     - 4,000
+     - ``c_irq_rise``
+   * - ``overrange``
+     - each input flags ``OVR_STATUS`` for +FS and -FS in either sample slot,
+       ``irq_o`` follows the enable, W1C clear, no flag one LSB inside the
+       rails, flags from trimmed saturation by gain and by offset, an event
+       during the clear keeps the bit
+     - 6,000
+     - ``c_irq_rise``
+   * - ``latency``
+     - open-loop step on every cavity input at the last sample of frame 150,
+       run twice from reset with and without the step, first differing DAC
+       word in clocks from edge 4m + 3. I/Q with Kp = 8, A/P with amplitude Kp
+       = 1. At most 32 and 64 clocks, the same on every channel, and the large
+       build must equal the small build
+     - 6,000
+     -
+   * - ``hold-iq``
+     - closed I/Q loop on every channel from clock 400, each with its own
+       cavity, beam-loading step of 10% at clock 4,000, 30 kHz detuning step
+       at clock 8,000, ADC noise and image-null cavity taps. For each channel
+       the RMS and peak envelope error over clocks 4,000 to 12,000 are within
+       10% of the model, the settled field within 1% of the model and
+       ``CAV_AMP`` within 2% of the setpoint
+     - 13,000
+     -
+   * - ``hold-ap``
+     - the same in A/P mode, entered by a mode switch of every channel at
+       clock 2,400 under load. The largest drive step at the DAC of channel 0
+       across the switch must stay within the A/P proportional term (from
+       ``CAV_AMP`` and ``CAV_PHASE`` just before the switch) plus 0.1% of full
+       scale
+     - 13,000
+     -
+   * - ``mode-switch``
+     - switches I/Q to A/P, A/P to I/Q and back under load with the loop
+       settled. Each time the largest drive step at the DAC stays within the
+       new mode's proportional term (from ``CAV_AMP`` and ``CAV_PHASE``) plus
+       0.1% of full scale, and ``CH_STATE`` shows the new mode
+     - 7,000
+     -
+   * - ``limit-change``
+     - A/P drive clamped at ``OUT_LIMIT`` = 90,000, then a commit lowers it to
+       20,000. ``DRIVE_I`` and ``DRIVE_Q`` show the clamp, and every DAC word
+       from the copy edge plus 32 clocks on is within the new limit
+     - 4,000
+     -
+   * - ``ramp``
+     - amplitude ramp of 100 per frame from zero (no dip, no overshoot, phase
+       steady, 90% reached when the model reaches it within 10 frames), then a
+       half-turn phase move at 400 per frame that must go the negative way,
+       never turn back by more than 0.5 degree and hold the field within 10%
+       of the dip the model predicts for the same loop
+     - 9,000
+     -
+   * - ``ref-sweep``
+     - reference at the nominal word, stepped by 1 degree 360 times with the
+       PLL enabled and zero gains. ``PLL_DETECTOR`` must have exactly one
+       rising zero crossing, one jump between the rails, full scale 180 degrees
+       from the zero, and follow the detector rule within 0.5% of full scale.
+       ``REF_POWER`` within 2% of (4 A)^2 / 2^4
+     - 22,000
+     -
+   * - ``pll-lock``
+     - reference offset by 350 Hz (sign from the seed) at a random start
+       phase. Channels at 1/1, 2/1 and 1/5 (large build adds 1/5 alignment 2,
+       1/1 and 1/5 alignment 4) with a constant drive. Lock within 1.5 times
+       the model's time plus 2,000 clocks, every DAC within 0.5 degree of its
+       relation to the reference through the 18-sample transmit lag, 1/5
+       channels apart by a/5 turn, and a reload to alignment 3 moving only that
+       channel by 3/5 turn while the lock holds. Then a reference jump of
+       exactly 180 degrees must drop the lock and set ``pll_unlock``, lock
+       again within the same bound and leave every channel at one of its
+       allowed relations. ``STATUS`` is clear before the first lock, and the
+       applied word in ``PLL_FREQ_LO`` and ``PLL_FREQ_HI``, averaged over 128
+       reads, is within 5% of the nominal word plus the reference offset
+     - 26,000
+     - ``c_irq_rise``
+   * - ``rotator``
+     - PLL disabled, channels at the same ratios as ``pll-lock`` with a
+       constant drive. A move of 30 steps of one degree of base phase every 2
+       slots, then 10 steps back with an interval of 0. Each DAC moves by p/q
+       of the base move within 0.05 degree, ``ROT_STATE`` shows busy and the
+       count, every step lands ``ROT_INTERVAL`` slots after the one before and
+       the first one that long after the start, a second start during the move
+       is refused with ``rot_refused`` while the move finishes, ``ROT_START``
+       reads zero after its commit, ``rot_done`` raises ``irq_o``, and a count
+       of zero is done at the start
+     - 9,000
+     - ``c_irq_rise``
+   * - ``word-overflow``
+     - ratios load under a small word, then a word change makes p F pass
+       2^47 q (p F / q of about 2.2 and 15.25 turns per sample, with 31/2,
+       31/1 and 3/1). Every DAC must stay coherent at p/q of the new word, a
+       31/2 channel must keep half the phase of the 1/1 or 31/1 channel up to
+       its two allowed offsets, and no ratio refusal is raised
+     - 4,000
+     -
+
+A bench-wide assertion requires every DUT output to be known out of reset, and
+a bench check requires ``dac_data_o``, ``trip_o``, the tuner outputs and
+``irq_o`` to be low during reset. ``c_dac_rail`` covers a DAC word at a rail.
+
+Pending at the top level
+------------------------
+
+These tests wait for units that are not yet at the top level. Their registers
+exist, so ``apb`` already covers their reset values and access rules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - needs
+     - checks
+   * - ``trip``
+     - fault manager
+     - trip from each source, the DAC at zero from start edge + 3, cause and
+       timestamp, re-arm refusal, trip on the clock of a commit and during a
+       dropout
+   * - ``dropouts``
+     - reference monitor and hold
+     - 50 dropouts of up to 500 us on the small build, each re-lock within 1
+       degree of the relation before it within 400 us, none at 180 degrees,
+       split across seeds
+   * - ``capture``
+     - capture buffers
+     - post-trigger count, freeze, pointer, two wait states on window reads
+   * - ``tuner``
+     - tuner controller
+     - deadband, step and direction timing, limit switches, ``TUNER_STEPS``
+
+Unit tests
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - unit
+     - checks
+   * - ``test-model``
+     - reference model
+     - the self-checks listed above
+   * - ``test-ddc``
+     - front end, DDC and detector
+     - stimulus from the model, results compared with it, CORDIC angle table
+       checked against its generator
+   * - ``test-ctrl``
+     - channel controller, polar to I/Q and upconverter
+     - segments of stimulus from a script, dumped drives checked against the
+       model
+   * - ``test-ctrl-phase-wrap``
+     - channel controller
+     - repeated phase moves in amplitude/phase mode with the limits at half
+       scale
+   * - ``test-synth``
+     - rational synthesizer and ratio NCOs
+     - a compiled run of 10,000,000 clocks against the exact integer model,
+       then 50,000 clocks in the simulator from a random start state
+   * - ``test-fault``
+     - fault manager and DAC trip gate
+     - trips, first causes, added causes, re-arms and trip latency cases
+       against the trip rules in the bench
+   * - ``test-pll``
+     - reference PLL
+     - detector sweep, loop filter, hold, lock and closed loop against vectors
+       from the model
+   * - ``test-regfile``
+     - register file
+     - both channel counts
+   * - ``test-sincos``
+     - ``ub_sincos``
+     - every 20-bit phase against the rounded result, table checked against
+       its generator
+   * - ``test-header``
+     - software register header
+     - header against the register map
+
+Formal proofs run as ``formal-commit`` (atomic bank commit),
+``formal-rational`` (rational phase invariant at reduced widths) and
+``formal-trip`` (trip latency and hold until re-arm).
+
+Running
+-------
+
+``make test`` runs every unit and top-level target and summarizes them. The
+28 top-level runs take about a minute on the simulator, and the model needs
+about 40 s on 8 cores (twice that on 2) to write the expected values the first
+time. A single test runs as, for example,
+``make test-top-hold-iq-small``, with the seed in ``TOP_SEED`` (default 1).
+The bench also builds in Verilator for coverage with
+``make top-verilator-small`` or ``make top-verilator-large``. The binary takes
+``+test=<name>`` and stops with a non-zero exit at the first error. With a
+raised ``+verilator+error+limit`` it reports every failure but exits with zero,
+so such a run is judged by its log.

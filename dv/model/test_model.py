@@ -1,0 +1,290 @@
+#!/usr/bin/env python3
+import random
+import sys
+import unittest
+from pathlib import Path
+
+import numpy as np
+from scipy import signal
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+from ub_model import ctrl, ddc, loop, pll, synth  # noqa: E402
+
+
+class FrontendTest(unittest.TestCase):
+    def test_unity_and_offset(self):
+        x = np.array([0, 1, -1, 1000, -1000, 32766, -32767])
+        y, flag = ddc.frontend(x, 0, 0x8000)
+        np.testing.assert_array_equal(y, x)
+        self.assertFalse(flag.any())
+        y, _ = ddc.frontend(np.array([100]), 40, 0x8000)
+        self.assertEqual(y[0], 60)
+
+    def test_rounding_and_saturation(self):
+        # 3 * 0.5 = 1.5 rounds up to 2, -3 * 0.5 = -1.5 rounds up to -1
+        y, _ = ddc.frontend(np.array([3, -3]), 0, 0x4000)
+        np.testing.assert_array_equal(y, [2, -1])
+        y, flag = ddc.frontend(np.array([20000, -20000, 100]), 0, 0xFFFF)
+        np.testing.assert_array_equal(y, [32767, -32768, 200])
+        np.testing.assert_array_equal(flag, [True, True, False])
+
+    def test_rail_words_flag(self):
+        _, flag = ddc.frontend(np.array([32767, -32768, 32766]), 0, 0x4000)
+        np.testing.assert_array_equal(flag, [True, True, False])
+
+
+class CicTest(unittest.TestCase):
+    def test_impulse(self):
+        h = ddc.cic_impulse()
+        self.assertEqual(len(h), 22)
+        self.assertAlmostEqual(h.sum(), 1.0, places=12)
+        self.assertAlmostEqual(h[0] * 512, 1.0)
+        self.assertAlmostEqual(h.max() * 512, 48.0)
+
+    def test_response_against_scipy(self):
+        f = np.linspace(-80e6, 80e6, 401)
+        _, expected = signal.freqz(ddc.cic_impulse(), 1, worN=2 * np.pi * f / 160e6)
+        np.testing.assert_allclose(ddc.cic_response(f), expected, atol=1e-12)
+        sinc_form = np.abs(np.sinc(8 * f / 160e6) / np.sinc(f / 160e6)) ** 3
+        np.testing.assert_allclose(np.abs(ddc.cic_response(f)), sinc_form, atol=1e-9)
+
+    def test_image_rejection_near_carrier(self):
+        # The image of a 23.06 MHz carrier sits at -46.12 MHz.
+        level = 20 * np.log10(abs(ddc.cic_response(-46.12e6)[0]))
+        self.assertLess(level, -50.0)
+
+
+class CompensatorTest(unittest.TestCase):
+    def test_response_against_scipy(self):
+        taps = [0.5 + 0.25j, -0.125j, 0.0625]
+        f = np.linspace(-10e6, 10e6, 101)
+        _, expected = signal.freqz(taps, 1, worN=2 * np.pi * f / 20e6)
+        np.testing.assert_allclose(ddc.comp_response(taps, f), expected, atol=1e-12)
+
+    def test_image_null(self):
+        for carrier in (23.06e6, 23.06e6 * 2, 23.06e6 / 5):
+            taps = ddc.image_null_taps(carrier)
+            image = ddc.folded_image(carrier)
+            self.assertAlmostEqual(abs(ddc.comp_response(taps, 0.0)[0]), 1.0, places=9)
+            self.assertLess(abs(ddc.comp_response(taps, image)[0]), 1e-9)
+            ints = ddc.taps_to_int(taps)
+            quantized = ddc.comp_response(ints, [0.0, image])
+            self.assertLess(abs(abs(quantized[0]) - 1.0), 1e-4)
+            self.assertLess(abs(quantized[1]), 1e-4)
+
+    def test_taps_to_int_saturates(self):
+        self.assertEqual(ddc.taps_to_int([1.0, 2.5 - 3j, -0.5j]),
+                         [(65536, 0), (131071, -131072), (0, -32768)])
+
+
+class DdcTest(unittest.TestCase):
+    def test_carrier_gives_four_amplitude(self):
+        n = np.arange(8 * 64)
+        carrier = 23.06e6 / 160e6
+        theta = carrier * n
+        amp, phi = 8000.0, 0.3
+        y = amp * np.cos(2 * np.pi * theta + phi)
+        z = ddc.ddc_float(y, theta, [1.0, 0.0, 0.0])
+        settled = z[10:]
+        self.assertTrue(np.isnan(z[0]) and np.isnan(z[1]))
+        # The image is 53 dB down, so the ripple stays below 0.3%.
+        np.testing.assert_allclose(np.abs(settled), 4 * amp, rtol=3e-3)
+        np.testing.assert_allclose(np.angle(settled), phi, atol=3e-3)
+
+    def test_image_null_removes_ripple(self):
+        n = np.arange(8 * 64)
+        carrier = 23.06e6 / 5 / 160e6
+        theta = carrier * n
+        y = 8000.0 * np.cos(2 * np.pi * theta)
+        plain = ddc.ddc_float(y, theta, [1.0, 0.0, 0.0])[10:]
+        nulled = ddc.ddc_float(y, theta, ddc.image_null_taps(23.06e6 / 5))[10:]
+        self.assertGreater(np.ptp(np.abs(plain)) / 32000.0, 0.2)
+        self.assertLess(np.ptp(np.abs(nulled)) / 32000.0, 1e-6)
+
+
+class DetectorTest(unittest.TestCase):
+    def test_gain_and_phase(self):
+        k = np.prod([np.sqrt(1 + 2.0 ** (-2 * i)) for i in range(14)])
+        self.assertAlmostEqual(ctrl.G, k / 2)
+        self.assertAlmostEqual(ctrl.G, 0.82338, places=5)
+        amp, phase = ddc.detector_float(np.array([1000 + 0j, -1000j, -1000 + 0j, 1000 + 1000j]))
+        np.testing.assert_allclose(amp[:3], 1000 * ctrl.G)
+        np.testing.assert_allclose(phase, [0, 3 * 2 ** 16, 2 ** 17, 2 ** 15])
+
+    def test_polar_round_trip(self):
+        u = ctrl.polar_to_iq(50000, 12345)
+        amp, phase = ctrl.iq_to_polar(u)
+        self.assertAlmostEqual(amp, 50000, places=6)
+        self.assertAlmostEqual(phase, 12345, places=6)
+
+
+class RampTest(unittest.TestCase):
+    def test_amplitude_steps(self):
+        ramp = ctrl.Ramp(100, 0)
+        ramp.target(250, 0)
+        self.assertEqual([ramp.step()[0] for _ in range(4)], [100, 200, 250, 250])
+
+    def test_zero_step_jumps(self):
+        ramp = ctrl.Ramp(0, 0)
+        ramp.target(1000, 5000)
+        self.assertEqual(ramp.step(), (1000, 5000))
+
+    def test_shorter_way_and_half_turn(self):
+        ramp = ctrl.Ramp(0, 1000)
+        ramp.target(0, 2 ** 18 - 1500)
+        self.assertEqual(ramp.step()[1], 2 ** 18 - 1000)
+        self.assertEqual(ramp.step()[1], 2 ** 18 - 1500)
+        ramp = ctrl.Ramp(0, 1000)
+        ramp.target(0, 2 ** 17)
+        self.assertEqual(ramp.step()[1], 2 ** 18 - 1000)
+
+    def test_reset_starts_from_zero(self):
+        ramp = ctrl.Ramp(10, 10)
+        ramp.target(100, 100)
+        ramp.step()
+        ramp.reset()
+        self.assertEqual((ramp.amp, ramp.phase), (0, 0))
+
+
+class IqControllerTest(unittest.TestCase):
+    def test_hand_worked(self):
+        # Kp = 1024/2^10 = 1, Ki = 6553.6/2^16 = 0.1
+        ctl = ctrl.IqController(1.0, 0.1, int_limit=1000, out_limit=2000)
+        self.assertEqual(ctl.step(100 + 50j), 100 + 50j)
+        self.assertAlmostEqual(ctl.step(100 + 50j), 110 + 55j)
+        self.assertAlmostEqual(ctl.integrator, 20 + 10j)
+
+    def test_complex_gain_rotates(self):
+        ctl = ctrl.IqController(1j, 0, 1000, 1000)
+        self.assertEqual(ctl.step(10 + 0j), 10j)
+
+    def test_output_clamp_and_anti_windup(self):
+        ctl = ctrl.IqController(2.0, 0.5, int_limit=800, out_limit=1000)
+        self.assertEqual(ctl.step(600 - 100j), 1000 - 200j)
+        # The real part was clamped high, so only the imaginary part integrates.
+        self.assertEqual(ctl.integrator, 0 - 50j)
+        ctl.load(700 + 0j)
+        self.assertEqual(ctl.step(-1000 + 0j), -1000 + 0j)
+        self.assertEqual(ctl.integrator, 700 + 0j)
+
+    def test_integrator_clamp(self):
+        ctl = ctrl.IqController(0.0, 1.0, int_limit=150, out_limit=1000)
+        for _ in range(3):
+            ctl.step(100 + 0j)
+        self.assertEqual(ctl.integrator, 150 + 0j)
+
+
+class ApControllerTest(unittest.TestCase):
+    def test_hand_worked(self):
+        ctl = ctrl.ApController(0.5, 2.0, 0.25, 0.0, int_limit=10000, out_limit=20000)
+        ctl.load(1000, 100)
+        ua, up = ctl.step(400, -30)
+        self.assertEqual((ua, up), (1200, 40))
+        self.assertEqual(ctl.int_amp, 1100)
+
+    def test_phase_wraps_and_amp_floor(self):
+        ctl = ctrl.ApController(1.0, 1.0, 0.0, 1.0, 1000, 1000)
+        ctl.load(0, 2 ** 18 - 10)
+        ua, up = ctl.step(-50, 2 ** 17 + 20)  # error wraps to -2^17 + 20
+        self.assertEqual(ua, 0)
+        self.assertEqual(up, (2 ** 18 - 10 - 2 ** 17 + 20) % 2 ** 18)
+        self.assertEqual(ctl.int_amp, 0)
+
+
+class PllTest(unittest.TestCase):
+    def test_detector_rule(self):
+        full = 2 ** 17 - 1
+        self.assertEqual(pll.detector(10, -5), -5)
+        self.assertEqual(pll.detector(0, 7), 7)
+        self.assertEqual(pll.detector(-1, 0), full)
+        self.assertEqual(pll.detector(-1, 3), full)
+        self.assertEqual(pll.detector(-1, -3), -full)
+
+    def test_detector_one_stable_zero(self):
+        degrees = np.arange(360)
+        d = pll.detector(np.round(1e4 * np.cos(np.radians(degrees))),
+                         np.round(1e4 * np.sin(np.radians(degrees))))
+        falling_zero = [k for k in range(360) if d[k - 1] < 0 <= d[k]]
+        self.assertEqual(falling_zero, [0])
+        self.assertTrue((d[91:270] != 0).all())
+
+    def test_filter(self):
+        filt = pll.PllFilter(kp=2, ki=3, corr_limit=10)
+        self.assertEqual(filt.step(1), 512)
+        self.assertEqual(filt.step(1), 515)
+        self.assertEqual(filt.step(2000), 2560)
+        self.assertEqual(filt.integrator, 6)
+
+
+class SynthTest(unittest.TestCase):
+    def test_theta_formula(self):
+        turn = 2 ** 48
+        self.assertEqual(synth.theta(1, 1, 0, 12345, 7), 12345)
+        self.assertEqual(synth.theta(2, 1, 0, turn - 1, 0), turn - 2)
+        self.assertEqual(synth.theta(1, 5, 3, 0, 0), 3 * turn // 5)
+        self.assertEqual(synth.theta(1, 5, 0, 10, 6), (10 + turn) // 5)
+
+    def test_nco_matches_formula_and_invariant(self):
+        rng = random.Random(11)
+        machine = synth.Synth()
+        ratios = [(1, 1, 0), (2, 1, 0), (1, 5, 3), (7, 31, 30), (31, 29, 1)]
+        machine.boundary(rng.randrange(1, 1 << 47))
+        ncos = [synth.RatioNco(p, q, a, machine.B, machine.W) for p, q, a in ratios]
+        for slot in range(300):
+            word = rng.randrange(1 << 46, 1 << 47)
+            step = rng.choice([0, 0, 0, synth.rotator_delta(rng.randrange(1 << 32), rng.choice([-1, 1]))])
+            machine.boundary(word, step)
+            for nco in ncos:
+                nco.advance(step)
+            for _ in range(synth.SLOT_SAMPLES):
+                for nco, (p, q, a) in zip(ncos, ratios):
+                    self.assertTrue(nco.invariant_holds(machine.B, machine.W))
+                    self.assertEqual(nco.theta, machine.theta(p, q, a))
+                machine.advance()
+                for nco in ncos:
+                    nco.advance(machine.F)
+        self.assertNotEqual(machine.W, 0)
+
+    def test_wrap_count_backwards(self):
+        machine = synth.Synth()
+        machine.boundary(0, -(1 << 16))
+        self.assertEqual(machine.W, -1)
+        self.assertEqual(machine.B, 2 ** 48 - (1 << 16))
+
+
+class LoopTest(unittest.TestCase):
+    def case(self, mode):
+        carrier = 23.06e6 / 160e6
+        rotation = np.exp(-2j * np.pi * loop.loop_phase_turns(carrier))
+        kp = 2.0 * rotation
+        ki = 0.05 * rotation
+        return {
+            "carrier_turns": carrier, "half_bw_hz": 100e3, "mode": mode, "clocks": 6000,
+            "loop_start_clock": 100, "switch_clock": 100 if mode == "ap" else 6000,
+            "kp": [kp.real * 1024, kp.imag * 1024], "ki": [ki.real * 65536, ki.imag * 65536],
+            "ap_kp": [2048, 2048], "ap_ki": [3200, 3200], "int_limit": 131071, "out_limit": 131071,
+            "sp_amp": 40000, "sp_phase": 30000, "ramp_amp_step": 0, "ramp_phase_step": 0,
+            "ref_window": [5000, 5600], "error_window": [5600, 6000], "events": [],
+            "taps": ddc.image_null_taps(23.06e6),
+        }
+
+    def test_iq_loop_settles_on_setpoint(self):
+        result = loop.simulate(self.case("iq"), 26, 47)
+        measured = result["measured"][-50:]
+        target = ctrl.polar_to_iq(40000, 30000)
+        self.assertLess(np.abs(measured - target).max(), 0.002 * abs(target))
+        self.assertAlmostEqual(abs(result["reference"]), abs(target) / 4, delta=0.003 * abs(target) / 4)
+
+    def test_ap_loop_settles_on_setpoint(self):
+        result = loop.simulate(self.case("ap"), 26, 47)
+        amp, phase = ddc.detector_float(result["measured"][-50:])
+        self.assertLess(np.abs(amp - 40000).max(), 80)
+        self.assertLess(np.abs(ctrl.wrap_phase(phase - 30000)).max(), 80)
+
+    def test_loop_phase(self):
+        # The transmit lag and the two-sample plant delay rotate the drive.
+        self.assertAlmostEqual(loop.loop_phase_turns(0.25), -5.0)
+
+
+if __name__ == "__main__":
+    unittest.main()

@@ -1,0 +1,2 @@
+-F ../../rtl/ub_llrf_small.f
+-F tb.f

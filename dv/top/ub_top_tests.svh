@@ -1,0 +1,76 @@
+// Top-level tests, included inside ub_top_tb
+
+  // CLOCK BUDGETS
+  function automatic longint test_budget(input string name);
+    case (name)
+      "apb":         return 6000;
+      "apb-random":  return 40000;
+      "ratio-refuse": return 4000;
+      "limit-change": return 4000;
+      "overrange":   return 6000;
+      "latency":     return 6000;
+      "hold-iq":     return LOOP_CLOCKS + 1000;
+      "hold-ap":     return LOOP_CLOCKS + 1000;
+      "ramp":        return 9000;
+      "mode-switch": return 7000;
+      "ref-sweep":   return 22000;
+      "pll-lock":    return 26000;
+      "rotator":     return 9000;
+      "word-overflow": return 4000;
+      default:       return 1000;
+    endcase
+  endfunction
+
+  task automatic run_test(input string name);
+    case (name)
+      "apb":       test_apb();
+      "apb-random": test_apb_random();
+      "ratio-refuse": test_ratio_refuse();
+      "limit-change": test_limit_change();
+      "overrange": test_overrange();
+      "latency":   test_latency();
+      "hold-iq":   test_hold(1'b0);
+      "hold-ap":   test_hold(1'b1);
+      "ramp":      test_ramp();
+      "mode-switch": test_mode_switch();
+      "ref-sweep": test_ref_sweep();
+      "pll-lock":  test_pll_lock();
+      "rotator":   test_rotator();
+      "word-overflow": test_word_overflow();
+      default:     check(1'b0, $sformatf("unknown test %s", name));
+    endcase
+  endtask
+
+  // COMMON SET-UP
+  task automatic start_synth(input logic [47:0] word);
+    write_freq(word);
+    apb.write_ok(global_addr(REG_COMMIT), 32'h1 << COMMIT_SYNTH_BIT);
+    wait_commit_landed(32'h1 << COMMIT_SYNTH_BIT, 300);
+  endtask
+
+  task automatic write_loop_gains(input int unsigned ch);
+    write_chan(ch, REG_SP_AMP, HOLD_IQ_SP_AMP);
+    write_chan(ch, REG_SP_PHASE, HOLD_IQ_SP_PHASE);
+    write_chan(ch, REG_KP_RE, 32'(HOLD_IQ_KP_RE));
+    write_chan(ch, REG_KP_IM, 32'(HOLD_IQ_KP_IM));
+    write_chan(ch, REG_KI_RE, 32'(HOLD_IQ_KI_RE));
+    write_chan(ch, REG_KI_IM, 32'(HOLD_IQ_KI_IM));
+    write_chan(ch, REG_AP_KP_AMP, 32'(HOLD_IQ_AP_KP_AMP));
+    write_chan(ch, REG_AP_KP_PHASE, 32'(HOLD_IQ_AP_KP_PHASE));
+    write_chan(ch, REG_AP_KI_AMP, 32'(HOLD_IQ_AP_KI_AMP));
+    write_chan(ch, REG_AP_KI_PHASE, 32'(HOLD_IQ_AP_KI_PHASE));
+    write_chan(ch, REG_CAV_TAP + 10'h00, 32'(LOOP_TAP_RE_0));
+    write_chan(ch, REG_CAV_TAP + 10'h04, 32'(LOOP_TAP_IM_0));
+    write_chan(ch, REG_CAV_TAP + 10'h08, 32'(LOOP_TAP_RE_1));
+    write_chan(ch, REG_CAV_TAP + 10'h0C, 32'(LOOP_TAP_IM_1));
+    write_chan(ch, REG_CAV_TAP + 10'h10, 32'(LOOP_TAP_RE_2));
+    write_chan(ch, REG_CAV_TAP + 10'h14, 32'(LOOP_TAP_IM_2));
+  endtask
+
+  function automatic real sign18(input logic [31:0] value);
+    return real'($signed(value[17:0]));
+  endfunction
+
+  `include "ub_top_tests_host.svh"
+  `include "ub_top_tests_loop.svh"
+  `include "ub_top_tests_synth.svh"
