@@ -137,7 +137,8 @@ which are registered at edges ``4m`` to ``4m + 3``. Update slot j covers clocks
 of slot j is edge ``16j - 1``, the edge that ends the last clock of slot j - 1.
 Bank copies and every synthesizer state change happen at slot boundaries.
 
-An APB access in the first clock after reset is released completes normally.
+A reset may be as short as one clock and may come at any time. An APB access
+in the first clock after reset is released completes normally.
 The setup phase may be in clock 0 and the access completes in clock 1.
 
 Signal conventions
@@ -178,8 +179,8 @@ Each input is trimmed per sample as
 ``y = sat16(round((x - offset) * gain / 2^15))``, where ``offset`` is signed
 and ``gain`` unsigned (0x8000 is unity) from the input's ``FE_TRIM`` register.
 A sample is flagged as overrange when the ADC word is -32768 or 32767, or when
-the trimmed result saturated. A flagged sample of input i sets bit i of
-``OVR_STATUS``.
+the trimmed result saturated. Rounding is half up (towards plus infinity). A flagged sample of input i sets
+bit i of ``OVR_STATUS``.
 
 DDC
 ~~~
@@ -236,7 +237,8 @@ target by at most ``RAMP_AMP_STEP`` in amplitude and ``RAMP_PHASE_STEP`` in
 phase. A step of zero makes the ramped value follow the target at once. The
 phase moves the shorter way round. A difference of exactly half a turn moves in
 the negative direction. After reset and after a re-arm the ramped amplitude and
-phase start from zero.
+phase start from zero. A committed target is first used by the ramp in the
+frame after the one in which its bank lands.
 
 I/Q mode
 ~~~~~~~~
@@ -553,8 +555,8 @@ transfers return ``pslverr_o``, change nothing and read as zero:
 - a ``COMMIT`` write that names a bank the build lacks or a channel whose
   shadow ratio is invalid.
 
-Bits 8 + k of ``COMMIT`` for k at or above ``NUM_CHANNELS`` name an absent
-bank, and the other unused bits are ignored. A refused ``COMMIT`` write requests
+Bits 8 + k of ``COMMIT`` for k from ``NUM_CHANNELS`` to 5 name an absent
+bank. Bits 2 to 7 and 14 to 31 are ignored in both builds. A refused ``COMMIT`` write requests
 no bank at all, including the control and synthesizer bits. Every access to a
 capture window of the build takes exactly 2 wait states, a write included,
 which then returns ``pslverr_o``. An access to a window beyond the build answers
