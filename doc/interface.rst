@@ -237,8 +237,9 @@ target by at most ``RAMP_AMP_STEP`` in amplitude and ``RAMP_PHASE_STEP`` in
 phase. A step of zero makes the ramped value follow the target at once. The
 phase moves the shorter way round. A difference of exactly half a turn moves in
 the negative direction. After reset and after a re-arm the ramped amplitude and
-phase start from zero. A committed target is first used by the ramp in the
-frame after the one in which its bank lands.
+phase start from zero. A bank lands at a slot boundary, which is also a frame
+boundary, and the ramp takes its first step towards the new target in the
+frame that starts there.
 
 I/Q mode
 ~~~~~~~~
