@@ -129,6 +129,12 @@ def overrange_segments(stim, rng, frames):
         samples[rails] = rng.choice([-32768, 32767], rails.sum())
         stim.add("overrange", samples, rng.uniform(0, 1, n_len), UNITY_TAPS, trim=(offset, gain))
 
+    # Words just inside the rails trimmed exactly onto them, which are in range
+    for offset, word in ((1, -32767), (-1, 32766)):
+        samples = np.full(n_len, word)
+        samples[::3] = rng.integers(-1000, 1000, len(samples[::3]))
+        stim.add("overrange", samples, rng.uniform(0, 1, n_len), UNITY_TAPS, trim=(offset, UNITY_GAIN))
+
 
 def saturation_segments(stim, rng, frames):
     # Full-scale carrier through taps of about 1.9, so the DDC output clips
