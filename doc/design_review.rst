@@ -1,0 +1,277 @@
+Design review
+=============
+
+The architecture plan was reviewed before any RTL was written. The reviewers
+had only the requirements and the plan, and they worked concrete cases through
+it clock by clock: operations meeting on the same state, limits and budgets,
+errors and mode changes in mid-operation. Every finding came with a failing
+case, and the plan and the specification were changed to remove it. A second
+pass over the revised plan found six more cases (DR-14 to DR-19), handled the
+same way.
+
+The table keeps each case, its severity, the fix (or the reason there is none)
+and what covers it today. Where a unit is not built yet we say so, and name the
+section of the interface specification that carries the rule. Target names are
+the make targets of the repository.
+
+Severity is high for a case that breaks a requirement in normal operation
+(lost lock or alignment, a runaway loop, a timing or latency budget that cannot
+close), medium for a case that needs a rare combination of events or costs a
+budget we can recover elsewhere, and note for a constraint with nothing to fix.
+
+Findings
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 7 29 29 29
+
+   * - id
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - DR-1
+     - high
+     - The reference is lost (or never comes up) while the committed
+       ``MON_HIGH`` is above the real reference power. Return is never
+       declared, and the corrected threshold, a trim or a PLL disable sat in
+       one global bank that waited for hold to end. Only a reset got the block
+       out.
+     - The global settings were split. The control bank (PLL enable, loop
+       gains, monitor, trims) lands at the next slot boundary in any hold
+       state. Only the synthesizer bank and channel commits that change a
+       ratio wait for the end of hold, and hold acts only while the PLL is
+       enabled.
+     - ``test-regfile`` commits the control bank in hold with the PLL
+       enabled and sees it land, holds the synthesizer bank until hold ends,
+       and defers nothing once the PLL is disabled. The reference monitor is
+       not built yet. Its rule is in the specification, "Monitor and
+       track-and-hold", and the case is listed in the test plan
+       (``dropouts``).
+   * - DR-2
+     - high
+     - A 1/5 channel of a 23.06 MHz base runs at 4.612 MHz. Its mixing image
+       at -9.224 MHz is only about 10 dB down after the CIC, which puts about
+       33% amplitude ripple on every cavity and forward sample. The
+       floating-point model shows the same ripple, so a comparison against the
+       model alone would pass.
+     - Three complex compensator taps per input, programmed by the host to
+       correct the CIC droop and to place a zero on the folded image. The
+       compensator keeps its 4-clock stage.
+     - ``test-ddc`` runs a 4.612 MHz carrier with taps (1, 0, 0) and
+       requires the ripple the model predicts, then with image-nulling taps
+       requires a steady output against the ideal value.
+   * - DR-3
+     - high
+     - A channel commit changes the ratio from 1/1 to 2/1 together with new
+       loop-phase gains. The gains took effect at a frame boundary and the NCO
+       load some slots later (500 us later during hold), so the loop ran with a
+       loop phase that did not match its carrier and could run away.
+     - Commits land only on slot boundaries. A channel commit that changes the
+       ratio or alignment lands whole on the boundary where the NCO load takes
+       effect.
+     - ``test-regfile`` copies a ratio-changing channel bank only on the
+       land strobe and a same-ratio commit at the next boundary.
+       ``test-synth`` checks that each channel runs the ratio of its landed
+       bank from the land boundary and compares every sample with the exact
+       model. ``test-top-pll-lock-small`` and ``-large`` reload one channel's
+       alignment under lock and check that only that channel moves.
+   * - DR-4
+     - high
+     - A ratio load while the PLL changes ``F`` every slot needs the new
+       ``S``, the load phase and possibly a rotator quotient inside one
+       16-clock slot. That is 110 to 163 quotient steps, 7 to 11 dependent
+       steps per clock, which does not close at 80 MHz.
+     - Before a load or a rotator start the synthesizer keeps the applied
+       ``F`` and pauses the rotator for up to 8 slots, and spreads the
+       divisions over them. The divider does at most 4 quotient steps per
+       clock.
+     - ``test-synth`` runs 10 million clocks of random loads, moves and
+       word changes against the exact model and fails if the word is kept
+       outside hold for longer than a preparation (4 slots, where the
+       specification allows 8). ``formal-rational`` checks the
+       invariant at reduced widths to a depth of 120 clocks. The divider rate
+       at 80 MHz is shown by synthesis at the slow corner, not by a test.
+   * - DR-5
+     - high
+     - Two CORDIC iterations per clock need two dependent 20-bit add/subtracts
+       in one clock, which fails at the slow corner. With one iteration per
+       clock and an upconverter that waited for a frame boundary, the
+       amplitude/phase latency came to 69 clocks against a limit of 64.
+     - The vectoring CORDIC runs 14 iterations at one per clock (15 clocks).
+       Polar to I/Q is a ``ub_sincos`` lookup and a 3-stage amplitude multiply
+       (8 clocks), and the upconverter applies a drive when it arrives. The
+       budget is 50 clocks.
+     - ``test-top-latency-small`` and ``-large`` measure both modes
+       against 32 and 64 clocks and require the large build to equal the small
+       one. ``test-ddc`` checks the DDC timing and ``test-ctrl`` the controller
+       and polar to I/Q latency.
+   * - DR-6
+     - high
+     - A running channel trips and its field decays below the collapse
+       threshold. The field had been established, so the collapse still counts
+       as an active source and every re-arm is refused for good.
+     - A trip clears the established flag. Re-arm looks only at the interlock
+       input and the forward amplitude.
+     - ``test-fault`` clears the established flag with a trip, re-arms
+       after a collapse, and refuses re-arm only for a low interlock or a high
+       forward amplitude. ``formal-trip`` proves that a trip falls only on a
+       re-arm with the interlock high and the forward amplitude within its
+       threshold. ``test-top-trip-rearm-small`` and ``-large`` re-arm after a
+       collapse with the cavity still empty and expect the re-arm to be
+       accepted.
+   * - DR-7
+     - medium
+     - The pickup rings down for several frames before loss is declared, and
+       the loop filter takes those frames in. The plan restored ``F`` but let
+       changes through only while hold was low, so the NCOs kept the corrupted
+       word for the whole dropout. A 1 kHz error over 500 us is half a turn,
+       which slips a 1/5 channel by 72 degrees at re-lock.
+     - Hold entry is one update at the first slot boundary after loss. It
+       switches ``P``, ``B`` and every channel to a consistent set of word and
+       steps saved ``HOLD_HISTORY`` slots earlier, and everything stays frozen
+       until return.
+     - ``test-pll`` checks that the integrator freezes in hold and is
+       restored at the entry boundary from ``HOLD_HISTORY`` slots back.
+       ``test-synth`` checks that hold entry switches to the word saved that
+       many slots before and that nothing moves until return. The reference
+       monitor is not built yet, and the case is listed in the test plan
+       (``dropouts``).
+   * - DR-8
+     - medium
+     - A trip and a commit switching I/Q to amplitude/phase mode land in the
+       same clock. The bumpless load wrote a 0.8 FS drive into the integrator
+       after the trip had cleared it, so the first drive after re-arm was
+       0.8 FS into an empty cavity.
+     - While tripped, integrators and ramps are held at zero on every clock,
+       and this overrides a bumpless load. Both modes restart from zero after
+       re-arm.
+     - ``test-ctrl`` trips the channel in the clock of a commit to
+       amplitude/phase mode, and requires zero integrators while tripped and
+       after re-arm, a ramp from zero and a zero DAC word.
+       ``test-top-trip-mode-small`` and ``-large`` trip on the copy edge of a
+       mode switch in both directions and check the zero drive and the
+       open-loop start after re-arm.
+   * - DR-9
+     - medium
+     - An I/Q-mode channel's phase setpoint is moved by 180 degrees. Ramping I
+       and Q separately passes through zero field and can trip the collapse
+       detector.
+     - Setpoints are amplitude and phase in both modes. They ramp the shorter
+       way round and are turned into I/Q off the critical path.
+     - ``test-ctrl`` moves the phase by half a turn and requires the
+       setpoint magnitude to stay within 0.1% and the move to go the negative
+       way. ``test-top-ramp-small`` and ``-large`` repeat it in the closed
+       loop.
+   * - DR-10
+     - medium
+     - After a switch from amplitude/phase to I/Q mode the first I/Q drives
+       reach the upconverter while older amplitude/phase drives are still in
+       the deeper pipeline, so for about three frames there are two drives per
+       frame.
+     - Every drive carries the tag of the mode that produced it, and drives of
+       the old mode are dropped.
+     - ``test-ctrl`` checks the mode tag of every drive against the mode
+       of its frame and the drive step at both switches.
+       ``test-top-mode-switch-small`` and ``-large`` and
+       ``test-top-hold-ap-small`` and ``-large`` check the DAC step across
+       switches under load.
+   * - DR-11
+     - medium
+     - The large build is about 350,000 to 450,000 cells. A synthesizer that
+       holds every channel's NCO and sine generators is about 75,000 cells,
+       too large to lay out as one unit.
+     - Each channel's ratio NCO and sine generators are placed in its
+       ``ub_channel``. The layout runs unit by unit from one configuration and
+       SDC.
+     - The RTL has this structure (``ub_channel`` holds
+       ``ub_ratio_nco`` and its two ``ub_sincos``). No layout has been run, and
+       ``make pnr`` is not set up yet.
+   * - DR-12
+     - medium
+     - About 14 million top-level clocks (10 million for the ratio test and 50
+       dropouts) take one to two hours in an event-driven simulator, against a
+       ten-minute test target.
+     - The ratio test runs on the synthesizer bench. Long top-level runs are
+       compiled and split across seeds, and every test has a clock budget in
+       the test plan.
+     - ``test-synth`` runs the 10 million clock ratio test as a
+       compiled Verilator run and a short run in the simulator. Every
+       top-level test has a clock budget in the test plan.
+   * - DR-13
+     - note
+     - The trip path (two synchronizer flops, fault latch, DAC gate) uses all
+       4 clocks of its budget.
+     - Nothing to fix. No register may be added on that path, and a test must
+       measure it at the limit.
+     - ``test-fault`` measures the interlock path at the limit (trip
+       latched by start edge + 2, DAC at zero from start edge + 3) and the
+       internal sources. ``formal-trip`` proves the interlock latency and that
+       a trip holds until re-arm. ``test-top-trip-small`` and ``-large``
+       measure every source at the ports, with the interlock edge on either
+       side of the clock.
+   * - DR-14
+     - high
+     - A second reference loss during re-lock freezes a frequency word that
+       is still moving, because the history reaches back only a few slots.
+       A subharmonic channel then loses its alignment.
+     - History sets are saved only after ``|D|`` has stayed within
+       ``PLL_LOCK_THRESHOLD`` for ``HOLD_QUALIFY`` frames, and hold restores
+       the last saved set.
+     - ``test-pll`` checks that integrator history is saved only while
+       qualified and that the newest set is restored when fewer were saved. ``test-synth`` loses the
+       reference during re-lock and checks the word restored. The reference
+       monitor is not built yet, and the case is listed in the test plan
+       (``dropouts``).
+   * - DR-15
+     - high
+     - Hold entered just after a ratio change restores steps that were
+       computed for the old ratio.
+     - A ratio load discards the older history sets of that channel and
+       recomputes its stored steps for the new ratio.
+     - ``test-synth`` enters hold after ratio loads and compares every
+       sample with the exact model, which keeps only steps of the new
+       ratio.
+   * - DR-16
+     - medium
+     - Shadow writes while a commit is pending can mix new settings into a
+       ratio load that is already being prepared.
+     - A shadow write to a pending bank is refused with ``pslverr_o``. The
+       one exception is the clock of the copy, where the write is accepted and
+       lands after the copy.
+     - ``test-regfile`` refuses a shadow write to a pending bank with
+       ``pslverr_o``, accepts one in the copy clock and checks every active
+       bank against its model on every clock. ``formal-commit`` proves the
+       copy atomic and the shadow writable only outside a pending commit or
+       in its copy clock. ``test-top-apb-small`` and ``-large`` repeat both
+       writes at the ports.
+   * - DR-17
+     - medium
+     - A commit that changes only the frequency word repeats the last rotator
+       move.
+     - ``ROT_START`` clears itself, a move latches its parameters when it
+       starts, and every other synthesizer commit leaves the rotator alone.
+     - ``test-regfile`` checks that ``ROT_START`` reads zero once its
+       commit has landed and that no other field moves with it.
+       ``test-synth`` latches a move only on a commit with ``ROT_START``,
+       counts its steps and refuses a start during a move. The top-level case
+       is listed in the test plan (``rotator``).
+   * - DR-18
+     - high
+     - In amplitude/phase mode a clamped phase integrator stalls the loop after
+       the phase has moved far enough in one direction.
+     - The phase integrator and the phase output wrap modulo a full turn.
+       Clamps act on the amplitude only.
+     - ``test-ctrl`` moves the amplitude/phase setpoint past half a
+       turn, where a clamped signed integrator would stop, and compares
+       integrators and drives with the model, which wraps modulo a turn.
+   * - DR-19
+     - medium
+     - With a resonant phase difference near 180 degrees, averaging wrapped
+       phases gives a mean near zero, and the tuner detunes the cavity.
+     - Each frame's error (difference minus setpoint) is wrapped before the
+       average.
+     - The tuner is not built yet. The rule is in the specification,
+       "Tuner". The test plan lists a pending ``tuner`` test, but not this
+       case yet.
