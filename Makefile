@@ -49,7 +49,7 @@ MODEL_TARGETS := test-model
 
 ci:
 	@status=0; \
-	for step in check-tools lint elab test; do \
+	for step in check-tools lint elab test mutants; do \
 	  $(MAKE) -k --no-print-directory $$step || status=1; \
 	done; \
 	exit $$status
