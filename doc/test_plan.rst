@@ -91,9 +91,9 @@ Top-level tests
 
 Every top-level test has one target per build, ``test-top-<name>-<build>``,
 with ``<build>`` ``small`` or ``large``. The bench is ``dv/top/ub_top_tb.sv``
-and the tests are in ``dv/top/ub_top_tests.svh``. The budget is the watchdog
-limit in clocks. A small-build run of the longest test takes about 1.5 s in the
-simulator.
+and the tests are in ``dv/top/ub_top_tests.svh`` and the files it includes.
+The budget is the watchdog limit in clocks. A small-build run of the longest
+test takes about 2 s in the simulator.
 
 .. list-table::
    :header-rows: 1
@@ -225,10 +225,88 @@ simulator.
        its two allowed offsets, and no ratio refusal is raised
      - 4,000
      -
+   * - ``trip``
+     - closed I/Q loops on every channel with a setpoint ramp of 200 per frame,
+       a collapse threshold of 15% of the setpoint over 3 frames and a forward
+       threshold of 2.2 times the settled forward amplitude. Channel 0 trips on
+       its interlock three times, with the input falling 1 ps after an edge,
+       1 ps before one and at a random offset. Channel 1 trips on collapse when
+       its cavity input is removed at a frame start, and channel 2 on forward
+       power when its forward sample is tripled. Each trip must zero the DAC
+       words from the start edge + 3 until the re-arm, raise ``trip_o`` and
+       ``irq_o`` at the edge that ``TRIP_TIME`` names, set ``CH_STATUS.trip``
+       (sticky, and cleared by W1C while still tripped), clear the established
+       flag and latch the first cause. A forward tone during the interlock trip
+       joins the set of causes, and ``TRIP_CAUSE`` and ``TRIP_TIME`` keep their
+       values after the re-arm. The forward trip runs with its interrupt
+       disabled (``irq_o`` low) and then enables it late. The other channels
+       keep their DAC drive within 5% and their ``trip_o`` low
+     - 20,000
+     - ``c_trip_rise``, ``c_trip_irq``
+   * - ``trip-rearm``
+     - a re-arm of a healthy channel changes nothing. After an interlock trip a
+       re-arm is refused with the input low, then refused again with the input
+       high and a forward tone above the threshold, with ``rearm_refused`` and
+       ``irq_o`` set each time. It is accepted once both sources are gone. A
+       collapse with the cavity input removed leaves ``DRIVE_I`` and
+       ``DRIVE_Q`` at zero, new ramp steps are committed while tripped, and the
+       re-arm is accepted. With the detector reading zero, the DAC drive of the
+       next 32 frames must match a model of both ramps from zero (100 per frame
+       in amplitude, 1,000 per frame in phase). Then an A/P commit while tripped
+       and a re-arm must give the A/P model of a 250 per frame ramp from zero
+     - 12,000
+     - ``c_trip_rise``
+   * - ``trip-commit``
+     - the interlock latch offset is measured first. A setpoint commit (60% of
+       the amplitude, 30,000 more phase, ramps of 150 and 200 per frame) and an
+       interlock timed so that its latch edge is the copy edge. ``TRIP_TIME``
+       must equal the copy edge, the commit must land, the DAC stays at zero
+       from the start edge + 3 until the re-arm, and the open-loop drive after
+       the re-arm must follow the new ramps from zero. With the cavity input
+       back, the field settles at the committed amplitude within 2% and phase
+       within 1 degree
+     - 12,000
+     - ``c_trip_on_copy``
+   * - ``trip-mode``
+     - the same alignment with a mode-change commit, from a settled I/Q loop to
+       A/P and from an A/P drive held at its clamp back to I/Q. ``CH_STATE``
+       shows the new mode, the drive reads zero while tripped, and after the
+       re-arm the first drive is the first ramp step from zero (about 730,
+       where a bumpless load would give 65,000 or 143,000), followed frame by
+       frame for 32 frames against the model
+     - 9,000
+     - ``c_trip_on_copy``
+
+The model for the re-arm checks is written into the bench. The cavity input is
+removed, so the detector reads zero and the drive depends only on the ramped
+setpoint, the gains and the integrator from zero. A frame's drive is the mean
+phasor of its four DAC words, and it must match within 1% plus 40 LSB. In I/Q
+mode the phase change since the fifth frame must also match within 1 degree
+plus the error that 40 LSB gives at that frame. The A/P drive phase depends on
+the detector phase of a zero input, so only the magnitude is compared.
+
+For collapse and forward trips the start edge is the edge that registers the
+completing detector output, which the bench cannot see. It measures the clock
+phase at which new ``CAV_AMP`` and ``FWD_AMP`` values first read back, then
+polls the register at that phase during the trip. The edge before the first
+clock that shows the completing value is the latest possible start edge, and
+the DAC must be zero from three edges after it. On both builds the DAC is zero
+one edge after that bound and ``TRIP_TIME`` is the bound itself. The interlock
+latch is two edges after the start edge and the DAC is zero at start edge + 3.
+
+The loops in the trip tests start with the inputs at zero until the collapse
+threshold is active. With the reset threshold of zero the established flag is
+set by ADC noise alone, and a later nonzero threshold would trip the empty
+cavity at once. For the same reason every re-arm waits until ``CAV_AMP`` is
+below an eighth of the threshold, because a field that is still decaying
+would set the flag again and trip the channel while the ramp restarts from
+zero.
 
 A bench-wide assertion requires every DUT output to be known out of reset, and
 a bench check requires ``dac_data_o``, ``trip_o``, the tuner outputs and
 ``irq_o`` to be low during reset. ``c_dac_rail`` covers a DAC word at a rail.
+The bench records ``trip_o`` and ``irq_o`` at every edge next to the DAC words,
+and its plant can scale each channel's forward sample and add a carrier to it.
 
 Pending at the top level
 ------------------------
@@ -242,16 +320,11 @@ exist, so ``apb`` already covers their reset values and access rules.
    * - test
      - needs
      - checks
-   * - ``trip``
-     - fault manager
-     - trip from each source, the DAC at zero from start edge + 3, cause and
-       timestamp, re-arm refusal, trip on the clock of a commit and during a
-       dropout
    * - ``dropouts``
      - reference monitor and hold
      - 50 dropouts of up to 500 us on the small build, each re-lock within 1
        degree of the relation before it within 400 us, none at 180 degrees,
-       split across seeds
+       split across seeds, and a trip during a dropout
    * - ``capture``
      - capture buffers
      - post-trigger count, freeze, pointer, two wait states on window reads
@@ -314,7 +387,7 @@ Running
 -------
 
 ``make test`` runs every unit and top-level target and summarizes them. The
-28 top-level runs take about a minute on the simulator, and the model needs
+36 top-level runs take about a minute on the simulator, and the model needs
 about 40 s on 8 cores (twice that on 2) to write the expected values the first
 time. A single test runs as, for example,
 ``make test-top-hold-iq-small``, with the seed in ``TOP_SEED`` (default 1).

@@ -2,7 +2,8 @@ include dv/model/model.mk
 
 TOP_DIR := dv/top
 TOP_BUILD := $(BUILD)/top
-TOP_NAMES := apb apb-random overrange ratio-refuse latency hold-iq hold-ap mode-switch limit-change ramp ref-sweep pll-lock rotator word-overflow
+TOP_NAMES := apb apb-random overrange ratio-refuse latency hold-iq hold-ap mode-switch limit-change ramp ref-sweep pll-lock rotator word-overflow \
+  trip trip-rearm trip-commit trip-mode
 TOP_BUILDS := small large
 TOP_SEED ?= 1
 TOP_SIM_ARGS := --timescale 1ns/1ps

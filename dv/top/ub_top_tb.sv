@@ -120,6 +120,11 @@ module ub_top_tb;
   c_irq_rise: cover property (@(posedge clk) disable iff (!rst_n) $rose(irq));
   c_dac_rail: cover property (@(posedge clk) disable iff (!rst_n) dac_at_rail);
   c_reset_in_access: cover property (@(posedge clk) $fell(rst_n) && apb.psel);
+  c_trip_rise: cover property (@(posedge clk) disable iff (!rst_n) $rose(|trip));
+  c_trip_irq: cover property (@(posedge clk) disable iff (!rst_n) $rose(|trip) && $rose(irq));
+  // A trip latched at the edge ending the last clock of a slot, where banks copy
+  c_trip_on_copy: cover property (@(posedge clk) disable iff (!rst_n)
+      $rose(|trip) && clock_count % SLOT_CLOCKS == 0);
 
   // PLANT
   ub_cavity_model cavity[NUM_CHANNELS];
@@ -132,6 +137,8 @@ module ub_top_tb;
   sample_pair_t   adc_force_word[NUM_INPUTS];
   real            drive_gain;
   real            forward_gain;
+  real            forward_scale[NUM_CHANNELS];  // extra gain on one channel's forward sample
+  real            forward_tone[NUM_CHANNELS];   // carrier amplitude added to the forward sample
 
   real            beam_amp[NUM_CHANNELS];
   real            beam_phase[NUM_CHANNELS];  // radians against the bench carrier
@@ -159,8 +166,10 @@ module ub_top_tb;
   real            env_phase[longint];
   bit             record_envelope;
 
-  // DAC records, indexed by the edge that loaded the word
+  // DAC, trip_o and irq_o records, indexed by the edge that loaded the value
   sample_pair_t   dac_log[NUM_CHANNELS][longint];
+  logic [NUM_CHANNELS-1:0] trip_log[longint];
+  logic           irq_log[longint];
   bit             record_dac;
 
   function automatic void plant_reset();
@@ -171,6 +180,8 @@ module ub_top_tb;
       beam_clock[ch] = -1;
       detune_hz[ch] = 0.0;
       detune_clock[ch] = -1;
+      forward_scale[ch] = 1.0;
+      forward_tone[ch] = 0.0;
     end
     for (int i = 0; i < NUM_INPUTS; i++) begin
       adc[i] = new(LOOP_ADC_NOISE);
@@ -218,6 +229,8 @@ module ub_top_tb;
     n0 = 2 * (k - 1);
     if (rst_n && record_dac) begin
       for (int ch = 0; ch < NUM_CHANNELS; ch++) dac_log[ch][k-1] = dac_data[ch];
+      trip_log[k-1] = trip;
+      irq_log[k-1] = irq;
     end
     if (!rst_n || !plant_on) begin
       for (int i = 0; i < NUM_INPUTS; i++) adc_data[i] <= adc_forced[i] ? adc_force_word[i] : '0;
@@ -227,7 +240,10 @@ module ub_top_tb;
         if (k == detune_clock[ch]) cavity[ch].set_detune(detune_hz[ch]);
         for (int s = 0; s < 2; s++) begin
           x[s] = drive_gain * dac_model.convert(s == 0 ? dac_data[ch].s0 : dac_data[ch].s1);
-          forward[s] = forward_gain * x[s];
+          forward[s] = forward_gain * forward_scale[ch] * x[s];
+          if (forward_tone[ch] != 0.0) begin
+            forward[s] += forward_tone[ch] * $cos(2.0 * PI * wrap_turns(LOOP_CARRIER_TURNS * real'(n0 + s)));
+          end
           if (beam_clock[ch] >= 0 && n0 + s >= 2 * beam_clock[ch]) begin
             x[s] += beam_amp[ch] * $cos(2.0 * PI * wrap_turns(LOOP_CARRIER_TURNS * real'(n0 + s))
                                         + beam_phase[ch]);

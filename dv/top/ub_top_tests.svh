@@ -17,6 +17,10 @@
       "pll-lock":    return 26000;
       "rotator":     return 9000;
       "word-overflow": return 4000;
+      "trip":        return 20000;
+      "trip-rearm":  return 12000;
+      "trip-commit": return 12000;
+      "trip-mode":   return 9000;
       default:       return 1000;
     endcase
   endfunction
@@ -37,6 +41,10 @@
       "pll-lock":  test_pll_lock();
       "rotator":   test_rotator();
       "word-overflow": test_word_overflow();
+      "trip":      test_trip();
+      "trip-rearm": test_trip_rearm();
+      "trip-commit": test_trip_commit();
+      "trip-mode": test_trip_mode();
       default:     check(1'b0, $sformatf("unknown test %s", name));
     endcase
   endtask
@@ -74,3 +82,4 @@
   `include "ub_top_tests_host.svh"
   `include "ub_top_tests_loop.svh"
   `include "ub_top_tests_synth.svh"
+  `include "ub_top_tests_trip.svh"
