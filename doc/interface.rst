@@ -467,6 +467,13 @@ while the interlock input is low or the forward amplitude is above its
 threshold. Trips do not depend on the PLL state. After reset no channel is
 tripped.
 
+- A ``COLLAPSE_THRESHOLD`` of 0 turns the collapse source off and keeps the
+  established flag clear, so noise on an idle input cannot establish the field
+  before the host commits a real threshold.
+- A re-arm while the field is still above the collapse threshold sets the
+  established flag again at once. The host should wait for the field to decay
+  below the threshold, or the ramp from zero will trip the channel again on
+  collapse.
 - A frame count of 0 acts as 1. Below and above are strict, so an amplitude
   equal to a threshold neither counts towards a run nor sets the established
   flag.

@@ -136,7 +136,7 @@ module ub_fault_mgr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       established_q <= 1'b0;
-    end else if (trip_d) begin
+    end else if (trip_d || bank_i.collapse_threshold == '0) begin
       established_q <= 1'b0;
     end else if (cav_valid_i && cav_above) begin
       established_q <= 1'b1;

@@ -306,6 +306,9 @@ module tb_ub_fault_mgr;
       if (trip_next) begin
         ref_established_q <= 1'b0;
         ref_cav_run_q     <= 0;
+      end else if (bank.collapse_threshold == '0) begin
+        ref_established_q <= 1'b0;
+        ref_cav_run_q     <= cav_run;
       end else begin
         if (cav_high) begin
           ref_established_q <= 1'b1;
@@ -505,6 +508,22 @@ module tb_ub_fault_mgr;
     interlock_n = 1'b1;
     clocks(4);
     expect_value(trip, 1'b0, "trip after a glitch between edges");
+  endtask
+
+  // A zero threshold leaves the field unestablished, so a later threshold
+  // commit to an empty cavity does not trip it
+  task automatic zero_threshold_case();
+    logic [AMP_W-1:0] threshold;
+    threshold                = bank.collapse_threshold;
+    bank.collapse_threshold  = '0;
+    cav_level                = AMP_W'(5000);
+    wait_frames(6);
+    expect_value(established, 1'b0, "established with a zero threshold");
+    cav_level                = '0;
+    wait_frames(2);
+    bank.collapse_threshold  = threshold;
+    wait_frames(frames_needed(bank.collapse_frames) + 3);
+    expect_value(trip, 1'b0, "trip after a threshold commit to an empty cavity");
   endtask
 
   // Collapse and the re-arm after it
@@ -736,6 +755,7 @@ module tb_ub_fault_mgr;
     end
 
     bank.collapse_threshold = AMP_W'(1000);
+    zero_threshold_case();
     for (int unsigned frames = 0; frames <= 4; frames++) begin
       collapse_case(16'(frames));
     end
