@@ -388,7 +388,13 @@ frames above ``MON_HIGH``. Hold acts only while the PLL is enabled.
   integrator and word. Clearing ``CTRL.pll_enable`` discards every saved set.
 - A channel ratio load discards every set saved before the load began, for
   all channels, so that the remaining sets stay consistent. Hold therefore
-  never restores steps that belong to an earlier ratio.
+  never restores steps that belong to an earlier ratio. A load begins at the
+  start of its preparation, so sets saved at the preparation boundaries, the
+  landing one included, are kept. A load whose channels are all refused
+  discards nothing. Discarded sets no longer count as saved since the PLL
+  became qualified.
+- A set is saved at the return boundary when the PLL is qualified there. A loss
+  and a return within one slot are not a new hold entry.
 - From entry until return the integrator, the frequency word, every step, the
   rotator and all ratio state are frozen. Synthesizer-bank commits and
   ratio-changing channel commits stay pending.

@@ -6,7 +6,9 @@ module ub_rational_synth
   parameter int unsigned NUM_CHANNELS = 3,
   parameter int unsigned PHASE_WIDTH  = ACC_W,            // reduced only for proofs
   parameter int unsigned TOP_Q        = MAX_DENOMINATOR,  // largest denominator with a wrap counter
-  parameter int unsigned STEP_SHIFT   = ROT_SHIFT
+  parameter int unsigned STEP_SHIFT   = ROT_SHIFT,
+  parameter int unsigned SLOT_LENGTH  = SLOT_CLOCKS,      // reduced only for proofs
+  parameter int unsigned PREP_LENGTH  = PREP_SLOTS        // reduced only for proofs
 ) (
   input  logic                           clk_i,
   input  logic                           rst_ni,
@@ -17,9 +19,14 @@ module ub_rational_synth
   output logic                           synth_land_o,
   input  logic        [NUM_CHANNELS-1:0] chan_load_req_i,
   output logic        [NUM_CHANNELS-1:0] chan_land_o,
+  input  logic        [NUM_CHANNELS-1:0] chan_refuse_i,
   input  logic signed [       ACC_W-1:0] freq_corr_i,
   input  logic                           hold_i,
   input  logic                           qualified_i,
+  output logic                           history_save_o,   // last clock of a slot, a set is saved
+  output logic                           hold_entry_o,     // last clock of a slot, hold entry
+  output logic        [   HISTORY_W-1:0] restore_index_o,  // set a hold entry restores
+  output logic                           restore_valid_o,  // a set is kept for the entry
   output sincos_pair_t                   ref_carrier_o,
   output synth_bus_t                     synth_bus_o,
   output logic        [       ACC_W-1:0] freq_applied_o,
@@ -33,6 +40,8 @@ module ub_rational_synth
   localparam int unsigned W = PHASE_WIDTH;
   localparam int unsigned BASE_INC_W = W + 3;  // signed boundary increment of B
   localparam int unsigned COUNT_W = HISTORY_W + 1;
+  localparam int unsigned PREP_W = $clog2(PREP_LENGTH + 1);
+  localparam int unsigned PREP_SAMPLES = 2 * SLOT_LENGTH * PREP_LENGTH;  // held-word samples
 
   typedef logic [W-1:0] phase_t;
   typedef logic signed [BASE_INC_W-1:0] base_inc_t;
@@ -52,7 +61,7 @@ module ub_rational_synth
 
   // STATE
   logic                    held_q;
-  logic [2:0]              prep_left_q;
+  logic [PREP_W-1:0]       prep_left_q;
   logic                    prep_first_q;  // first slot of a preparation, before the snapshot
   logic                    prep_start_q;  // the preparation serves a pending move start
   logic                    start_ready_q;
@@ -137,7 +146,7 @@ module ub_rational_synth
       if (held_q) begin
         // frozen
       end else if (prep_left_q != '0) begin
-        plan_target_q <= (prep_left_q == 3'd1);
+        plan_target_q <= (prep_left_q == PREP_W'(1));
       end else if (!prep_now) begin
         plan_word_q   <= 1'b1;
         plan_land_q   <= land_now;
@@ -164,7 +173,7 @@ module ub_rational_synth
   assign hold_leave      = boundary_clock && held_q && !pll_hold;
   assign normal_boundary = boundary_clock && !held_q && !pll_hold;
   assign land_ok         = normal_boundary;
-  assign save_now        = normal_boundary && qualified_i && ctrl_i.pll_enable;
+  assign save_now        = boundary_clock && !pll_hold && qualified_i && ctrl_i.pll_enable;
 
   always_comb begin
     freq_new = freq_cur_q;
@@ -204,7 +213,7 @@ module ub_rational_synth
         prep_first_q <= 1'b0;
       end
       if (plan_clock && !held_q && (prep_left_q == '0) && prep_now) begin
-        prep_left_q  <= 3'(PREP_SLOTS);
+        prep_left_q  <= PREP_W'(PREP_LENGTH);
         prep_first_q <= 1'b1;
         prep_start_q <= start_wanted;
         load_mask_q  <= chan_load_req_i;
@@ -219,7 +228,8 @@ module ub_rational_synth
         freq_cur_q    <= freq_new;
         cmd_q.restore <= have_set;
       end else if (hold_leave) begin
-        held_q <= 1'b0;
+        held_q     <= 1'b0;
+        cmd_q.save <= save_now;
       end else if (normal_boundary) begin
         freq_cur_q  <= freq_new;
         cmd_q.word  <= plan_word_q;
@@ -227,7 +237,7 @@ module ub_rational_synth
         cmd_q.save  <= save_now;
         cmd_q.target <= plan_target_q;
         if (prep_left_q != '0) begin
-          prep_left_q <= prep_left_q - 3'd1;
+          prep_left_q <= prep_left_q - PREP_W'(1);
         end
         if (plan_target_q) begin
           load_mask_q   <= '0;
@@ -243,35 +253,39 @@ module ub_rational_synth
   end
 
   // HOLD HISTORY
-  logic [COUNT_W-1:0] valid_q;        // usable sets
-  logic [COUNT_W-1:0] run_q;          // sets saved since qualified_i last rose
-  logic [COUNT_W-1:0] prep_saves_q;   // sets saved since the preparation snapshot
-  logic               last_saved_q;   // a set was saved at the latest boundary
+  // Every unit keeps its own copy of the sets and follows the counts kept here, so the
+  // integrator, the word and the steps of a restore always come from one boundary.
+  logic [COUNT_W-1:0] valid_q;        // sets kept
+  logic [COUNT_W-1:0] run_q;          // kept sets saved since qualified_i last rose
+  logic [COUNT_W-1:0] prep_saves_q;   // sets saved since the preparation began
   logic               qualified_q;
   logic [COUNT_W-1:0] valid_d;
   logic [COUNT_W-1:0] run_d;
   logic [COUNT_W-1:0] prep_saves_d;
   logic [COUNT_W-1:0] run_base;
-  logic [COUNT_W-1:0] history_limit;
+  logic               load_landed;
+  logic [HISTORY_W-1:0] restore_index_d;
 
   localparam logic [COUNT_W-1:0] FULL = COUNT_W'(HISTORY_DEPTH);
 
-  assign run_base = (qualified_i && !qualified_q) ? '0 : run_q;
+  assign run_base    = (qualified_i && !qualified_q) ? '0 : run_q;
+  assign load_landed = normal_boundary && plan_target_q && ((load_mask_q & ~chan_refuse_i) != '0);
 
   always_comb begin
     valid_d      = valid_q;
     run_d        = run_base;
     prep_saves_d = prep_saves_q;
     if (plan_clock && !held_q && (prep_left_q == '0) && prep_now) begin
-      prep_saves_d = last_saved_q ? COUNT_W'(1) : '0;
+      prep_saves_d = '0;
     end
     if (save_now) begin
       valid_d      = (valid_q == FULL) ? FULL : valid_q + 1'b1;
       run_d        = (run_base == FULL) ? FULL : run_base + 1'b1;
       prep_saves_d = (prep_saves_q == FULL) ? FULL : prep_saves_q + 1'b1;
     end
-    // A ratio load leaves only the sets of the held word, for which the new steps exist
-    if (normal_boundary && plan_target_q && (load_mask_q != '0)) begin
+    // A landed load keeps only the sets of the held word, for which the new steps exist.
+    // A refused load changes no step, so it keeps them all.
+    if (load_landed) begin
       if (valid_d > prep_saves_d) begin
         valid_d = prep_saves_d;
       end
@@ -279,26 +293,29 @@ module ub_rational_synth
         run_d = prep_saves_d;
       end
     end
+    if (!ctrl_i.pll_enable) begin
+      valid_d = '0;
+      run_d   = '0;
+    end
+    restore_index_d = (run_d > COUNT_W'(ctrl_i.hold_history)) ? ctrl_i.hold_history : '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q      <= '0;
-      run_q        <= '0;
-      prep_saves_q <= '0;
-      last_saved_q <= 1'b0;
-      qualified_q  <= 1'b0;
+      valid_q         <= '0;
+      run_q           <= '0;
+      prep_saves_q    <= '0;
+      qualified_q     <= 1'b0;
+      restore_index_q <= '0;
       for (int i = 0; i < HISTORY_DEPTH; i++) begin
         history_freq[i] <= '0;
       end
     end else begin
-      valid_q      <= valid_d;
-      run_q        <= run_d;
-      prep_saves_q <= prep_saves_d;
-      qualified_q  <= qualified_i;
-      if (boundary_clock) begin
-        last_saved_q <= save_now;
-      end
+      valid_q         <= valid_d;
+      run_q           <= run_d;
+      prep_saves_q    <= prep_saves_d;
+      qualified_q     <= qualified_i;
+      restore_index_q <= restore_index_d;
       if (save_now) begin
         history_freq[0] <= freq_new;
         for (int i = 1; i < HISTORY_DEPTH; i++) begin
@@ -308,18 +325,11 @@ module ub_rational_synth
     end
   end
 
-  assign history_limit = (run_q == '0) ? '0 : run_q - 1'b1;
-  assign have_set      = (valid_q != '0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      restore_index_q <= '0;
-    end else if (COUNT_W'(ctrl_i.hold_history) < history_limit) begin
-      restore_index_q <= ctrl_i.hold_history;
-    end else begin
-      restore_index_q <= HISTORY_W'(history_limit);
-    end
-  end
+  assign have_set        = (valid_q != '0);
+  assign history_save_o  = save_now;
+  assign hold_entry_o    = hold_entry;
+  assign restore_index_o = restore_index_q;
+  assign restore_valid_o = have_set;
 
   // ACCUMULATOR INCREMENTS
   // The accumulators run two clocks behind the slot timer, so the boundary update falls in
@@ -437,7 +447,8 @@ module ub_rational_synth
     end else begin
       prep_go_q <= snap_clock && prep_first_q;
       if (snap_clock && prep_first_q) begin
-        load_base_q <= LOAD_BASE_W'(base_even_q) + (LOAD_BASE_W'(freq_cur_q) << PREP_SHIFT);
+        load_base_q <= LOAD_BASE_W'(base_even_q) +
+                       LOAD_BASE_W'(freq_cur_q) * LOAD_BASE_W'(PREP_SAMPLES);
         load_wrap_q <= wrap_q;
       end
     end
@@ -498,7 +509,8 @@ module ub_rational_synth
   // ASSERTIONS
   `UB_STATIC_ASSERT(s_channels, (NUM_CHANNELS >= 1) && (NUM_CHANNELS <= MAX_CHANNELS))
   `UB_STATIC_ASSERT(s_width, (PHASE_WIDTH <= ACC_W) && (PHASE_WIDTH % 4 == 0))
-  `UB_STATIC_ASSERT(s_prep_shift, (32 * PREP_SLOTS) == (1 << PREP_SHIFT))
+  `UB_STATIC_ASSERT(s_slot_phases, SLOT_LENGTH >= 4)
+  `UB_STATIC_ASSERT(s_prep_base_fits, PREP_SAMPLES <= (1 << PREP_SHIFT))
   `UB_ASSERT(a_synth_land_slot_last, synth_land_o |-> timing_i.slot_last)
   `UB_ASSERT(a_chan_land_slot_last, (chan_land_o != '0) |-> timing_i.slot_last)
   `UB_ASSERT(a_synth_land_pending, synth_land_o |-> synth_pending_i)
@@ -506,15 +518,23 @@ module ub_rational_synth
   `UB_ASSERT(a_no_land_in_hold, pll_hold |-> (!synth_land_o && (chan_land_o == '0)))
   `UB_ASSERT(a_word_changes_at_boundary, !timing_i.slot_last |=> $stable(freq_cur_q))
   `UB_ASSERT(a_held_word_frozen, (held_q && $past(held_q)) |-> $stable(freq_cur_q))
-  `UB_ASSERT(a_held_no_change, held_q |=> (cmd_q == '0) || $rose(held_q))
+  `UB_ASSERT(a_held_no_change, held_q |=>
+             (!cmd_q.word && !cmd_q.step && !cmd_q.target && !cmd_q.restore) || $rose(held_q))
   `UB_ASSERT(a_held_rotator_paused, held_q |-> !rot_start && !rot_advance)
   `UB_ASSERT(a_prep_word_frozen, (prep_left_q != '0) && timing_i.slot_last |=>
              $stable(freq_cur_q) || $past(hold_entry))
   `UB_ASSERT(a_prep_no_steps, (prep_left_q != '0) |-> !rot_advance && !rot_start)
-  `UB_ASSERT(a_prep_bounded, (prep_left_q <= 3'(PREP_SLOTS)))
-  `UB_ASSERT(a_history_order, run_q <= valid_q)
+  `UB_ASSERT(a_prep_bounded, (prep_left_q <= PREP_W'(PREP_LENGTH)))
+  `UB_ASSERT(a_history_order, (run_q <= valid_q) && (valid_q <= FULL))
+  `UB_ASSERT(a_restore_index_kept, hold_entry_o && restore_valid_o |-> COUNT_W'(restore_index_o) < valid_q)
+  `UB_ASSERT(a_save_outside_hold, history_save_o |-> timing_i.slot_last && !pll_hold)
+  `UB_ASSERT(a_no_history_disabled, !ctrl_i.pll_enable |=> !restore_valid_o)
+  `UB_ASSERT(a_refuse_with_land, (chan_refuse_i & ~chan_land_o) == '0)
   `UB_ASSERT(a_start_prepared, rot_start |-> start_ready_q)
   `UB_ASSERT_KNOWN(a_land_known, synth_land_o)
   `UB_ASSERT_KNOWN(a_chan_land_known, chan_land_o)
+  `UB_ASSERT_KNOWN(a_history_known, {history_save_o, hold_entry_o, restore_valid_o})
+  `UB_COVER(c_restore_older, hold_entry_o && restore_valid_o && (restore_index_o != '0))
+  `UB_COVER(c_load_cut, load_landed && (valid_q > prep_saves_q))
 
 endmodule

@@ -1,20 +1,26 @@
-// Reference PLL phase detector, loop filter, lock status and hold history
+// Reference PLL phase detector, loop filter, lock status and integrator history
 module ub_ref_pll
   import ub_pkg::*;
+  import ub_synth_pkg::HISTORY_W;
+  import ub_synth_pkg::HISTORY_DEPTH;
 (
-  input  logic                    clk_i,
-  input  logic                    rst_ni,
-  input  timing_t                 timing_i,
-  input  ctrl_bank_t              ctrl_i,
-  input  iq_t                     ref_iq_i,
-  input  logic                    ref_valid_i,
-  input  logic                    hold_i,
-  output logic signed [ACC_W-1:0] freq_corr_o,
-  output logic                    qualified_o,
-  output logic                    locked_o,
-  output logic                    unlock_o,
-  output logic signed [     17:0] detector_o,
-  output logic        [     31:0] ref_power_o
+  input  logic                        clk_i,
+  input  logic                        rst_ni,
+  input  timing_t                     timing_i,
+  input  ctrl_bank_t                  ctrl_i,
+  input  iq_t                         ref_iq_i,
+  input  logic                        ref_valid_i,
+  input  logic                        hold_i,
+  input  logic                        history_save_i,   // the synthesizer saves a set
+  input  logic                        hold_entry_i,     // the synthesizer restores a set
+  input  logic        [HISTORY_W-1:0] restore_index_i,
+  input  logic                        restore_valid_i,
+  output logic signed [    ACC_W-1:0] freq_corr_o,
+  output logic                        qualified_o,
+  output logic                        locked_o,
+  output logic                        unlock_o,
+  output logic signed [         17:0] detector_o,
+  output logic        [         31:0] ref_power_o
 );
 
 `include "ub_assert.svh"
@@ -27,9 +33,6 @@ module ub_ref_pll
   localparam int unsigned LOCK_FRAMES = 256;
   localparam int unsigned LOCK_COUNT_W = $clog2(LOCK_FRAMES + 1);
   localparam int unsigned QUALIFY_W = 16;  // HOLD_QUALIFY
-  localparam int unsigned HISTORY_W = 3;  // HOLD_HISTORY
-  localparam int unsigned HISTORY_DEPTH = 2 ** HISTORY_W;
-  localparam int unsigned FRESH_W = HISTORY_W + 1;
   localparam int unsigned SQUARE_W = 2 * IQ_W;
   localparam int unsigned POWER_SHIFT = 4;
   localparam int unsigned POWER_W = 32;
@@ -187,61 +190,23 @@ module ub_ref_pll
   assign qualified_o = qualified_q;
 
   // HOLD HISTORY
-  // Sets are saved at slot boundaries while qualified, newest at index 0. Hold entry takes
-  // index HOLD_HISTORY, or the newest set when the current qualified run saved no more
-  // than HOLD_HISTORY sets. The count of the run survives hold, so the entry still knows it.
-  logic signed [  INTEG_W-1:0] history_q     [HISTORY_DEPTH];
-  logic        [  FRESH_W-1:0] fresh_q;
-  logic                        stored_q;
-  logic                        entered_q;
-  logic                        push;
-  logic                        entry;
-  logic        [HISTORY_W-1:0] restore_index;
+  // The synthesizer decides when a set is saved and which one a hold entry restores, and
+  // saves its word and steps in the same clock, so only the integrator is kept here.
+  logic signed [INTEG_W-1:0] history_q[HISTORY_DEPTH];
 
-  assign push          = timing_i.slot_last && qualified_q && active;
-  assign entry         = timing_i.slot_last && freeze && !entered_q;
-
-  assign restore_index = fresh_q > FRESH_W'(ctrl_i.hold_history) ? ctrl_i.hold_history : '0;
-  assign restore       = entry && stored_q;
-
-  assign restore_value = history_q[restore_index];
+  assign restore       = hold_entry_i && restore_valid_i;
+  assign restore_value = history_q[restore_index_i];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned k = 0; k < HISTORY_DEPTH; k++) begin
         history_q[k] <= '0;
       end
-    end else if (push) begin
+    end else if (history_save_i) begin
       history_q[0] <= integ;
       for (int unsigned k = 1; k < HISTORY_DEPTH; k++) begin
         history_q[k] <= history_q[k-1];
       end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fresh_q   <= '0;
-      stored_q  <= 1'b0;
-      entered_q <= 1'b0;
-    end else begin
-      if (!ctrl_i.pll_enable) begin
-        fresh_q <= '0;
-      end else if (push) begin
-        if (fresh_q != FRESH_W'(HISTORY_DEPTH)) begin
-          fresh_q <= fresh_q + 1'b1;
-        end
-      end else if (!qualified_q && !hold_i) begin
-        fresh_q <= '0;
-      end
-
-      if (!ctrl_i.pll_enable) begin
-        stored_q <= 1'b0;
-      end else if (push) begin
-        stored_q <= 1'b1;
-      end
-
-      entered_q <= freeze && (entered_q || entry);
     end
   end
 
@@ -316,15 +281,17 @@ module ub_ref_pll
   `UB_ASSERT(a_ref_iq_known, ref_valid_i |-> !$isunknown(ref_iq_i))
   `UB_ASSERT(a_unlock_on_fall, unlock_o |-> !locked_o && $past(locked_o))
   `UB_ASSERT(a_no_lock_in_hold, !active |=> !locked_o && !qualified_o)
-  `UB_ASSERT(a_no_push_in_hold, push |-> !hold_i)
+  `UB_ASSERT_KNOWN(a_history_known, {history_save_i, hold_entry_i, restore_valid_i})
+  `UB_ASSERT(a_save_qualified, history_save_i |-> timing_i.slot_last && qualified_q && active)
+  `UB_ASSERT(a_entry_in_hold, hold_entry_i |-> timing_i.slot_last && freeze)
   `UB_ASSERT(a_restore_at_boundary, restore |-> timing_i.slot_last && hold_i)
   `UB_ASSERT(a_hold_freezes_integrator, (freeze && !restore) |=> $stable(integ))
   `UB_ASSERT(a_hold_freezes_corr, freeze |=> $stable(freq_corr_o))
   `UB_ASSERT(a_square_non_negative, i_square >= 0 && q_square >= 0)
   `UB_COVER(c_locked, locked_o)
   `UB_COVER(c_unlock, unlock_o)
-  `UB_COVER(c_restore_newest, restore && restore_index == '0)
-  `UB_COVER(c_restore_older, restore && restore_index != '0)
-  `UB_COVER(c_entry_without_history, entry && !stored_q)
+  `UB_COVER(c_restore_newest, restore && restore_index_i == '0)
+  `UB_COVER(c_restore_older, restore && restore_index_i != '0)
+  `UB_COVER(c_entry_without_history, hold_entry_i && !restore_valid_i)
 
 endmodule

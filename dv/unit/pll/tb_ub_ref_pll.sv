@@ -1,6 +1,7 @@
 `timescale 1ns / 1ps
 module tb_ub_ref_pll;
   import ub_pkg::*;
+  import ub_synth_pkg::HISTORY_W;
 
   // SETTINGS
   localparam real CLOCK_PERIOD_NS = 12.5;
@@ -48,6 +49,10 @@ module tb_ub_ref_pll;
   logic                    unlock;
   logic signed [     17:0] detector;
   logic        [     31:0] ref_power;
+  logic                    history_save;
+  logic                    hold_entry;
+  logic        [HISTORY_W-1:0] restore_index;
+  logic                    restore_valid;
 
   // frame and slot timing counted from the reset release
   logic        [     63:0] clock_count;
@@ -70,13 +75,65 @@ module tb_ub_ref_pll;
     .ctrl_i     (ctrl),
     .ref_iq_i   (ref_iq),
     .ref_valid_i(ref_valid),
-    .hold_i     (hold),
+    .hold_i         (hold),
+    .history_save_i (history_save),
+    .hold_entry_i   (hold_entry),
+    .restore_index_i(restore_index),
+    .restore_valid_i(restore_valid),
     .freq_corr_o(freq_corr),
     .qualified_o(qualified),
     .locked_o   (locked),
     .unlock_o   (unlock),
     .detector_o (detector),
     .ref_power_o(ref_power)
+  );
+
+  // The synthesizer owns the hold history, so it runs beside the PLL on the nominal word
+  synth_bank_t      synth_shadow;
+  logic             synth_pending;
+  logic             synth_land;
+  logic [ACC_W-1:0] freq_applied;
+  sincos_pair_t     ref_carrier;
+  ub_synth_pkg::synth_bus_t synth_bus;
+  rot_status_t      rot_status;
+  logic             rot_done;
+  logic             rot_refused;
+  logic [0:0]       chan_land;
+
+  assign synth_shadow = '{freq: NOMINAL_WORD, rot_step: '0, rot_count: '0, rot_interval: 16'd1,
+                          rot_start: 1'b0};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) synth_pending <= 1'b1;
+    else if (synth_land) synth_pending <= 1'b0;
+  end
+
+  ub_rational_synth #(
+    .NUM_CHANNELS(1)
+  ) u_synth (
+    .clk_i          (clk),
+    .rst_ni         (rst_n),
+    .timing_i       (timing),
+    .ctrl_i         (ctrl),
+    .synth_shadow_i (synth_shadow),
+    .synth_pending_i(synth_pending),
+    .synth_land_o   (synth_land),
+    .chan_load_req_i(1'b0),
+    .chan_land_o    (chan_land),
+    .chan_refuse_i  (1'b0),
+    .freq_corr_i    (freq_corr),
+    .hold_i         (hold),
+    .qualified_i    (qualified),
+    .history_save_o (history_save),
+    .hold_entry_o   (hold_entry),
+    .restore_index_o(restore_index),
+    .restore_valid_o(restore_valid),
+    .ref_carrier_o  (ref_carrier),
+    .synth_bus_o    (synth_bus),
+    .freq_applied_o (freq_applied),
+    .rot_status_o   (rot_status),
+    .rot_done_o     (rot_done),
+    .rot_refused_o  (rot_refused)
   );
 
   initial clk = 1'b0;
@@ -159,9 +216,10 @@ module tb_ub_ref_pll;
   longint model_integ;
   longint model_corr;
   longint model_history        [ HISTORY_DEPTH];
-  int     model_fresh;
-  bit     model_stored;
-  bit     model_entered;
+  int     model_valid;
+  int     model_run;
+  bit     model_qualified_before;
+  bit     model_held;
   int     restores;
 
   task automatic model_reset();
@@ -172,9 +230,10 @@ module tb_ub_ref_pll;
     model_integ         = 0;
     model_corr          = 0;
     foreach (model_history[k]) model_history[k] = 0;
-    model_fresh   = 0;
-    model_stored  = 1'b0;
-    model_entered = 1'b0;
+    model_valid            = 0;
+    model_run              = 0;
+    model_qualified_before = 1'b0;
+    model_held             = 1'b0;
   endtask
 
   always @(negedge clk) begin
@@ -311,14 +370,25 @@ module tb_ub_ref_pll;
 
     // hold history
     push       = timing.slot_last && model_qualified && active;
-    entry      = timing.slot_last && freeze && !model_entered;
+    entry      = timing.slot_last && freeze && !model_held;
     slots_back = int'(ctrl.hold_history);
-    index      = model_fresh > slots_back ? slots_back : 0;
+    if (model_qualified && !model_qualified_before) model_run = 0;
+    index = model_run > slots_back ? slots_back : 0;
+
+    if (history_save !== push) fail($sformatf("history save %b, expected %b", history_save, push));
+    if (hold_entry !== entry) fail($sformatf("hold entry %b, expected %b", hold_entry, entry));
+    if (entry) begin
+      if (restore_valid !== (model_valid != 0)) begin
+        fail($sformatf("restore valid %b with %0d sets kept", restore_valid, model_valid));
+      end else if (restore_valid && restore_index !== HISTORY_W'(index)) begin
+        fail($sformatf("restore index %0d, expected %0d", restore_index, index));
+      end
+    end
 
     if (!ctrl.pll_enable) begin
       model_integ = 0;
       model_corr  = 0;
-    end else if (entry && model_stored) begin
+    end else if (entry && model_valid != 0) begin
       model_integ = model_history[index];
       restores++;
     end else if (filter_due && filter_frame.enable && !freeze) begin
@@ -338,16 +408,16 @@ module tb_ub_ref_pll;
       for (int k = HISTORY_DEPTH - 1; k > 0; k--) model_history[k] = model_history[k-1];
       model_history[0] = integ_now;
     end
-    if (!ctrl.pll_enable) begin
-      model_fresh  = 0;
-      model_stored = 1'b0;
-    end else if (push) begin
-      model_fresh  = model_fresh < HISTORY_DEPTH ? model_fresh + 1 : HISTORY_DEPTH;
-      model_stored = 1'b1;
-    end else if (!model_qualified && !hold) begin
-      model_fresh = 0;
+    if (push) begin
+      model_valid = model_valid < HISTORY_DEPTH ? model_valid + 1 : HISTORY_DEPTH;
+      model_run   = model_run < HISTORY_DEPTH ? model_run + 1 : HISTORY_DEPTH;
     end
-    model_entered       = freeze && (model_entered || entry);
+    if (!ctrl.pll_enable) begin
+      model_valid = 0;
+      model_run   = 0;
+    end
+    if (timing.slot_last) model_held = freeze && (model_held || entry);
+    model_qualified_before = model_qualified;
 
     model_unlock        = model_lock_count == LOCK_FRAMES && lock_next != LOCK_FRAMES;
     model_lock_count    = lock_next;
@@ -505,16 +575,28 @@ module tb_ub_ref_pll;
 
   // HOLD AND HISTORY
   // With no proportional gain and one non-zero detector value early in each slot, the
-  // correction seen in the last clock of a slot equals the integrator saved there.
-  longint saved          [$];
-  bit     recording;
-  bit     history_change;
+  // correction seen in the last clock of a slot equals the integrator saved there. The word
+  // of the same set is the one the synthesizer applies from that boundary.
+  longint           saved          [$];
+  logic [ACC_W-1:0] saved_word     [$];
+  bit               word_due;
+  bit               recording;
+  bit               history_change;
 
   always @(negedge clk) begin
+    if (word_due && saved_word.size() > 0) saved_word[0] = freq_applied;
+    word_due = 1'b0;
     if (recording && timing.slot_last && qualified && !hold && ctrl.pll_enable) begin
       saved.push_front(freq_corr);
+      saved_word.push_front('x);
+      word_due = 1'b1;
     end
   end
+
+  function automatic void clear_saved();
+    saved.delete();
+    saved_word.delete();
+  endfunction
 
   task automatic send_slot(input int d);
     @(posedge clk iff timing.slot_phase == 1);
@@ -526,16 +608,30 @@ module tb_ub_ref_pll;
     repeat (slots) send_slot(($urandom_range(0, 1) ? 1 : -1) * int'($urandom_range(100, 900)));
   endtask
 
-  task automatic dropout(input int slots, input longint expected, input string what);
-    longint frozen;
+  // A set index below zero expects the entry to keep the current integrator and word.
+  task automatic dropout(input int slots, input longint expected, input int set,
+                         input string what);
+    longint           frozen;
+    logic [ACC_W-1:0] expected_word;
     // loss in the middle of a slot, with large errors while held
     send_frame(60000, 0);
     hold <= 1'b1;
     frozen = freq_corr;
+    if (set < 0) begin
+      expected_word = freq_applied;
+    end else if (set < saved_word.size()) begin
+      expected_word = saved_word[set];
+    end else begin
+      fail($sformatf("%s: no saved set %0d", what, set));
+      expected_word = 'x;
+    end
     for (int s = 0; s < slots; s++) begin
       repeat (4) begin
         send_frame(-50000, $urandom_range(0, 1) ? 30000 : -30000);
         if (freq_corr !== frozen) fail($sformatf("%s: correction moved during hold", what));
+      end
+      if (freq_applied !== expected_word) begin
+        fail($sformatf("%s: word %h in hold, expected %h", what, freq_applied, expected_word));
       end
     end
     if (locked || qualified) fail($sformatf("%s: locked or qualified during hold", what));
@@ -579,52 +675,53 @@ module tb_ub_ref_pll;
     send_frame(60000, 0);
     previous_value  = freq_corr;
     restores_before = restores;
-    dropout(2, previous_value, "loss before qualification");
+    dropout(2, previous_value, -1, "loss before qualification");
     if (restores != restores_before) fail("restore without a saved set");
 
     // long qualified run, then a loss restores the set saved three slots before the newest
-    saved.delete();
+    clear_saved();
     run_qualified_slots(80);
     if (!locked) fail("not locked after 320 frames inside the threshold");
     if (saved.size() < 8) fail("too few saved sets");
     history_change = 1'b1;
-    dropout(3, saved[3], "qualified run");
+    dropout(3, saved[3], 3, "qualified run");
     history_change = 1'b0;
     wait_boundary();
     ctrl.hold_history <= 3'd3;
 
-    // loss during re-lock restores the newest set of the settled loop
-    previous_value = saved[0];
-    send_slot(300);
-    dropout(2, previous_value, "loss during re-lock");
+    // a loss during re-lock, before the loop qualifies again, finds the sets of the settled
+    // loop still counted as saved since it last qualified, so it goes HOLD_HISTORY back again
+    previous_value = saved[3];
+    send_slot(1500);
+    dropout(2, previous_value, 3, "loss during re-lock");
 
     // one set saved since qualification is fewer than HOLD_HISTORY, so the newest is used
-    saved.delete();
+    clear_saved();
     send_slot(200);
     send_slot(-200);
     while (saved.size() == 0) run_qualified_slots(1);
-    dropout(1, saved[0], "one set since qualification");
+    dropout(1, saved[0], 0, "one set since qualification");
 
     // as many sets as HOLD_HISTORY since qualification still take the newest
-    saved.delete();
+    clear_saved();
     send_slot(250);
     send_slot(-250);
     while (saved.size() < 3) run_qualified_slots(1);
-    dropout(1, saved[0], "three sets since qualification");
+    dropout(1, saved[0], 0, "three sets since qualification");
 
     // HOLD_HISTORY of zero restores the newest set
-    saved.delete();
+    clear_saved();
     run_qualified_slots(6);
     ctrl.hold_history <= 3'd0;
     run_qualified_slots(1);
-    dropout(1, saved[0], "HOLD_HISTORY zero");
+    dropout(1, saved[0], 0, "HOLD_HISTORY zero");
 
     // the deepest history
     wait_boundary();
     ctrl.hold_history <= 3'd7;
-    saved.delete();
+    clear_saved();
     run_qualified_slots(12);
-    dropout(1, saved[7], "HOLD_HISTORY seven");
+    dropout(1, saved[7], 7, "HOLD_HISTORY seven");
 
     // disable discards the history and hold has no effect
     wait_boundary();
@@ -640,7 +737,7 @@ module tb_ub_ref_pll;
     send_frame(60000, 0);
     previous_value  = freq_corr;
     restores_before = restores;
-    dropout(1, previous_value, "loss after a disable");
+    dropout(1, previous_value, -1, "loss after a disable");
     if (restores != restores_before) fail("restore of a set saved previous_value the disable");
 
     wait_boundary();
@@ -839,6 +936,7 @@ module tb_ub_ref_pll;
     checking       = 1'b0;
     recording      = 1'b0;
     history_change = 1'b0;
+    word_due       = 1'b0;
     restores       = 0;
     loop_on        = 1'b0;
     jump_request   = 1'b0;

@@ -48,6 +48,10 @@ module tb_synth;
   // DEVICE
   logic                    synth_land;
   logic [NUM_CHANNELS-1:0] chan_land;
+  logic                    history_save;
+  logic                    hold_entry;
+  logic [HISTORY_W-1:0]    restore_index;
+  logic                    restore_valid;
   sincos_pair_t            ref_carrier;
   synth_bus_t              synth_bus;
   logic [ACC_W-1:0]        freq_applied;
@@ -70,9 +74,14 @@ module tb_synth;
     .synth_land_o   (synth_land),
     .chan_load_req_i(chan_load_req),
     .chan_land_o    (chan_land),
+    .chan_refuse_i  (refuse),
     .freq_corr_i    (freq_corr),
     .hold_i         (hold),
     .qualified_i    (qualified),
+    .history_save_o (history_save),
+    .hold_entry_o   (hold_entry),
+    .restore_index_o(restore_index),
+    .restore_valid_o(restore_valid),
     .ref_carrier_o  (ref_carrier),
     .synth_bus_o    (synth_bus),
     .freq_applied_o (freq_applied),
@@ -185,6 +194,8 @@ module tb_synth;
   int unsigned deep_restores;
   int unsigned relock_losses;
   int unsigned holds_after_load;
+  int unsigned holds_after_refusal;
+  int unsigned entries_after_disable;
   longint unsigned samples_checked;
   int unsigned frozen_run;
   int unsigned max_frozen_run;
@@ -208,6 +219,8 @@ module tb_synth;
   logic            move_done_due;
   logic [15:0]     remaining_before;
   longint unsigned last_land_slot;
+  longint unsigned last_refuse_slot;
+  logic            disabled_since_save;
   longint unsigned stall_clocks;
 
   always @(posedge clk) begin
@@ -282,7 +295,8 @@ module tb_synth;
             end
           endcase
 
-          // History: the applied set enters it, and a load keeps only the held word's sets
+          // History: the applied set enters it, and a landed load keeps only the sets saved
+          // at the boundaries of its preparation
           if (save_due) begin
             for (int i = HISTORY_DEPTH - 1; i > 0; i--) begin
               history[i] = history[i-1];
@@ -293,7 +307,7 @@ module tb_synth;
           end
           if (load_landed) begin
             prep_saves = 0;
-            for (int b = 0; b <= PREP_SLOTS; b++) begin
+            for (int b = 0; b < PREP_SLOTS; b++) begin
               if (slot_saved[(slot - b) % RING]) begin
                 prep_saves++;
               end
@@ -313,6 +327,13 @@ module tb_synth;
         history_run = 0;
       end
       qualified_before = qualified;
+      if (!ctrl.pll_enable) begin
+        history_valid = 0;
+        history_run   = 0;
+        disabled_since_save = 1'b1;
+      end else if (timing.slot_phase == 4'd0 && save_due) begin
+        disabled_since_save = 1'b0;
+      end
 
       // SAMPLES OF THIS CLOCK, TWO CLOCKS BEHIND THE TIMER
       if (c >= 2) begin
@@ -358,7 +379,8 @@ module tb_synth;
 
       // STROBES
       slot = c >> 4;
-      if (!timing.slot_last && (synth_land || chan_land != '0 || refuse != '0 || rot_refused)) begin
+      if (!timing.slot_last && (synth_land || chan_land != '0 || refuse != '0 || rot_refused ||
+                                history_save || hold_entry)) begin
         fail("strobe outside the last clock of a slot");
       end
       if (synth_land && !synth_pending) begin
@@ -369,8 +391,8 @@ module tb_synth;
       if (timing.slot_last) begin
         word_before   = freq_applied;
         expected_word = ((synth_land ? plan_shadow_freq : plan_active_freq) + plan_corr) & MASK;
-        save_due      = 1'b0;
-        load_landed   = (chan_land != '0);
+        save_due      = ctrl.pll_enable && !hold && qualified;
+        load_landed   = ((chan_land & ~refuse) != '0);
         move_done_due = rot_done;
 
         if (!held && hold && ctrl.pll_enable) begin
@@ -380,13 +402,18 @@ module tb_synth;
           if (history_valid == 0) begin
             restore_word = freq_applied;
           end else begin
-            index = (history_run == 0) ? 0 :
-                    ((ctrl.hold_history < history_run - 1) ? ctrl.hold_history : history_run - 1);
+            index = (history_run > ctrl.hold_history) ? ctrl.hold_history : 0;
             restore_word = history[index];
             restores++;
             if (index > 0) begin
               deep_restores++;
             end
+          end
+          if (disabled_since_save) begin
+            entries_after_disable++;
+          end
+          if (slot + 1 - last_refuse_slot <= 3 && history_valid > PREP_SLOTS) begin
+            holds_after_refusal++;
           end
           if (slot + 1 - last_land_slot <= 3) begin
             holds_after_load++;
@@ -398,9 +425,22 @@ module tb_synth;
           end
         end else begin
           boundary_kind = KIND_NORMAL;
-          save_due      = qualified && ctrl.pll_enable;
         end
         slot_saved[(slot + 1) % RING] = save_due;
+        if (history_save != save_due) begin
+          fail($sformatf("history save %0b, expected %0b", history_save, save_due));
+        end
+        if (hold_entry != (boundary_kind == KIND_ENTRY)) begin
+          fail($sformatf("hold entry strobe %0b at a boundary of kind %s", hold_entry,
+                         boundary_kind.name()));
+        end
+        if (boundary_kind == KIND_ENTRY) begin
+          if (restore_valid != (history_valid != 0)) begin
+            fail($sformatf("restore valid %0b with %0d sets kept", restore_valid, history_valid));
+          end else if (restore_valid && restore_index != index) begin
+            fail($sformatf("restore index %0d, expected %0d", restore_index, index));
+          end
+        end
         if (boundary_kind != KIND_NORMAL && (synth_land || chan_land != '0 || rot_refused)) begin
           fail("land strobe in hold");
         end
@@ -462,6 +502,7 @@ module tb_synth;
             end
             if (refuse[k]) begin
               loads_refused++;
+              last_refuse_slot = slot + 1;
             end else begin
               chan_active[k] = chan_shadow[k];
               loads_done++;
@@ -550,7 +591,8 @@ module tb_synth;
 
       // A ratio change right before a loss
       if (hold_phase == HOLD_QUALIFIED && loads_done != 0 &&
-          timing.timestamp >> 4 == last_land_slot + 1 && ($urandom % 2) == 0) begin
+          (timing.timestamp >> 4 == last_land_slot + 1 ||
+           timing.timestamp >> 4 == last_refuse_slot + 1) && ($urandom % 2) == 0) begin
         hold_timer = 0;
       end
 
@@ -563,9 +605,17 @@ module tb_synth;
       if (hold_timer == 0) begin
         unique case (hold_phase)
           HOLD_UNQUALIFIED: begin
-            qualified  <= 1'b1;
-            hold_phase <= HOLD_QUALIFIED;
-            hold_timer = pick(5, 300);
+            // A disabled PLL never qualifies, and some losses come before qualification
+            if (!ctrl.pll_enable) begin
+            end else if (($urandom % 4) == 0) begin
+              hold       <= 1'b1;
+              hold_phase <= HOLD_LOST;
+              hold_timer = pick(1, 30);
+            end else begin
+              qualified  <= 1'b1;
+              hold_phase <= HOLD_QUALIFIED;
+              hold_timer = pick(5, 300);
+            end
           end
           HOLD_QUALIFIED: begin
             qualified  <= 1'b0;
@@ -574,10 +624,17 @@ module tb_synth;
             hold_timer = pick(1, 60);
           end
           HOLD_LOST: begin
-            hold       <= 1'b0;
-            hold_phase <= HOLD_RELOCK;
-            relock_loss = ($urandom % 3) == 0;
-            hold_timer = relock_loss ? pick(1, 8) : pick(20, 200);
+            hold <= 1'b0;
+            // With HOLD_QUALIFY at zero the PLL qualifies as soon as it returns
+            if (ctrl.pll_enable && ($urandom % 4) == 0) begin
+              qualified  <= 1'b1;
+              hold_phase <= HOLD_QUALIFIED;
+              hold_timer = pick(1, 12);
+            end else begin
+              hold_phase <= HOLD_RELOCK;
+              relock_loss = ($urandom % 3) == 0;
+              hold_timer = relock_loss ? pick(1, 8) : pick(20, 200);
+            end
           end
           default: begin
             if (relock_loss) begin
@@ -594,8 +651,13 @@ module tb_synth;
       end
 
       // Occasional PLL disable, which ends the hold action
-      if (($urandom % 200000) == 0) begin
+      if (($urandom % 50000) == 0) begin
         ctrl.pll_enable <= 1'b0;
+        qualified       <= 1'b0;
+        if (hold_phase == HOLD_QUALIFIED) begin
+          hold_phase <= HOLD_UNQUALIFIED;
+          hold_timer = pick(5, 100);
+        end
       end else if (!ctrl.pll_enable && ($urandom % 5000) == 0) begin
         ctrl.pll_enable <= 1'b1;
       end
@@ -681,12 +743,16 @@ module tb_synth;
     deep_restores = 0;
     relock_losses = 0;
     holds_after_load = 0;
+    holds_after_refusal = 0;
+    entries_after_disable = 0;
     word_before   = 0;
     remaining_before = 0;
     qualified_before = 1'b0;
     frozen_run    = 0;
     max_frozen_run = 0;
     last_land_slot = 0;
+    last_refuse_slot = 0;
+    disabled_since_save = 1'b0;
     stall_clocks  = 0;
     hold_phase    = HOLD_UNQUALIFIED;
     hold_timer    = 50;
@@ -725,6 +791,8 @@ module tb_synth;
              starts_refused, steps_seen);
     $display("hold entries %0d, restores %0d, deeper than newest %0d, after a load %0d, losses in re-lock %0d",
              hold_entries, restores, deep_restores, holds_after_load, relock_losses);
+    $display("hold entries after a refused load %0d, after a disable with no new set %0d",
+             holds_after_refusal, entries_after_disable);
     $display("longest held word outside hold %0d slots", max_frozen_run);
 
     // Short runs from the simulator must still see loads and holds, long runs every case
@@ -734,7 +802,8 @@ module tb_synth;
     if (clocks >= 1000000 &&
         (loads_done < 3 || loads_refused < 1 || moves_up < 1 || moves_down < 1 ||
          starts_refused < 1 || hold_entries < 3 || restores < 1 || deep_restores < 1 ||
-         relock_losses < 1 || holds_after_load < 1 || loads_near_step < 1)) begin
+         relock_losses < 1 || holds_after_load < 1 || loads_near_step < 1 ||
+         holds_after_refusal < 1 || entries_after_disable < 1)) begin
       fail("a required case did not occur");
     end
     if (errors != 0) begin
