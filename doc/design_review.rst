@@ -91,8 +91,11 @@ Findings
        word changes against the exact model and fails if the word is kept
        outside hold for longer than a preparation (4 slots, where the
        specification allows 8). ``formal-rational`` checks the
-       invariant at reduced widths to a depth of 120 clocks. The divider rate
-       at 80 MHz is shown by synthesis at the slow corner, not by a test.
+       invariant at a 4-bit phase with p and q up to 7 to a depth of 44
+       clocks, which covers one ratio load and a word change but not a second
+       load. The divider rate at 80 MHz is checked by slow-corner synthesis
+       (``make synth-unit-ub_channel``), not by a test, and it does not meet
+       the clock yet (see the known issues).
    * - DR-5
      - high
      - Two CORDIC iterations per clock need two dependent 20-bit add/subtracts

@@ -2,16 +2,20 @@
 module rational_formal
   import ub_pkg::*;
   import ub_synth_pkg::*;
-(
+#(
+  parameter int unsigned W            = 4,  // phase width
+  parameter int unsigned SLOT_LENGTH  = 8,
+  parameter int unsigned PREP_LENGTH  = 3   // the divisions of a preparation need 21 clocks
+) (
   input logic               clk_i,
   input logic               rst_ni,
   input logic               pll_enable_i,
   input logic [2:0]         hold_history_i,
   input logic               hold_i,
   input logic               qualified_i,
-  input logic [5:0]         freq_corr_i,
+  input logic [W-3:0]       freq_corr_i,
   input logic               synth_commit_i,
-  input logic [5:0]         freq_i,
+  input logic [W-3:0]       freq_i,
   input logic [7:0]         rot_step_i,
   input logic signed [2:0]  rot_count_i,
   input logic [1:0]         rot_interval_i,
@@ -20,7 +24,6 @@ module rational_formal
   input ratio_t             ratio_i
 );
 
-  localparam int unsigned W = 8;
   localparam int unsigned TOP_Q = 7;
 
   // RESET AT THE START
@@ -34,14 +37,28 @@ module rational_formal
     assume (rst_ni == started_q);
   end
 
-  // TIMER
-  timing_t timing;
+  // SHORT SLOT TIMER
+  logic [3:0] slot_count_q;
+  logic [1:0] frame_count_q;
+  timing_t    timing;
 
-  ub_timer u_timer (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .timing_o(timing)
-  );
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_count_q  <= '0;
+      frame_count_q <= '0;
+    end else begin
+      slot_count_q  <= (slot_count_q == 4'(SLOT_LENGTH - 1)) ? '0 : slot_count_q + 4'd1;
+      frame_count_q <= frame_count_q + 2'd1;
+    end
+  end
+
+  always_comb begin
+    timing             = '0;
+    timing.slot_phase  = slot_count_q;
+    timing.slot_last   = (slot_count_q == 4'(SLOT_LENGTH - 1));
+    timing.frame_phase = frame_count_q;
+    timing.frame_last  = (frame_count_q == 2'd3);
+  end
 
   // REGISTER FILE: shadows change only while not pending
   ctrl_bank_t  ctrl;
@@ -109,12 +126,18 @@ module rational_formal
   rot_status_t  rot_status;
   logic         rot_done;
   logic         rot_refused;
+  logic         history_save;
+  logic         hold_entry;
+  logic [HISTORY_W-1:0] restore_index;
+  logic         restore_valid;
 
   ub_rational_synth #(
     .NUM_CHANNELS(1),
     .PHASE_WIDTH (W),
     .TOP_Q       (TOP_Q),
-    .STEP_SHIFT  (0)
+    .STEP_SHIFT  (0),
+    .SLOT_LENGTH (SLOT_LENGTH),
+    .PREP_LENGTH (PREP_LENGTH)
   ) u_synth (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
@@ -125,9 +148,14 @@ module rational_formal
     .synth_land_o   (synth_land),
     .chan_load_req_i(chan_pending_q && (chan_shadow_q != chan_active_q)),
     .chan_land_o    (chan_land),
+    .chan_refuse_i  (refuse),
     .freq_corr_i    (ACC_W'(freq_corr_i)),
     .hold_i         (hold_i),
     .qualified_i    (qualified_i),
+    .history_save_o (history_save),
+    .hold_entry_o   (hold_entry),
+    .restore_index_o(restore_index),
+    .restore_valid_o(restore_valid),
     .ref_carrier_o  (ref_carrier),
     .synth_bus_o    (synth_bus),
     .freq_applied_o (freq_applied),
@@ -152,7 +180,8 @@ module rational_formal
 
   // PROPERTY
   rational_invariant #(
-    .PHASE_WIDTH(W)
+    .PHASE_WIDTH(W),
+    .MAX_RATIO  (TOP_Q)
   ) u_invariant (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
@@ -163,6 +192,35 @@ module rational_formal
   // The applied word stays below half a turn, as the host must keep it
   always @(*) begin
     assert (freq_applied < ACC_W'(1 << (W - 1)));
+  end
+
+  // REACH
+  // The cover task shows that the bounded run holds a trace in which a ratio load lands
+  // and the word changes after it.
+  logic loaded_q;
+  logic word_changed_q;
+  logic [ACC_W-1:0] word_before_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loaded_q       <= 1'b0;
+      word_changed_q <= 1'b0;
+      word_before_q  <= '0;
+    end else begin
+      word_before_q <= freq_applied;
+      if (chan_land[0] && !refuse) begin
+        loaded_q <= 1'b1;
+      end
+      if ((freq_applied != word_before_q) && loaded_q) begin
+        word_changed_q <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      cover (word_changed_q);
+    end
   end
 
 endmodule

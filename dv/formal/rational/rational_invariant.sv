@@ -3,7 +3,8 @@ module rational_invariant
   import ub_pkg::*;
   import ub_synth_pkg::*;
 #(
-  parameter int unsigned PHASE_WIDTH = ACC_W
+  parameter int unsigned PHASE_WIDTH = ACC_W,
+  parameter int unsigned MAX_RATIO   = MAX_DENOMINATOR  // largest p and q that can occur
 ) (
   input logic       clk_i,
   input logic       rst_ni,
@@ -25,6 +26,10 @@ module rational_invariant
   logic [W-1:0]       base_odd;
   wide_t              gap_even;  // numerator minus (q theta + r)
   wide_t              gap_odd;
+  wide_t              turns_even;
+  wide_t              turns_odd;
+  logic               whole_even;
+  logic               whole_odd;
   logic               even_holds;
   logic               odd_holds;
 
@@ -55,10 +60,21 @@ module rational_invariant
     gap_odd  = wide_t'(p) * ((wide_t'(wrap_odd) << W) + wide_t'(base_odd)) + (wide_t'(a) << W)
              - (wide_t'(q) * wide_t'(phase_i.theta_odd[W-1:0]) + wide_t'(phase_i.rem_odd));
 
-    even_holds = (gap_even[W-1:0] == '0) && ((gap_even >>> W) % wide_t'(q) == '0) &&
-                 (phase_i.rem_even < q);
-    odd_holds  = (gap_odd[W-1:0] == '0) && ((gap_odd >>> W) % wide_t'(q) == '0) &&
-                 (phase_i.rem_odd < q);
+    // The gap is m q 2^W with m from 0 to p, because theta is the quotient taken modulo
+    // 2^W. Comparing with each multiple avoids a divider in the proof.
+    turns_even = gap_even >>> W;
+    turns_odd  = gap_odd >>> W;
+    whole_even = 1'b0;
+    whole_odd  = 1'b0;
+    for (int m = 0; m <= MAX_RATIO; m++) begin
+      if (RATIO_W'(m) <= p) begin
+        whole_even |= (turns_even == wide_t'(m) * wide_t'(q));
+        whole_odd  |= (turns_odd == wide_t'(m) * wide_t'(q));
+      end
+    end
+
+    even_holds = (gap_even[W-1:0] == '0) && whole_even && (phase_i.rem_even < q);
+    odd_holds  = (gap_odd[W-1:0] == '0) && whole_odd && (phase_i.rem_odd < q);
   end
 
 `ifdef FORMAL
