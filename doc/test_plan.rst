@@ -324,13 +324,19 @@ exist, so ``apb`` already covers their reset values and access rules.
      - reference monitor and hold
      - 50 dropouts of up to 500 us on the small build, each re-lock within 1
        degree of the relation before it within 400 us, none at 180 degrees,
-       split across seeds, and a trip during a dropout
+       split across seeds, and a trip during a dropout. It includes a second
+       loss during a re-lock at 1/5 after a 180-degree return (DR-14) and a
+       loss in the slot after a ratio change (DR-15), both checking that the
+       1/5 channel keeps its alignment
    * - ``capture``
      - capture buffers
      - post-trigger count, freeze, pointer, two wait states on window reads
    * - ``tuner``
      - tuner controller
-     - deadband, step and direction timing, limit switches, ``TUNER_STEPS``
+     - deadband, step and direction timing, limit switches, ``TUNER_STEPS``,
+       and a resonant phase difference near 180 degrees with noise that
+       alternates between +179.9 and -179.9 degrees, where the tuner must stay
+       still (DR-19)
 
 Unit tests
 ----------
