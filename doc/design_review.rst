@@ -222,8 +222,9 @@ Findings
      - History sets are saved only after ``|D|`` has stayed within
        ``PLL_LOCK_THRESHOLD`` for ``HOLD_QUALIFY`` frames, and hold restores
        the last saved set.
-     - ``test-pll`` checks that integrator history is saved only while
-       qualified and that the newest set is restored when fewer were saved. ``test-synth`` loses the
+     - ``test-pll`` checks that the integrator and the word are restored
+       from the same saved set, chosen by the synthesizer's rule.
+       ``test-synth`` loses the
        reference during re-lock and checks the word restored. The reference
        monitor is not built yet, and the case is listed in the test plan
        (``dropouts``).
@@ -231,8 +232,8 @@ Findings
      - high
      - Hold entered just after a ratio change restores steps that were
        computed for the old ratio.
-     - A ratio load discards the older history sets of that channel and
-       recomputes its stored steps for the new ratio.
+     - A ratio load discards every history set saved before the load began,
+       for all channels, so the sets left hold only steps of the new ratio.
      - ``test-synth`` enters hold after ratio loads and compares every
        sample with the exact model, which keeps only steps of the new
        ratio.
@@ -258,8 +259,9 @@ Findings
      - ``test-regfile`` checks that ``ROT_START`` reads zero once its
        commit has landed and that no other field moves with it.
        ``test-synth`` latches a move only on a commit with ``ROT_START``,
-       counts its steps and refuses a start during a move. The top-level case
-       is listed in the test plan (``rotator``).
+       counts its steps and refuses a start during a move.
+       ``test-top-rotator-small`` and ``-large`` run moves, a refused second
+       start and ``rot_done`` at the ports.
    * - DR-18
      - high
      - In amplitude/phase mode a clamped phase integrator stalls the loop after
@@ -269,6 +271,10 @@ Findings
      - ``test-ctrl`` moves the amplitude/phase setpoint past half a
        turn, where a clamped signed integrator would stop, and compares
        integrators and drives with the model, which wraps modulo a turn.
+       ``test-ctrl-phase-wrap`` closes the loop through a cavity with a path
+       shift of 0 and 170 degrees, moves the setpoint by 120 degrees five
+       times forward and seven times back with the limits at half scale, and
+       requires the cavity phase within 0.5 degree of each setpoint.
    * - DR-19
      - medium
      - With a resonant phase difference near 180 degrees, averaging wrapped
@@ -276,5 +282,5 @@ Findings
      - Each frame's error (difference minus setpoint) is wrapped before the
        average.
      - The tuner is not built yet. The rule is in the specification,
-       "Tuner". The test plan lists a pending ``tuner`` test, but not this
-       case yet.
+       "Tuner", and the case is part of the pending ``tuner`` test in the
+       test plan.
