@@ -83,7 +83,7 @@ define ub_synth
 	@echo "synth $(2) -> $(3)"
 	@timeout $(UB_SYNTH_TIMEOUT) $(SYNTHESIS) --no-guess --run-record $(3)/run.json tools/synth.tcl \
 	  -top $(2) -filelist $(1) -sdc $(4) -out $(3) -threads $(UB_THREADS) \
-	  -define UB_SRAM_MACROS -reset rst_ni \
+	  $(if $(UB_ELAB_SRAM),-define UB_SRAM_MACROS) -reset rst_ni \
 	  $(foreach lib,$(STD_LIB_SLOW),-lib $(lib)) \
 	  $(foreach lib,$(SRAM_LIBS_SLOW),-lib $(lib)) \
 	  $(foreach lef,$(TECH_LEF) $(STD_LEF) $(SRAM_LEFS),-lef $(lef)) \
