@@ -29,6 +29,7 @@ module ub_divider #(
   localparam int unsigned LONG_ROUNDS = DIVIDEND_WIDTH / STEPS;
   localparam int unsigned SHORT_ROUNDS = SHORT_WIDTH / STEPS;
   localparam int unsigned REM_W = DIVISOR_WIDTH + 1;
+  localparam int unsigned DIGITS = DIVIDEND_WIDTH / STEPS;
 
   typedef logic [DIVIDEND_WIDTH-1:0] wide_t;
 
@@ -79,82 +80,136 @@ module ub_divider #(
       divisor_q       <= '0;
     end else begin
       product_valid_q <= start_i;
+      // A short dividend moves to the top here, so every division starts at the top digit.
       if (start_i) begin
         short_q   <= short_i;
-        sum_q     <= level4_sum;
-        carry_q   <= level4_carry;
+        sum_q     <= short_i ? level4_sum << (DIVIDEND_WIDTH - SHORT_WIDTH) : level4_sum;
+        carry_q   <= short_i ? level4_carry << (DIVIDEND_WIDTH - SHORT_WIDTH) : level4_carry;
         divisor_q <= divisor_i;
       end
     end
   end
 
-  // PRODUCT
-  wide_t dividend;
+  // DIGIT SUMS
+  // The product is added in 4-bit digits, one per round, and the carry out of a digit is kept
+  // beside the digit above it. The rounds add that carry in their last step, so no carry runs
+  // across the word.
+  wide_t             digit_sums;
+  logic [DIGITS-1:0] digit_carries;  // carry into each digit
 
-  assign dividend = sum_q + carry_q;
+  always_comb begin
+    logic [STEPS:0] digit;
+
+    digit_carries = '0;
+    for (int d = 0; d < DIGITS; d++) begin
+      digit = {1'b0, sum_q[d*STEPS+:STEPS]} + {1'b0, carry_q[d*STEPS+:STEPS]};
+      digit_sums[d*STEPS+:STEPS] = digit[STEPS-1:0];
+      if (d + 1 < DIGITS) begin
+        digit_carries[d+1] = digit[STEPS];
+      end
+    end
+  end
 
   // RESTORING ROUNDS
+  // The last step of a round may give a quotient digit of 2, so the quotient is kept with its
+  // successor, and a digit of 2 takes the successor.
   wide_t                     shift_q;
   wide_t                     shift_d;
+  logic [DIGITS-1:0]         carries_q;
+  logic [DIGITS-1:0]         carries_d;
   logic [ROUND_W-1:0]        rounds_q;
   logic [ROUND_W-1:0]        rounds_d;
   logic [DIVISOR_WIDTH-1:0]  rem_q;
   logic [DIVISOR_WIDTH-1:0]  rem_d;
   logic [QUOTIENT_WIDTH-1:0] quotient_q;
   logic [QUOTIENT_WIDTH-1:0] quotient_d;
-  logic                      high_q;
+  logic [QUOTIENT_WIDTH-1:0] successor_q;  // quotient + 1
+  logic [QUOTIENT_WIDTH-1:0] successor_d;
+  logic                      high_q;       // a quotient bit left the word
   logic                      high_d;
+  logic                      successor_high_q;
+  logic                      successor_high_d;
   logic                      done_q;
   logic [REM_W-1:0]          trial;
+  logic [REM_W-1:0]          double_divisor;
+
+  assign double_divisor = {divisor_q, 1'b0};
 
   always_comb begin
-    shift_d    = shift_q;
-    rounds_d   = rounds_q;
-    rem_d      = rem_q;
-    quotient_d = quotient_q;
-    high_d     = high_q;
-    trial      = '0;
+    shift_d          = shift_q;
+    carries_d        = carries_q;
+    rounds_d         = rounds_q;
+    rem_d            = rem_q;
+    quotient_d       = quotient_q;
+    successor_d      = successor_q;
+    high_d           = high_q;
+    successor_high_d = successor_high_q;
+    trial            = '0;
 
     if (start_i) begin
       rounds_d = '0;
     end else if (product_valid_q) begin
-      shift_d    = short_q ? dividend << (DIVIDEND_WIDTH - SHORT_WIDTH) : dividend;
-      rounds_d   = short_q ? ROUND_W'(SHORT_ROUNDS) : ROUND_W'(LONG_ROUNDS);
-      rem_d      = '0;
-      quotient_d = '0;
-      high_d     = 1'b0;
+      shift_d          = digit_sums;
+      carries_d        = digit_carries;
+      rounds_d         = short_q ? ROUND_W'(SHORT_ROUNDS) : ROUND_W'(LONG_ROUNDS);
+      rem_d            = '0;
+      quotient_d       = '0;
+      successor_d      = QUOTIENT_WIDTH'(1);
+      high_d           = 1'b0;
+      successor_high_d = 1'b0;
     end else if (rounds_q != '0) begin
       for (int s = 0; s < STEPS; s++) begin
-        trial  = {rem_d, shift_d[DIVIDEND_WIDTH-1]};
+        trial = {rem_d, shift_d[DIVIDEND_WIDTH-1]};
+        if (s == STEPS - 1) begin
+          trial = trial + REM_W'(carries_d[DIGITS-1]);
+        end
         shift_d = shift_d << 1;
-        high_d = high_d | quotient_d[QUOTIENT_WIDTH-1];
-        if (trial >= {1'b0, divisor_q}) begin
-          trial      = trial - {1'b0, divisor_q};
-          quotient_d = {quotient_d[QUOTIENT_WIDTH-2:0], 1'b1};
+        if ((s == STEPS - 1) && (trial >= double_divisor)) begin
+          trial            = trial - double_divisor;
+          high_d           = successor_high_d | successor_d[QUOTIENT_WIDTH-1];
+          successor_high_d = high_d;
+          quotient_d       = {successor_d[QUOTIENT_WIDTH-2:0], 1'b0};
+          successor_d      = {successor_d[QUOTIENT_WIDTH-2:0], 1'b1};
+        end else if (trial >= {1'b0, divisor_q}) begin
+          trial            = trial - {1'b0, divisor_q};
+          high_d           = high_d | quotient_d[QUOTIENT_WIDTH-1];
+          successor_high_d = successor_high_d | successor_d[QUOTIENT_WIDTH-1];
+          quotient_d       = {quotient_d[QUOTIENT_WIDTH-2:0], 1'b1};
+          successor_d      = {successor_d[QUOTIENT_WIDTH-2:0], 1'b0};
         end else begin
-          quotient_d = {quotient_d[QUOTIENT_WIDTH-2:0], 1'b0};
+          high_d           = high_d | quotient_d[QUOTIENT_WIDTH-1];
+          successor_high_d = high_d;
+          successor_d      = {quotient_d[QUOTIENT_WIDTH-2:0], 1'b1};
+          quotient_d       = {quotient_d[QUOTIENT_WIDTH-2:0], 1'b0};
         end
         rem_d = trial[DIVISOR_WIDTH-1:0];
       end
-      rounds_d = rounds_q - 1'b1;
+      carries_d = carries_d << 1;
+      rounds_d  = rounds_q - 1'b1;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      shift_q    <= '0;
-      rounds_q   <= '0;
-      rem_q      <= '0;
-      quotient_q <= '0;
-      high_q     <= 1'b0;
-      done_q     <= 1'b0;
+      shift_q          <= '0;
+      carries_q        <= '0;
+      rounds_q         <= '0;
+      rem_q            <= '0;
+      quotient_q       <= '0;
+      successor_q      <= '0;
+      high_q           <= 1'b0;
+      successor_high_q <= 1'b0;
+      done_q           <= 1'b0;
     end else begin
-      shift_q    <= shift_d;
-      rounds_q   <= rounds_d;
-      rem_q      <= rem_d;
-      quotient_q <= quotient_d;
-      high_q     <= high_d;
-      done_q     <= !start_i && !product_valid_q && (rounds_q == ROUND_W'(1));
+      shift_q          <= shift_d;
+      carries_q        <= carries_d;
+      rounds_q         <= rounds_d;
+      rem_q            <= rem_d;
+      quotient_q       <= quotient_d;
+      successor_q      <= successor_d;
+      high_q           <= high_d;
+      successor_high_q <= successor_high_d;
+      done_q           <= !start_i && !product_valid_q && (rounds_q == ROUND_W'(1));
     end
   end
 
@@ -168,8 +223,11 @@ module ub_divider #(
   `UB_STATIC_ASSERT(s_short_fits, SHORT_WIDTH <= DIVIDEND_WIDTH)
   `UB_ASSERT(a_divisor_nonzero, (rounds_q != '0) |-> (divisor_q != '0))
   `UB_ASSERT(a_remainder_below_divisor, done_q |-> (rem_q < divisor_q))
-  `UB_ASSERT(a_short_top_clear, (product_valid_q && short_q) |->
-             ((dividend >> SHORT_WIDTH) == '0))
+  `UB_ASSERT(a_product_fits, product_valid_q |->
+             ((({1'b0, sum_q} + {1'b0, carry_q}) >> DIVIDEND_WIDTH) == '0))
+  `UB_ASSERT(a_successor_follows, (rounds_q != '0) |-> (successor_q == quotient_q + 1'b1))
+  `UB_ASSERT(a_short_top_clear, (start_i && short_i) |->
+             (((level4_sum + level4_carry) >> SHORT_WIDTH) == '0))
   `UB_ASSERT_KNOWN(a_done_known, done_q)
 
 endmodule

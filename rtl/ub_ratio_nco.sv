@@ -22,17 +22,18 @@ module ub_ratio_nco
   localparam int unsigned RW = RATIO_W;
   localparam int unsigned OPERAND_W = W + PREP_SHIFT;
   localparam int unsigned ADDEND_W = 2 * RW;
+  localparam int unsigned LOW_W = W / 2;  // wide sums split here over two clocks
+  localparam int unsigned HIGH_W = W - LOW_W;
 
   typedef logic [W-1:0] phase_t;
   typedef logic [RW-1:0] rem_t;
+  typedef logic [LOW_W:0] low_sum_t;  // low half with its carry out
 
   // SLOT PHASES
   logic boundary_clock;  // the boundary command is on the bus
-  logic update_clock;    // the accumulators take the boundary increments
   logic job_clock;       // the word for the coming boundary is on the bus
 
   assign boundary_clock = (timing_i.slot_phase == 4'd0);
-  assign update_clock   = (timing_i.slot_phase == 4'd1);
   assign job_clock      = (timing_i.slot_phase == 4'd1);
 
   boundary_cmd_t cmd;
@@ -48,7 +49,7 @@ module ub_ratio_nco
   rem_t   step2_rem_q;
   phase_t rot_q;        // quotient of p D, D signed
   rem_t   rot_rem_q;
-  phase_t rot_plus_q;   // rot_q + 1
+  phase_t rot_plus_q;   // rot_q + 1, loaded with rot_q
 
   assign q_cur = ratio_q.q;
 
@@ -93,7 +94,8 @@ module ub_ratio_nco
     PREP_WORD,    // S and rho of the held word for the target ratio
     PREP_ROT,     // quotient of the rotator step
     PREP_LOAD,    // phase and remainder at the target boundary
-    PREP_FINISH,
+    PREP_FINISH,  // low halves of the signed and odd-sample sums
+    PREP_CARRY,   // high halves
     PREP_DONE
   } prep_state_e;
 
@@ -108,7 +110,13 @@ module ub_ratio_nco
   phase_t      new_rot_mag_q;
   rem_t        new_rot_mag_rem_q;
   phase_t      new_rot_q;
+  phase_t      new_rot_plus_q;
   rem_t        new_rot_rem_q;
+  logic [HIGH_W-1:0] rot_high_q;  // high half of the signed operand, from the finish clock
+  logic        new_rot_carry_q;     // carries out of the low halves
+  logic        new_plus_carry_q;
+  logic        new_step2_carry_q;
+  logic        load_odd_carry_q;
   phase_t      new_step2_q;
   rem_t        new_step2_rem_q;
   phase_t      load_even_q;
@@ -163,21 +171,38 @@ module ub_ratio_nco
   end
 
   // Signed rotator quotient: floor(-x / q) is -floor(x / q) - 1 unless q divides x
-  phase_t rot_signed;
-  rem_t   rot_rem_signed;
-  logic   rot_exact;
+  phase_t   rot_operand;
+  logic     rot_round;
+  rem_t     rot_rem_signed;
+  logic     rot_exact;
+  low_sum_t rot_low;
+  low_sum_t rot_plus_low;
 
   assign rot_exact      = (new_rot_mag_rem_q == '0);
-  assign rot_signed     = synth_bus_i.rot_negative ? (~new_rot_mag_q + phase_t'(rot_exact)) : new_rot_mag_q;
+  assign rot_operand    = synth_bus_i.rot_negative ? ~new_rot_mag_q : new_rot_mag_q;
+  assign rot_round      = synth_bus_i.rot_negative && rot_exact;
   assign rot_rem_signed = (synth_bus_i.rot_negative && !rot_exact) ? target_q.q - new_rot_mag_rem_q :
                                                                      new_rot_mag_rem_q;
+  assign rot_low        = {1'b0, rot_operand[LOW_W-1:0]} + low_sum_t'(rot_round);
+  assign rot_plus_low   = {1'b0, rot_operand[LOW_W-1:0]} + low_sum_t'(rot_round) + low_sum_t'(1);
 
   // Odd-sample load state and the doubled step of the target ratio
   logic [RW:0] load_odd_sum;
   logic [RW:0] new_step2_sum;
+  logic        load_odd_wrap;
+  logic        new_step2_wrap;
+  phase_t      new_step_doubled;
+  low_sum_t    load_odd_low;
+  low_sum_t    new_step2_low;
 
-  assign load_odd_sum  = {1'b0, load_even_rem_q} + {1'b0, new_step_rem_q};
-  assign new_step2_sum = {new_step_rem_q, 1'b0};
+  assign load_odd_sum     = {1'b0, load_even_rem_q} + {1'b0, new_step_rem_q};
+  assign new_step2_sum    = {new_step_rem_q, 1'b0};
+  assign load_odd_wrap    = (load_odd_sum >= {1'b0, target_q.q});
+  assign new_step2_wrap   = (new_step2_sum >= {1'b0, target_q.q});
+  assign new_step_doubled = new_step_q << 1;
+  assign load_odd_low     = {1'b0, load_even_q[LOW_W-1:0]} + {1'b0, new_step_q[LOW_W-1:0]} +
+                            low_sum_t'(load_odd_wrap);
+  assign new_step2_low    = {1'b0, new_step_doubled[LOW_W-1:0]} + low_sum_t'(new_step2_wrap);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -191,7 +216,13 @@ module ub_ratio_nco
       new_rot_mag_q     <= '0;
       new_rot_mag_rem_q <= '0;
       new_rot_q         <= '0;
+      new_rot_plus_q    <= phase_t'(1);
       new_rot_rem_q     <= '0;
+      rot_high_q        <= '0;
+      new_rot_carry_q   <= 1'b0;
+      new_plus_carry_q  <= 1'b0;
+      new_step2_carry_q <= 1'b0;
+      load_odd_carry_q  <= 1'b0;
       new_step2_q       <= '0;
       new_step2_rem_q   <= '0;
       load_even_q       <= '0;
@@ -232,16 +263,29 @@ module ub_ratio_nco
           end
         end
         PREP_FINISH: begin
-          new_rot_q       <= rot_signed;
-          new_rot_rem_q   <= rot_rem_signed;
-          new_step2_q     <= (new_step_q << 1) + phase_t'(new_step2_sum >= {1'b0, target_q.q});
-          new_step2_rem_q <= (new_step2_sum >= {1'b0, target_q.q}) ?
-                             rem_t'(new_step2_sum - {1'b0, target_q.q}) : rem_t'(new_step2_sum);
-          load_odd_q      <= load_even_q + new_step_q +
-                             phase_t'(load_odd_sum >= {1'b0, target_q.q});
-          load_odd_rem_q  <= (load_odd_sum >= {1'b0, target_q.q}) ?
-                             rem_t'(load_odd_sum - {1'b0, target_q.q}) : rem_t'(load_odd_sum);
-          prep_state_q    <= PREP_DONE;
+          rot_high_q                <= rot_operand[W-1:LOW_W];
+          new_rot_q[LOW_W-1:0]      <= rot_low[LOW_W-1:0];
+          new_rot_plus_q[LOW_W-1:0] <= rot_plus_low[LOW_W-1:0];
+          new_rot_carry_q           <= rot_low[LOW_W];
+          new_plus_carry_q          <= rot_plus_low[LOW_W];
+          new_rot_rem_q             <= rot_rem_signed;
+          new_step2_q               <= {new_step_doubled[W-1:LOW_W], new_step2_low[LOW_W-1:0]};
+          new_step2_carry_q         <= new_step2_low[LOW_W];
+          new_step2_rem_q           <= new_step2_wrap ? rem_t'(new_step2_sum - {1'b0, target_q.q}) :
+                                                        rem_t'(new_step2_sum);
+          load_odd_q                <= {load_odd_q[W-1:LOW_W], load_odd_low[LOW_W-1:0]};
+          load_odd_carry_q          <= load_odd_low[LOW_W];
+          load_odd_rem_q            <= load_odd_wrap ? rem_t'(load_odd_sum - {1'b0, target_q.q}) :
+                                                       rem_t'(load_odd_sum);
+          prep_state_q              <= PREP_CARRY;
+        end
+        PREP_CARRY: begin
+          new_rot_q[W-1:LOW_W]      <= rot_high_q + HIGH_W'(new_rot_carry_q);
+          new_rot_plus_q[W-1:LOW_W] <= rot_high_q + HIGH_W'(new_plus_carry_q);
+          new_step2_q[W-1:LOW_W]    <= new_step2_q[W-1:LOW_W] + HIGH_W'(new_step2_carry_q);
+          load_odd_q[W-1:LOW_W]     <= load_even_q[W-1:LOW_W] + new_step_q[W-1:LOW_W] +
+                                       HIGH_W'(load_odd_carry_q);
+          prep_state_q              <= PREP_DONE;
         end
         default: begin
         end
@@ -265,6 +309,7 @@ module ub_ratio_nco
   rem_t        step_rem_new;
   phase_t      pre_step_q;      // S + rotator quotient, with the remainder carry
   rem_t        pre_step_rem_q;
+  low_sum_t    pre_low_q;       // low half of pre_step_q, a clock ahead
   logic [RW:0] pre_sum;
   phase_t      pre_sel;
   rem_t        pre_rem_sel;
@@ -275,10 +320,15 @@ module ub_ratio_nco
   phase_t      odd_operand;
   logic [RW:0] step2_sum;
 
-  phase_t inc_even_q;
-  rem_t   inc_even_rem_q;
-  phase_t inc_odd_q;
-  rem_t   inc_odd_rem_q;
+  // The accumulators add these in the next clock. The boundary increments stay as operands, so
+  // the boundary command from the bus meets no wide sum before a register.
+  phase_t even_inc_q;
+  phase_t odd_inc_q;
+  phase_t extra_inc_q;         // new step after a boundary, doubled for the odd sample
+  logic   even_carry_q;
+  logic   odd_carry_q;
+  rem_t   even_inc_rem_q;
+  rem_t   odd_inc_rem_q;
   logic   load_apply_q;
   logic   save_apply_q;
 
@@ -330,23 +380,33 @@ module ub_ratio_nco
       rot_plus_q     <= phase_t'(1);
       pre_step_q     <= '0;
       pre_step_rem_q <= '0;
-      inc_even_q     <= '0;
-      inc_even_rem_q <= '0;
-      inc_odd_q      <= '0;
-      inc_odd_rem_q  <= '0;
+      pre_low_q      <= '0;
+      even_inc_q     <= '0;
+      odd_inc_q      <= '0;
+      extra_inc_q    <= '0;
+      even_carry_q   <= 1'b0;
+      odd_carry_q    <= 1'b0;
+      even_inc_rem_q <= '0;
+      odd_inc_rem_q  <= '0;
       load_apply_q   <= 1'b0;
       save_apply_q   <= 1'b0;
     end else begin
-      rot_plus_q     <= rot_q + phase_t'(1);
-      pre_step_q     <= step_q + rot_q + phase_t'(pre_sum >= {1'b0, q_cur});
+      // step_q and rot_q hold for a slot, so pre_step_q may settle two clocks after a boundary.
+      pre_low_q      <= {1'b0, step_q[LOW_W-1:0]} + {1'b0, rot_q[LOW_W-1:0]} +
+                        low_sum_t'(pre_sum >= {1'b0, q_cur});
+      pre_step_q     <= {step_q[W-1:LOW_W] + rot_q[W-1:LOW_W] + HIGH_W'(pre_low_q[LOW_W]),
+                         pre_low_q[LOW_W-1:0]};
       pre_step_rem_q <= (pre_sum >= {1'b0, q_cur}) ? rem_t'(pre_sum - {1'b0, q_cur}) : rem_t'(pre_sum);
       load_apply_q   <= boundary_clock && load_now;
       save_apply_q   <= boundary_clock && cmd.save;
       if (boundary_clock) begin
-        inc_even_q     <= pre_sel + step_new + phase_t'(even_carry);
-        inc_even_rem_q <= even_carry ? rem_t'(even_sum - {1'b0, q_cur}) : rem_t'(even_sum);
-        inc_odd_q      <= (step_new << 1) + odd_operand + phase_t'(odd_carry == 2'd2);
-        inc_odd_rem_q  <= rem_t'(odd_sum - ({2'b00, q_cur} * odd_carry));
+        even_inc_q     <= pre_sel;
+        odd_inc_q      <= odd_operand;
+        extra_inc_q    <= step_new;
+        even_carry_q   <= even_carry;
+        odd_carry_q    <= (odd_carry == 2'd2);
+        even_inc_rem_q <= even_carry ? rem_t'(even_sum - {1'b0, q_cur}) : rem_t'(even_sum);
+        odd_inc_rem_q  <= rem_t'(odd_sum - ({2'b00, q_cur} * odd_carry));
         if (load_now) begin
           ratio_q     <= target_q;
           step_q      <= new_step_q;
@@ -361,9 +421,18 @@ module ub_ratio_nco
                                                          rem_t'(step2_sum);
         end
         if (cmd.target && (prep_state_q == PREP_DONE)) begin
-          rot_q     <= new_rot_q;
-          rot_rem_q <= new_rot_rem_q;
+          rot_q      <= new_rot_q;
+          rot_plus_q <= new_rot_plus_q;
+          rot_rem_q  <= new_rot_rem_q;
         end
+      end else begin
+        even_inc_q     <= step2_q;
+        odd_inc_q      <= step2_q;
+        extra_inc_q    <= '0;
+        even_carry_q   <= 1'b0;
+        odd_carry_q    <= 1'b0;
+        even_inc_rem_q <= step2_rem_q;
+        odd_inc_rem_q  <= step2_rem_q;
       end
     end
   end
@@ -375,29 +444,14 @@ module ub_ratio_nco
   rem_t   rem_even_q;
   phase_t theta_odd_q;
   rem_t   rem_odd_q;
-  phase_t even_inc;
-  rem_t   even_inc_rem;
-  phase_t odd_inc;
-  rem_t   odd_inc_rem;
   logic [RW:0] even_rem_sum;
   logic [RW:0] odd_rem_sum;
   logic   even_wrap;
   logic   odd_wrap;
 
   always_comb begin
-    if (update_clock) begin
-      even_inc     = inc_even_q;
-      even_inc_rem = inc_even_rem_q;
-      odd_inc      = inc_odd_q;
-      odd_inc_rem  = inc_odd_rem_q;
-    end else begin
-      even_inc     = step2_q;
-      even_inc_rem = step2_rem_q;
-      odd_inc      = step2_q;
-      odd_inc_rem  = step2_rem_q;
-    end
-    even_rem_sum = {1'b0, rem_even_q} + {1'b0, even_inc_rem};
-    odd_rem_sum  = {1'b0, rem_odd_q} + {1'b0, odd_inc_rem};
+    even_rem_sum = {1'b0, rem_even_q} + {1'b0, even_inc_rem_q};
+    odd_rem_sum  = {1'b0, rem_odd_q} + {1'b0, odd_inc_rem_q};
     even_wrap    = (even_rem_sum >= {1'b0, q_cur});
     odd_wrap     = (odd_rem_sum >= {1'b0, q_cur});
   end
@@ -416,9 +470,11 @@ module ub_ratio_nco
       theta_odd_q  <= load_odd_q;
       rem_odd_q    <= load_odd_rem_q;
     end else begin
-      theta_even_q <= theta_even_q + even_inc + phase_t'(even_wrap);
+      theta_even_q <= theta_even_q + even_inc_q + extra_inc_q + phase_t'(even_carry_q) +
+                      phase_t'(even_wrap);
       rem_even_q   <= even_wrap ? rem_t'(even_rem_sum - {1'b0, q_cur}) : rem_t'(even_rem_sum);
-      theta_odd_q  <= theta_odd_q + odd_inc + phase_t'(odd_wrap);
+      theta_odd_q  <= theta_odd_q + odd_inc_q + (extra_inc_q << 1) + phase_t'(odd_carry_q) +
+                      phase_t'(odd_wrap);
       rem_odd_q    <= odd_wrap ? rem_t'(odd_rem_sum - {1'b0, q_cur}) : rem_t'(odd_rem_sum);
     end
   end
@@ -498,6 +554,9 @@ module ub_ratio_nco
   `UB_ASSERT(a_quiet_boundary_keeps_steps, (boundary_clock && (cmd == '0)) |=> $stable(step_q))
   `UB_ASSERT(a_load_from_pending, (synth_bus_i.land[CHANNEL] && !refused_q) |->
              (target_q == ratio_shadow_i) && (prep_state_q == PREP_DONE))
+  `UB_ASSERT(a_rot_plus_follows, rot_plus_q == rot_q + phase_t'(1))
+  `UB_ASSERT(a_pre_step_settled, (boundary_clock && cmd.step) |->
+             (pre_step_q == step_q + rot_q + phase_t'(pre_sum >= {1'b0, q_cur})))
   `UB_ASSERT_KNOWN(a_refuse_known, refuse_o)
 
 endmodule
