@@ -135,18 +135,60 @@ Each run takes under a minute, and the small build whole takes about
 Failing paths
 -------------
 
-Only the whole small build and the channel miss the estimate, and both by the
-same unit:
+The first runs above found the worst paths in the ratio NCO: the rotator
+update (``rot_q`` to ``rot_plus_q``), the rotator preparation
+(``new_rot_mag_rem_q`` to ``new_rot_q``), the 48-bit adds fed straight from
+the synthesizer bus, and the divider's 60-bit product sum in front of its
+quotient rounds. We then changed the NCO and the divider without changing a
+phase, a land strobe or the divider's schedule:
 
-- The ratio NCO's rotator update adds a 48-bit step to ``rot_q`` and carries
-  the remainder correction into the same sum (``rot_plus_q``). The
-  remainder compare and the wide add should sit in separate clocks.
-- The ratio NCO's divider runs four dependent quotient steps per clock over
-  a 60-bit remainder (``carry_q`` to ``shift_q``). Two or three steps per
-  clock, or a carry-save remainder, would close it.
-- The step sums that leave the synthesizer bus (``synth_bus_i`` to
-  ``inc_even_q`` and ``inc_odd_q``) enter a 48-bit add directly. A register
-  at the channel input would take the port delay off that add.
+- ``rot_plus_q`` is loaded from a precomputed value in the clock that loads
+  ``rot_q``, instead of adding one every clock;
+- the rotator result, the doubled step and the odd-sample load value are added
+  in two 24-bit halves over two clocks, which adds one preparation state and
+  still leaves about 10 clocks of margin in the preparation;
+- at the boundary clock the NCO only registers the operands chosen by the bus
+  command, and the phase accumulators add them in the next clock;
+- the divider keeps its product in carry-save form, adds it within 4-bit
+  groups, and keeps the quotient together with the quotient plus one, so no
+  carry runs through the rounds.
+
+.. list-table:: After the NCO and divider changes
+   :header-rows: 1
+
+   * - top
+     - cells
+     - estimate slack
+     - netlist slack
+     - worst netlist path
+     - target
+   * - ``ub_channel``
+     - 109,574
+     - 0.45
+     - -1.232
+     - ``u_nco.rem_even_q[0]`` to ``u_nco.theta_even_q[47]``
+     - ``make synth-unit-ub_channel``
+   * - ``ub_llrf_small``
+     - 393,828
+     - -0.21
+     - -2.267
+     - ``u_nco.rem_odd_q[0]`` to ``u_nco.theta_odd_q[47]`` in channel 1
+     - ``make synth-ub_llrf_small``
+   * - ``ub_llrf_large``
+     - 738,114
+     - -0.15
+     - -3.504
+     - ``u_nco.ratio_q`` to ``u_nco.theta_odd_q[47]`` in channel 5
+     - ``make synth-ub_llrf_large``
+
+The per-unit table above was taken before these changes. What still fails in
+the NCO is the 48-bit phase accumulator itself: the remainder carry and the
+step add of ``theta_even_q`` and ``theta_odd_q`` share one clock, and the
+sample phase must be exact in every clock. Spreading that add needs the
+increment one clock earlier on the synthesizer bus. The divider's
+``successor_q`` misses by about 0.6 ns. The whole builds also carry many
+smaller misses spread over the controller and register file, which is the
+pattern the trade for area leaves. We list the miss in the known issues.
 
 The DDC mixer multiplies the carrier straight from its input port, so in the
 unit run the port delay and the first partial product share one clock. In the

@@ -70,7 +70,7 @@ Each figure names the make target that measured it.
 | channel phase relation to the reference at the DAC, 1/1, 2/1, 1/5 | `make test-top-pll-lock-small` | | within 0.2 deg |
 | reference PLL lock from 12 start phases at +/-350 Hz (unit) | `make test-pll` | | slowest 222 us |
 | interlock to DAC zero, counting the start edge | `make test-fault` | 4 clocks | 4 clocks |
-| worst setup slack at the slow corner, small / large build | `make synth` | 0 ns | -2.89 / -3.46 ns |
+| worst setup slack at the slow corner, small / large build | `make synth-ub_llrf_small`, `make synth-ub_llrf_large` | 0 ns | -2.27 / -3.50 ns |
 
 ## Running
 
@@ -86,10 +86,12 @@ described in [tools/README.rst](tools/README.rst).
 
 ## Known issues
 
-- Slow-corner timing is not met. `make synth` reports a worst setup slack of
-  -2.89 ns (small build) and -3.46 ns (large build), with the worst paths in
-  the ratio NCO's rotator update and its divider. The units themselves are in
-  [doc/timing.rst](doc/timing.rst).
+- Slow-corner timing is not met after two attempts. `make synth` reports a
+  worst setup slack of -2.27 ns (small build) and -3.50 ns (large build), and
+  synthesis's layout estimate misses by 0.21 ns and 0.15 ns. The worst path
+  is the ratio NCO's 48-bit phase accumulator, where the remainder carry and
+  the step add share one clock. [doc/timing.rst](doc/timing.rst) has the
+  units and the paths.
 - `ub_channel` synthesizes to about 109,000 cells, beyond the 40,000 cells per
   unit that the layout plan assumes, and `make pnr` is not set up yet.
 - The reference monitor is not built. Hold is never asserted at the top level,
