@@ -50,8 +50,13 @@ table is [doc/design_review.rst](doc/design_review.rst), the test plan
 - Rational synthesizer: 48-bit PLL and base accumulators, wrap counters for
   q = 2..31, exact p/q channel phases with a remainder, a radix-2 divider per
   channel, slot scheduling of loads, and the global phase rotator.
+- Interlock and fault manager per channel: asynchronous interlock input
+  through a two-flop synchronizer, cavity collapse and forward power trips,
+  first cause, causes and timestamp, DAC zero within 4 clocks, re-arm rules.
 - APB4 register file with shadow and active banks, atomic commit at slot
   boundaries, pending bits, sticky status, interrupts and 64-bit read latches.
+- RAM wrapper `ub_ram_sp` with a behavioral model and a mapping to two SRAM
+  macros, for the capture buffers that come later.
 
 ## Measured results
 
