@@ -96,7 +96,7 @@ module ub_llrf
       .chan_shadow_o  (chan_shadow),
       .chan_commit_o  (chan_commit),
       .chan_load_req_o(chan_load_req),
-      .chan_land_i    (chan_land & ~chan_refuse),
+      .chan_land_i    (chan_land & ~chan_refuse),  // the synthesizer raises land on a refused load too
       .chan_refuse_i  (chan_refuse),
       .hold_i         (hold),
       .pll_status_i   (pll_status),
