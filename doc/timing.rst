@@ -213,9 +213,77 @@ negative netlist endpoints fell from 291 to 70 and its worst netlist slack
 rose from -2.7 ns to -0.8 ns. The rest are spread over the gain multiplies
 and integrators, in the pattern that the trade for area leaves.
 
-The gain multiplies take their gains straight from ``bank_i``, which shows in
-the channel run as a netlist slack of -1.2 ns from the port. A new bank must
-reach those multiplies in the clock after the bank copy, so a register on the
-gains would apply a commit one frame late, and we left them as they are. In
-the whole build the path starts at the register file's active bank, so it is
-the path to watch when the channels are placed far from the register file.
+The gain multiplies no longer take their gains straight from ``bank_i`` (see
+below). Each operand is registered in the phase of the frame that uses it, so
+a commit still applies from the frame in which the bank lands.
+
+Channel controller area
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Only one loop runs at a time and every gain product is needed once per
+frame, so the two loops now share two multiplies (``ub_ctrl_gain``) instead of
+carrying twelve. The I/Q loop uses both in the four phases after its error is
+registered, Kp and Ki against the I part in phases 0 and 1 and then against
+the Q part in phases 2 and 3. I and Q then pass one term, sum, clamp and
+integrator path two clocks apart. The amplitude/phase loop uses the two
+multiplies in phases 0 and 1 of the next frame, one for the amplitude and one
+for the phase, so that both products take the same bank. The polar to I/Q
+conversion forms its cosine and sine products on one multiply in two
+consecutive clocks, which its two requests per frame (phases 1 and 3) allow.
+
+The equations, rounding, clamps, anti-windup, phase wrap and bumpless switch
+are unchanged. A frame of the old mode that is still being multiplied after a
+mode switch gets the new mode's products, but its drive is dropped and its
+integrators take the bumpless load, as before. Both components of an I/Q
+frame are clamped to the integrator limit of its phase 2, so a bank that lands
+between their updates acts from the next frame. A trip now stops every frame
+in flight, so no integrator update after a re-arm comes from data older than
+the re-arm, and both modes restart from exactly zero in any phase of the
+frame.
+
+.. list-table:: ``ub_chan_ctrl`` before and after sharing the multiplies
+   :header-rows: 1
+
+   * - figure
+     - before
+     - after
+     - target
+   * - cells
+     - 29,960
+     - 14,148
+     - ``make synth-unit-ub_chan_ctrl``
+   * - area (um²)
+     - 406,787
+     - 199,545
+     - same
+   * - registers
+     - 2,898
+     - 1,614
+     - same
+   * - estimate slack (ns)
+     - 0.05
+     - 0.03
+     - same
+   * - netlist slack (ns)
+     - -1.543
+     - -1.414
+     - same
+   * - total negative netlist slack (ns)
+     - -92.5
+     - -24.8
+     - same
+   * - latency, I/Q mode (clocks)
+     - 26
+     - 29
+     - ``make test-top-latency-small test-top-latency-large``
+   * - latency, amplitude/phase mode (clocks)
+     - 47
+     - 49
+     - same
+
+The I/Q latency grows by the operand register and by the two clocks that the
+Q part trails the I part. The amplitude/phase latency grows by one clock in
+the loop and one in the conversion. Both stay within the specification's 32
+and 64 clocks and are equal in both builds. The worst netlist path, which the
+estimate names as well, now runs from an operand register of the shared
+multiplies (``u_gain.g_lane[0].value_q``) to a partial product.

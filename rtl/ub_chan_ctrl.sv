@@ -20,7 +20,7 @@ module ub_chan_ctrl
 
 `include "ub_assert.svh"
 
-  localparam int unsigned POLAR_TO_IQ_LATENCY = 6;
+  localparam int unsigned POLAR_TO_IQ_LATENCY = 7;
   localparam logic [1:0] CAV_IQ_PHASE = 2'd3;
   localparam logic [1:0] CAV_POLAR_PHASE = 2'd2;
 
@@ -33,6 +33,18 @@ module ub_chan_ctrl
 
   assign iq_active = (bank_i.mode == MODE_IQ);
   assign ap_active = (bank_i.mode == MODE_AP);
+
+  // FRAME PHASE
+  // A local copy, so the multiply schedule of the loops starts from a register
+  logic [1:0] phase_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= '0;
+    end else begin
+      phase_q <= timing_i.frame_phase + 2'd1;
+    end
+  end
 
   // SETPOINT RAMP
   polar_t target;
@@ -118,6 +130,43 @@ module ub_chan_ctrl
     end
   end
 
+  // SHARED GAIN MULTIPLIES
+  // Only the selected mode's loop uses them. A frame of the other mode still
+  // in the pipeline after a switch gets wrong products, but its drive is dropped
+  // below and its integrators take the bumpless load.
+  localparam int unsigned PRODUCT_W = GAIN_W + IQ_W + 1;
+
+  logic signed [   GAIN_W-1:0] iq_gain_a;
+  logic signed [   GAIN_W-1:0] iq_gain_b;
+  logic signed [       IQ_W:0] iq_value_a;
+  logic signed [       IQ_W:0] iq_value_b;
+  logic signed [   GAIN_W-1:0] ap_gain_a;
+  logic signed [   GAIN_W-1:0] ap_gain_b;
+  logic signed [       IQ_W:0] ap_value_a;
+  logic signed [       IQ_W:0] ap_value_b;
+  logic signed [   GAIN_W-1:0] gain_a;
+  logic signed [   GAIN_W-1:0] gain_b;
+  logic signed [       IQ_W:0] value_a;
+  logic signed [       IQ_W:0] value_b;
+  logic signed [PRODUCT_W-1:0] product_a;
+  logic signed [PRODUCT_W-1:0] product_b;
+
+  assign gain_a  = iq_active ? iq_gain_a : ap_gain_a;
+  assign gain_b  = iq_active ? iq_gain_b : ap_gain_b;
+  assign value_a = iq_active ? iq_value_a : ap_value_a;
+  assign value_b = iq_active ? iq_value_b : ap_value_b;
+
+  ub_ctrl_gain u_gain (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .gain_a_i   (gain_a),
+    .value_a_i  (value_a),
+    .gain_b_i   (gain_b),
+    .value_b_i  (value_b),
+    .product_a_o(product_a),
+    .product_b_o(product_b)
+  );
+
   // I/Q LOOP
   iq_t  iq_drive;
   logic iq_drive_valid;
@@ -127,6 +176,7 @@ module ub_chan_ctrl
     .rst_ni        (rst_ni),
     .trip_i        (trip_i),
     .active_i      (iq_active),
+    .phase_i       (phase_q),
     .setpoint_i    (setpoint_iq_q),
     .cav_iq_i      (cav_iq_i),
     .cav_iq_valid_i(cav_iq_valid_i),
@@ -137,6 +187,12 @@ module ub_chan_ctrl
     .int_limit_i   (bank_i.int_limit),
     .out_limit_i   (bank_i.out_limit),
     .load_i        (drive_o.iq),
+    .gain_a_o      (iq_gain_a),
+    .value_a_o     (iq_value_a),
+    .gain_b_o      (iq_gain_b),
+    .value_b_o     (iq_value_b),
+    .product_a_i   (product_a),
+    .product_b_i   (product_b),
     .drive_o       (iq_drive),
     .valid_o       (iq_drive_valid)
   );
@@ -147,6 +203,7 @@ module ub_chan_ctrl
     .rst_ni           (rst_ni),
     .trip_i           (trip_i),
     .active_i         (ap_active),
+    .phase_i          (phase_q),
     .setpoint_i       (ramp),
     .cav_polar_i      (cav_polar_i),
     .cav_polar_valid_i(cav_polar_valid_i),
@@ -157,13 +214,21 @@ module ub_chan_ctrl
     .int_limit_i      (bank_i.int_limit),
     .out_limit_i      (bank_i.out_limit),
     .load_i           (drive_polar_q),
+    .gain_a_o         (ap_gain_a),
+    .value_a_o        (ap_value_a),
+    .gain_b_o         (ap_gain_b),
+    .value_b_o        (ap_value_b),
+    .product_a_i      (product_a),
+    .product_b_i      (product_b),
     .drive_o          (ap_drive),
     .valid_o          (ap_drive_valid)
   );
 
   // DRIVE OUTPUT
   // A drive whose mode is no longer selected is dropped here as in the
-  // upconverter, so the held drive is the one on the DAC
+  // upconverter, so the held drive is the one on the DAC. Both loops deliver
+  // in phase 0, so right after a switch the new mode's drive can meet an old
+  // one, and the selected mode picks.
   drive_t candidate;
   logic   candidate_valid;
   logic   accept;
@@ -172,7 +237,7 @@ module ub_chan_ctrl
   always_comb begin
     candidate       = '0;
     candidate_valid = 1'b0;
-    if (iq_drive_valid) begin
+    if (iq_drive_valid && (iq_active || !convert_drive_q[POLAR_TO_IQ_LATENCY-1])) begin
       candidate.mode  = MODE_IQ;
       candidate.iq    = iq_drive;
       candidate_valid = 1'b1;
@@ -207,17 +272,18 @@ module ub_chan_ctrl
   `UB_ASSERT_KNOWN(a_drive_valid_known, drive_valid_o)
   `UB_ASSERT(a_cav_iq_frame, cav_iq_valid_i |-> timing_i.frame_phase == CAV_IQ_PHASE)
   `UB_ASSERT(a_cav_polar_frame, cav_polar_valid_i |-> timing_i.frame_phase == CAV_POLAR_PHASE)
+  `UB_ASSERT(a_phase_copy, phase_q == timing_i.frame_phase)
   `UB_ASSERT(a_mode_on_commit, bank_i.mode != $past(bank_i.mode) |-> commit_i)
   `UB_ASSERT(a_one_conversion, !(ap_drive_valid && setpoint_request))
   `UB_ASSERT(
     a_conversion_tracked,
     convert_done == (convert_drive_q[POLAR_TO_IQ_LATENCY-1] || convert_setpoint_q[POLAR_TO_IQ_LATENCY-1]))
-  `UB_ASSERT(a_one_candidate, !(iq_drive_valid && convert_drive_q[POLAR_TO_IQ_LATENCY-1]))
   `UB_ASSERT(a_one_drive_per_frame, drive_valid_o |-> !$past(drive_valid_o, 1) && !$past
                                     (drive_valid_o, 2) && !$past(drive_valid_o, 3))
   `UB_ASSERT(a_tripped_drive_zero, trip_i && $past(trip_i) |-> drive_o.iq == '0)
   `UB_ASSERT(a_ramp_zero_after_trip, $past(trip_i) |-> ramp == '0)
   `UB_COVER(c_mode_switch, commit_i && bank_i.mode != $past(bank_i.mode))
+  `UB_COVER(c_candidates_meet, iq_drive_valid && convert_drive_q[POLAR_TO_IQ_LATENCY-1])
   `UB_COVER(c_ramp_update, ramp_update)
 
 endmodule

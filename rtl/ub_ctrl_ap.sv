@@ -2,33 +2,42 @@
 module ub_ctrl_ap
   import ub_pkg::*;
 (
-  input  logic                     clk_i,
-  input  logic                     rst_ni,
-  input  logic                     trip_i,
-  input  logic                     active_i,           // amplitude/phase mode selected
-  input  polar_t                   setpoint_i,
-  input  polar_t                   cav_polar_i,
-  input  logic                     cav_polar_valid_i,
-  input  logic signed [GAIN_W-1:0] kp_amp_i,
-  input  logic signed [GAIN_W-1:0] kp_phase_i,
-  input  logic signed [GAIN_W-1:0] ki_amp_i,
-  input  logic signed [GAIN_W-1:0] ki_phase_i,
-  input  logic        [  IQ_W-2:0] int_limit_i,
-  input  logic        [  IQ_W-2:0] out_limit_i,
-  input  polar_t                   load_i,             // taken while the mode is not selected
-  output polar_t                   drive_o,
-  output logic                     valid_o
+  input  logic                        clk_i,
+  input  logic                        rst_ni,
+  input  logic                        trip_i,
+  input  logic                        active_i,           // amplitude/phase mode selected
+  input  logic        [          1:0] phase_i,            // frame phase, from a register
+  input  polar_t                      setpoint_i,
+  input  polar_t                      cav_polar_i,
+  input  logic                        cav_polar_valid_i,
+  input  logic signed [   GAIN_W-1:0] kp_amp_i,
+  input  logic signed [   GAIN_W-1:0] kp_phase_i,
+  input  logic signed [   GAIN_W-1:0] ki_amp_i,
+  input  logic signed [   GAIN_W-1:0] ki_phase_i,
+  input  logic        [     IQ_W-2:0] int_limit_i,
+  input  logic        [     IQ_W-2:0] out_limit_i,
+  input  polar_t                      load_i,             // taken while the mode is not selected
+  output logic signed [   GAIN_W-1:0] gain_a_o,           // operands of the shared multiplies
+  output logic signed [       IQ_W:0] value_a_o,
+  output logic signed [   GAIN_W-1:0] gain_b_o,
+  output logic signed [       IQ_W:0] value_b_o,
+  input  logic signed [GAIN_W+IQ_W:0] product_a_i,        // three edges after the operands
+  input  logic signed [GAIN_W+IQ_W:0] product_b_i,
+  output polar_t                      drive_o,
+  output logic                        valid_o
 );
 
 `include "ub_assert.svh"
 
-  // Same stages as the I/Q loop, the complex sum stage only delays
-  localparam int unsigned LATENCY = 6;
-  localparam int unsigned INTEGRATOR_STAGES = 2;
+  // The error of a frame is registered at the end of phase 2 and multiplied
+  // in phases 0 (Kp) and 1 (Ki) of the next frame, so that both products use
+  // one bank. Lane A carries the amplitude, lane B the phase.
+  localparam logic [1:0] CAV_PHASE = 2'd2;
+  localparam int unsigned LATENCY = 7;
+  localparam int unsigned PHASE_WRITE = 5;  // run flag of the phase integrator write
+  localparam int unsigned AMP_WRITE = 7;
 
   localparam int unsigned ERROR_W = AMP_W + 1;
-  localparam int unsigned ERROR_LOW_W = 10;
-  localparam int unsigned PARTIAL_W = GAIN_W + ERROR_LOW_W + 1;
   localparam int unsigned PRODUCT_W = GAIN_W + ERROR_W;
   localparam int unsigned KP_FRAC_W = 10;
   localparam int unsigned FRAC_W = 16;
@@ -38,23 +47,20 @@ module ub_ctrl_ap
   localparam int unsigned SUM_W = PRODUCT_W + 1;
   localparam logic [FRAC_W-1:0] HALF = FRAC_W'(2 ** (FRAC_W - 1));
 
-  localparam int unsigned KP_AMP = 0;
-  localparam int unsigned KP_PHASE = 1;
-  localparam int unsigned KI_AMP = 2;
-  localparam int unsigned KI_PHASE = 3;
-  localparam int unsigned NUM_PRODUCTS = 4;
+  `UB_STATIC_ASSERT(s_lane_width, ERROR_W == IQ_W + 1)
 
   // FRAME PIPELINE FLAGS
-  logic [LATENCY+INTEGRATOR_STAGES-2:0] run_q;
-  logic [                  LATENCY-1:0] tripped_q;
+  // A frame runs when it enters in amplitude/phase mode, and a trip stops every frame
+  // in flight, so none updates an integrator from data older than a re-arm
+  logic [AMP_WRITE:0] run_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      run_q     <= '0;
-      tripped_q <= '0;
+      run_q <= '0;
+    end else if (trip_i) begin
+      run_q <= '0;
     end else begin
-      run_q     <= {run_q[LATENCY+INTEGRATOR_STAGES-3:0], cav_polar_valid_i && active_i};
-      tripped_q <= {tripped_q[LATENCY-2:0], trip_i};
+      run_q <= {run_q[AMP_WRITE-1:0], cav_polar_valid_i && active_i};
     end
   end
 
@@ -73,65 +79,27 @@ module ub_ctrl_ap
     end
   end
 
-  // PRODUCTS
-  logic signed [   GAIN_W-1:0] gain        [NUM_PRODUCTS];
-  logic signed [  ERROR_W-1:0] operand     [NUM_PRODUCTS];
-  logic signed [PRODUCT_W-1:0] product_q   [NUM_PRODUCTS];
-  logic signed [PRODUCT_W-1:0] product_d1_q[NUM_PRODUCTS];
-
-  assign gain[KP_AMP]      = kp_amp_i;
-  assign gain[KP_PHASE]    = kp_phase_i;
-  assign gain[KI_AMP]      = ki_amp_i;
-  assign gain[KI_PHASE]    = ki_phase_i;
-  assign operand[KP_AMP]   = amp_error_q;
-  assign operand[KP_PHASE] = phase_error_q;
-  assign operand[KI_AMP]   = amp_error_q;
-  assign operand[KI_PHASE] = phase_error_q;
-
-  for (genvar index = 0; index < NUM_PRODUCTS; index++) begin : g_product
-    logic signed [PARTIAL_W-1:0] partial_low_q;
-    logic signed [PARTIAL_W-1:0] partial_high_q;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        partial_low_q       <= '0;
-        partial_high_q      <= '0;
-        product_q[index]    <= '0;
-        product_d1_q[index] <= '0;
-      end else begin
-        partial_low_q <= gain[index] * $signed({1'b0, operand[index][ERROR_LOW_W-1:0]});
-        partial_high_q <= gain[index] * $signed(operand[index][ERROR_W-1:ERROR_LOW_W]);
-        product_q[index]    <= (PRODUCT_W'(partial_high_q) <<< ERROR_LOW_W)
-                             + PRODUCT_W'(partial_low_q);
-        product_d1_q[index] <= product_q[index];
-      end
-    end
-  end
+  // MULTIPLY OPERANDS
+  // Only phases 0 and 1 count, the others repeat them
+  assign gain_a_o  = phase_i[0] ? ki_amp_i : kp_amp_i;
+  assign gain_b_o  = phase_i[0] ? ki_phase_i : kp_phase_i;
+  assign value_a_o = amp_error_q;
+  assign value_b_o = phase_error_q;
 
   // INTEGRATOR ADD
+  // The proportional products arrive in phase 3 and the integral ones in phase 0
   logic signed [      INT_W-1:0] amp_integrator_q;
   logic        [PHASE_INT_W-1:0] phase_integrator_q;
   logic signed [      RAW_W-1:0] amp_raw_q;
   logic        [PHASE_INT_W-1:0] phase_raw_q;
-  logic signed [  PRODUCT_W-1:0] amp_increment_q;
-  logic signed [  PRODUCT_W-1:0] phase_increment_q;
-  logic signed [  PRODUCT_W-1:0] phase_increment_hold_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      amp_raw_q              <= '0;
-      phase_raw_q            <= '0;
-      amp_increment_q        <= '0;
-      phase_increment_q      <= '0;
-      phase_increment_hold_q <= '0;
+      amp_raw_q   <= '0;
+      phase_raw_q <= '0;
     end else begin
-      amp_raw_q <= (RAW_W'(product_d1_q[KP_AMP]) <<< (FRAC_W - KP_FRAC_W))
-                 + RAW_W'(amp_integrator_q);
-      phase_raw_q <= PHASE_INT_W'(product_d1_q[KP_PHASE] <<< (FRAC_W - KP_FRAC_W))
-                   + phase_integrator_q;
-      amp_increment_q <= product_d1_q[KI_AMP];
-      phase_increment_q <= product_d1_q[KI_PHASE];
-      phase_increment_hold_q <= phase_increment_q;
+      amp_raw_q   <= (RAW_W'(product_a_i) <<< (FRAC_W - KP_FRAC_W)) + RAW_W'(amp_integrator_q);
+      phase_raw_q <= PHASE_INT_W'(product_b_i <<< (FRAC_W - KP_FRAC_W)) + phase_integrator_q;
     end
   end
 
@@ -161,9 +129,9 @@ module ub_ctrl_ap
       drive_o <= '0;
       valid_o <= 1'b0;
     end else begin
-      valid_o       <= run_q[LATENCY-2];
+      valid_o       <= run_q[PHASE_WRITE];
       drive_o.phase <= phase_raw_q[FRAC_W+:PHASE_W];
-      if (trip_i || tripped_q[LATENCY-2]) begin
+      if (trip_i) begin
         drive_o.amp <= '0;
       end else begin
         drive_o.amp <= amp_drive;
@@ -172,7 +140,8 @@ module ub_ctrl_ap
   end
 
   // INTEGRATOR UPDATE
-  // The increment is gated in the clamp clock, as in the I/Q loop
+  // In the clamp clock lane A holds the amplitude increment, which is gated
+  // there as in the I/Q loop
   logic signed [PRODUCT_W-1:0] amp_gated;
   logic signed [PRODUCT_W-1:0] amp_gated_q;
   logic signed [    SUM_W-1:0] amp_sum_q;
@@ -182,11 +151,11 @@ module ub_ctrl_ap
   assign int_bound = $signed(INT_W'({int_limit_i, HALF}));
 
   always_comb begin
-    amp_gated = amp_increment_q;
-    if (above && !amp_increment_q[PRODUCT_W-1] && amp_increment_q != '0) begin
+    amp_gated = product_a_i;
+    if (above && !product_a_i[PRODUCT_W-1] && product_a_i != '0) begin
       amp_gated = '0;
     end
-    if (below && amp_increment_q[PRODUCT_W-1]) begin
+    if (below && product_a_i[PRODUCT_W-1]) begin
       amp_gated = '0;
     end
   end
@@ -211,7 +180,8 @@ module ub_ctrl_ap
     end
   end
 
-  // Trip wins over the bumpless load, and the load over an update
+  // Trip wins over the bumpless load, and the load over an update. The phase
+  // integrator takes its increment straight from lane B.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       amp_integrator_q   <= $signed(INT_W'(HALF));
@@ -223,11 +193,11 @@ module ub_ctrl_ap
       amp_integrator_q   <= $signed(INT_W'({load_i.amp, HALF}));
       phase_integrator_q <= {load_i.phase, HALF};
     end else begin
-      if (run_q[LATENCY+INTEGRATOR_STAGES-2]) begin
+      if (run_q[AMP_WRITE]) begin
         amp_integrator_q <= amp_next;
       end
-      if (run_q[LATENCY]) begin
-        phase_integrator_q <= phase_integrator_q + PHASE_INT_W'(phase_increment_hold_q);
+      if (run_q[PHASE_WRITE]) begin
+        phase_integrator_q <= phase_integrator_q + PHASE_INT_W'(product_b_i);
       end
     end
   end
@@ -235,6 +205,7 @@ module ub_ctrl_ap
   // ASSERTIONS
   `UB_ASSERT_KNOWN(a_valid_known, cav_polar_valid_i)
   `UB_ASSERT(a_input_known, cav_polar_valid_i |-> !$isunknown(cav_polar_i))
+  `UB_ASSERT(a_cav_phase, cav_polar_valid_i |-> phase_i == CAV_PHASE)
   `UB_ASSERT(a_one_frame_apart, cav_polar_valid_i |-> !$past(cav_polar_valid_i, 1) && !$past
                                 (cav_polar_valid_i, 2) && !$past(cav_polar_valid_i, 3))
   `UB_ASSERT(a_amp_clamped, valid_o |-> drive_o.amp <= AMP_W'($past(out_limit_i)))
@@ -242,5 +213,8 @@ module ub_ctrl_ap
   `UB_ASSERT(a_trip_clears_integrator,
              $past(trip_i)
              |-> amp_integrator_q == INT_W'(HALF) && phase_integrator_q == PHASE_INT_W'(HALF))
+  `UB_ASSERT(a_write_phases,
+             (!run_q[PHASE_WRITE] || phase_i == 2'd0) && (!run_q[AMP_WRITE] || phase_i == 2'd2))
+  `UB_ASSERT(a_valid_latency, valid_o |-> $past(cav_polar_valid_i, LATENCY))
 
 endmodule

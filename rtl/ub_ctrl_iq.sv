@@ -2,33 +2,42 @@
 module ub_ctrl_iq
   import ub_pkg::*;
 (
-  input  logic                     clk_i,
-  input  logic                     rst_ni,
-  input  logic                     trip_i,
-  input  logic                     active_i,        // I/Q mode selected
-  input  iq_t                      setpoint_i,
-  input  iq_t                      cav_iq_i,
-  input  logic                     cav_iq_valid_i,
-  input  logic signed [GAIN_W-1:0] kp_re_i,
-  input  logic signed [GAIN_W-1:0] kp_im_i,
-  input  logic signed [GAIN_W-1:0] ki_re_i,
-  input  logic signed [GAIN_W-1:0] ki_im_i,
-  input  logic        [  IQ_W-2:0] int_limit_i,
-  input  logic        [  IQ_W-2:0] out_limit_i,
-  input  iq_t                      load_i,          // taken while the mode is not selected
-  output iq_t                      drive_o,
-  output logic                     valid_o
+  input  logic                        clk_i,
+  input  logic                        rst_ni,
+  input  logic                        trip_i,
+  input  logic                        active_i,        // I/Q mode selected
+  input  logic        [          1:0] phase_i,         // frame phase, from a register
+  input  iq_t                         setpoint_i,
+  input  iq_t                         cav_iq_i,
+  input  logic                        cav_iq_valid_i,
+  input  logic signed [   GAIN_W-1:0] kp_re_i,
+  input  logic signed [   GAIN_W-1:0] kp_im_i,
+  input  logic signed [   GAIN_W-1:0] ki_re_i,
+  input  logic signed [   GAIN_W-1:0] ki_im_i,
+  input  logic        [     IQ_W-2:0] int_limit_i,
+  input  logic        [     IQ_W-2:0] out_limit_i,
+  input  iq_t                         load_i,          // taken while the mode is not selected
+  output logic signed [   GAIN_W-1:0] gain_a_o,        // operands of the shared multiplies
+  output logic signed [       IQ_W:0] value_a_o,
+  output logic signed [   GAIN_W-1:0] gain_b_o,
+  output logic signed [       IQ_W:0] value_b_o,
+  input  logic signed [GAIN_W+IQ_W:0] product_a_i,     // three edges after the operands
+  input  logic signed [GAIN_W+IQ_W:0] product_b_i,
+  output iq_t                         drive_o,
+  output logic                        valid_o
 );
 
 `include "ub_assert.svh"
 
-  // ERROR, three multiply stages, integrator add, clamp
-  localparam int unsigned LATENCY = 6;
-  localparam int unsigned INTEGRATOR_STAGES = 2;  // increment add, clamp
+  // The error of a frame is registered at the end of phase 3 and multiplied
+  // in the four phases after it: Kp e and Ki e for I, then for Q. I and Q
+  // then pass one shared term, sum, clamp and integrator path two clocks apart.
+  localparam logic [1:0] CAV_PHASE = 2'd3;
+  localparam int unsigned LATENCY = 9;
+  localparam int unsigned I_WRITE = 7;  // run flag of the I integrator write
+  localparam int unsigned Q_WRITE = 9;
 
   localparam int unsigned ERROR_W = IQ_W + 1;
-  localparam int unsigned ERROR_LOW_W = 10;
-  localparam int unsigned PARTIAL_W = GAIN_W + ERROR_LOW_W + 1;
   localparam int unsigned PRODUCT_W = GAIN_W + ERROR_W;
   localparam int unsigned TERM_W = PRODUCT_W + 1;
   localparam int unsigned KP_FRAC_W = 10;
@@ -38,39 +47,23 @@ module ub_ctrl_iq
   localparam int unsigned SUM_W = TERM_W + 1;
   localparam logic [FRAC_W-1:0] HALF = FRAC_W'(2 ** (FRAC_W - 1));
 
-  // Gain and error operand of each real product
-  localparam int unsigned KP_RE_E_RE = 0;
-  localparam int unsigned KP_IM_E_IM = 1;
-  localparam int unsigned KP_RE_E_IM = 2;
-  localparam int unsigned KP_IM_E_RE = 3;
-  localparam int unsigned KI_RE_E_RE = 4;
-  localparam int unsigned KI_IM_E_IM = 5;
-  localparam int unsigned KI_RE_E_IM = 6;
-  localparam int unsigned KI_IM_E_RE = 7;
-  localparam int unsigned NUM_PRODUCTS = 8;
-
   typedef struct packed {
     logic signed [ERROR_W-1:0] q;
     logic signed [ERROR_W-1:0] i;
   } error_t;
 
-  typedef struct packed {
-    logic signed [TERM_W-1:0] q;
-    logic signed [TERM_W-1:0] i;
-  } term_t;
-
   // FRAME PIPELINE FLAGS
-  // run: the frame entered in I/Q mode, tripped: it entered while tripped
-  logic [LATENCY+INTEGRATOR_STAGES-2:0] run_q;
-  logic [                  LATENCY-1:0] tripped_q;
+  // A frame runs when it enters in I/Q mode, and a trip stops every frame
+  // in flight, so none updates an integrator from data older than a re-arm
+  logic [Q_WRITE:0] run_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      run_q     <= '0;
-      tripped_q <= '0;
+      run_q <= '0;
+    end else if (trip_i) begin
+      run_q <= '0;
     end else begin
-      run_q     <= {run_q[LATENCY+INTEGRATOR_STAGES-3:0], cav_iq_valid_i && active_i};
-      tripped_q <= {tripped_q[LATENCY-2:0], trip_i};
+      run_q <= {run_q[Q_WRITE-1:0], cav_iq_valid_i && active_i};
     end
   end
 
@@ -86,119 +79,100 @@ module ub_ctrl_iq
     end
   end
 
-  // PRODUCTS
-  logic signed [   GAIN_W-1:0] gain     [NUM_PRODUCTS];
-  logic signed [  ERROR_W-1:0] operand  [NUM_PRODUCTS];
-  logic signed [PRODUCT_W-1:0] product_q[NUM_PRODUCTS];
+  // MULTIPLY OPERANDS
+  // Phases 0 and 1 take Kp and Ki against (e_i, e_q), phases 2 and 3 against (e_q, e_i)
+  assign gain_a_o  = phase_i[0] ? ki_re_i : kp_re_i;
+  assign gain_b_o  = phase_i[0] ? ki_im_i : kp_im_i;
+  assign value_a_o = phase_i[1] ? error_q.q : error_q.i;
+  assign value_b_o = phase_i[1] ? error_q.i : error_q.q;
 
-  assign gain[KP_RE_E_RE] = kp_re_i;
-  assign gain[KP_IM_E_IM] = kp_im_i;
-  assign gain[KP_RE_E_IM] = kp_re_i;
-  assign gain[KP_IM_E_RE] = kp_im_i;
-  assign gain[KI_RE_E_RE] = ki_re_i;
-  assign gain[KI_IM_E_IM] = ki_im_i;
-  assign gain[KI_RE_E_IM] = ki_re_i;
-  assign gain[KI_IM_E_RE] = ki_im_i;
-
-  assign operand[KP_RE_E_RE] = error_q.i;
-  assign operand[KP_IM_E_IM] = error_q.q;
-  assign operand[KP_RE_E_IM] = error_q.q;
-  assign operand[KP_IM_E_RE] = error_q.i;
-  assign operand[KI_RE_E_RE] = error_q.i;
-  assign operand[KI_IM_E_IM] = error_q.q;
-  assign operand[KI_RE_E_IM] = error_q.q;
-  assign operand[KI_IM_E_RE] = error_q.i;
-
-  for (genvar index = 0; index < NUM_PRODUCTS; index++) begin : g_product
-    logic signed [PARTIAL_W-1:0] partial_low_q;
-    logic signed [PARTIAL_W-1:0] partial_high_q;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        partial_low_q <= '0;
-        partial_high_q <= '0;
-        product_q[index] <= '0;
-      end else begin
-        partial_low_q <= gain[index] * $signed({1'b0, operand[index][ERROR_LOW_W-1:0]});
-        partial_high_q <= gain[index] * $signed(operand[index][ERROR_W-1:ERROR_LOW_W]);
-        product_q[index] <= (PRODUCT_W'(partial_high_q) <<< ERROR_LOW_W)
-                          + PRODUCT_W'(partial_low_q);
-      end
-    end
-  end
-
-  // COMPLEX TERMS
-  term_t proportional_q;
-  term_t increment_q;
-  term_t increment_delay_q;
+  // TERM
+  // The products of phases 0 and 1 arrive in phases 3 and 0 and are the I
+  // parts. The choice is registered a clock ahead, off the path of the add.
+  logic signed [TERM_W-1:0] term_q;
+  logic                     subtract_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      proportional_q    <= '0;
-      increment_q       <= '0;
-      increment_delay_q <= '0;
+      subtract_q <= 1'b1;
     end else begin
-      proportional_q.i  <= TERM_W'(product_q[KP_RE_E_RE]) - TERM_W'(product_q[KP_IM_E_IM]);
-      proportional_q.q  <= TERM_W'(product_q[KP_RE_E_IM]) + TERM_W'(product_q[KP_IM_E_RE]);
-      increment_q.i     <= TERM_W'(product_q[KI_RE_E_RE]) - TERM_W'(product_q[KI_IM_E_IM]);
-      increment_q.q     <= TERM_W'(product_q[KI_RE_E_IM]) + TERM_W'(product_q[KI_IM_E_RE]);
-      increment_delay_q <= increment_q;
+      subtract_q <= phase_i[1];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      term_q <= '0;
+    end else if (subtract_q) begin
+      term_q <= TERM_W'(product_a_i) - TERM_W'(product_b_i);
+    end else begin
+      term_q <= TERM_W'(product_a_i) + TERM_W'(product_b_i);
     end
   end
 
   // INTEGRATOR ADD
-  logic signed [INT_W-1:0] integrator_q[2];
-  logic signed [RAW_W-1:0] raw_q       [2];
+  // The term holds the proportional part of I in phase 0 and of Q in phase 2
+  logic signed [INT_W-1:0] integrator_q   [2];
+  logic signed [INT_W-1:0] raw_integrator;
+  logic signed [INT_W-1:0] held_integrator_q;
+  logic signed [RAW_W-1:0] raw_q;
+
+  assign raw_integrator = phase_i[1] ? integrator_q[1] : integrator_q[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      raw_q <= '{default: '0};
+      raw_q             <= '0;
+      held_integrator_q <= '0;
     end else begin
-      raw_q[0] <= (RAW_W'(proportional_q.i) <<< (FRAC_W - KP_FRAC_W)) + RAW_W'(integrator_q[0]);
-      raw_q[1] <= (RAW_W'(proportional_q.q) <<< (FRAC_W - KP_FRAC_W)) + RAW_W'(integrator_q[1]);
+      raw_q             <= (RAW_W'(term_q) <<< (FRAC_W - KP_FRAC_W)) + RAW_W'(raw_integrator);
+      held_integrator_q <= raw_integrator;
     end
   end
 
   // OUTPUT CLAMP
-  // The integrator and the sum carry half an LSB, so the clamp bounds carry it too
-  logic signed [ IQ_W-1:0] drive     [2];
-  logic        [      1:0] above;
-  logic        [      1:0] below;
+  // In phases 1 and 3 the raw sum and the term hold the drive and the increment
+  // of one component. The integrator and the sum carry half an LSB, so the
+  // clamp bounds carry it too.
+  logic signed [ IQ_W-1:0] drive;
+  logic                    above;
+  logic                    below;
   logic signed [ IQ_W-1:0] out_limit;
   logic signed [RAW_W-1:0] out_bound;
+  logic signed [RAW_W-1:0] raw_lifted;
 
-  assign out_limit = $signed({1'b0, out_limit_i});
-  assign out_bound = $signed(RAW_W'({out_limit_i, HALF}));
+  assign out_limit  = $signed({1'b0, out_limit_i});
+  assign out_bound  = $signed(RAW_W'({out_limit_i, HALF}));
+  assign raw_lifted = raw_q + $signed(RAW_W'({out_limit_i, FRAC_W'(0)}));
+  assign above      = raw_q > out_bound;
+  assign below      = raw_lifted < $signed(RAW_W'(HALF));
 
-  for (genvar part = 0; part < 2; part++) begin : g_clamp
-    logic signed [RAW_W-1:0] lifted;
-
-    assign lifted      = raw_q[part] + $signed(RAW_W'({out_limit_i, FRAC_W'(0)}));
-    assign above[part] = raw_q[part] > out_bound;
-    assign below[part] = lifted < $signed(RAW_W'(HALF));
-
-    always_comb begin
-      if (above[part]) begin
-        drive[part] = out_limit;
-      end else if (below[part]) begin
-        drive[part] = -out_limit;
-      end else begin
-        drive[part] = raw_q[part][FRAC_W+:IQ_W];
-      end
+  always_comb begin
+    if (above) begin
+      drive = out_limit;
+    end else if (below) begin
+      drive = -out_limit;
+    end else begin
+      drive = raw_q[FRAC_W+:IQ_W];
     end
   end
 
+  logic signed [IQ_W-1:0] drive_i_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      drive_o <= '0;
-      valid_o <= 1'b0;
+      drive_i_q <= '0;
+      drive_o   <= '0;
+      valid_o   <= 1'b0;
     end else begin
-      valid_o <= run_q[LATENCY-2];
-      if (trip_i || tripped_q[LATENCY-2]) begin
+      valid_o <= run_q[I_WRITE];
+      if (phase_i == 2'd1) begin
+        drive_i_q <= drive;
+      end
+      if (trip_i) begin
         drive_o <= '0;
-      end else begin
-        drive_o.i <= drive[0];
-        drive_o.q <= drive[1];
+      end else if (phase_i == 2'd3) begin
+        drive_o.i <= drive_i_q;
+        drive_o.q <= drive;
       end
     end
   end
@@ -207,70 +181,81 @@ module ub_ctrl_iq
   // Anti-windup drops an increment that pushes a clamped component further out.
   // The increment is gated in the clamp clock, so the integrator add starts
   // from a register.
-  logic signed [TERM_W-1:0] gated_q        [2];
-  logic signed [ SUM_W-1:0] sum_q          [2];
+  logic signed [TERM_W-1:0] gated;
+  logic signed [TERM_W-1:0] gated_q;
+  logic signed [ SUM_W-1:0] sum_q;
+  logic signed [ SUM_W-1:0] sum_lifted;
+  logic        [  IQ_W-2:0] int_limit_q;
   logic signed [ INT_W-1:0] int_bound;
   logic signed [ INT_W-1:0] int_floor;
-  logic signed [ INT_W-1:0] integrator_next[2];
-  logic signed [ INT_W-1:0] integrator_load[2];
+  logic signed [ INT_W-1:0] integrator_next;
   logic signed [  IQ_W-1:0] int_limit;
 
-  assign int_limit = $signed({1'b0, int_limit_i});
-  assign int_bound = $signed({1'b0, int_limit_i, HALF});
-  assign int_floor = $signed({-int_limit, HALF});
+  always_comb begin
+    gated = term_q;
+    if (above && !term_q[TERM_W-1] && term_q != '0) begin
+      gated = '0;
+    end
+    if (below && term_q[TERM_W-1]) begin
+      gated = '0;
+    end
+  end
 
-  assign integrator_load[0] = $signed({load_i.i, HALF});
-  assign integrator_load[1] = $signed({load_i.q, HALF});
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gated_q <= '0;
+      sum_q   <= '0;
+    end else begin
+      gated_q <= gated;
+      sum_q   <= SUM_W'(held_integrator_q) + SUM_W'(gated_q);
+    end
+  end
+
+  // Both components of a frame are clamped to the limit of its phase 2, so
+  // a bank that lands between their updates waits for the next frame.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      int_limit_q <= '0;
+    end else if (phase_i == 2'd2) begin
+      int_limit_q <= int_limit_i;
+    end
+  end
+
+  assign int_limit  = $signed({1'b0, int_limit_q});
+  assign int_bound  = $signed({1'b0, int_limit_q, HALF});
+  assign int_floor  = $signed({-int_limit, HALF});
+  assign sum_lifted = sum_q + $signed(SUM_W'({int_limit_q, FRAC_W'(0)}));
+
+  always_comb begin
+    if (sum_q > SUM_W'(int_bound)) begin
+      integrator_next = int_bound;
+    end else if (sum_lifted < $signed(SUM_W'(HALF))) begin
+      integrator_next = int_floor;
+    end else begin
+      integrator_next = INT_W'(sum_q);
+    end
+  end
+
+  // Trip wins over the bumpless load, and the load over an update
+  logic [1:0] write;
+
+  assign write[0] = run_q[I_WRITE];
+  assign write[1] = run_q[Q_WRITE];
 
   for (genvar part = 0; part < 2; part++) begin : g_integrator
-    logic signed [TERM_W-1:0] increment;
-    logic signed [TERM_W-1:0] gated;
-    logic signed [ SUM_W-1:0] lifted;
+    logic signed [INT_W-1:0] integrator_load;
 
-    assign increment = (part == 0) ? increment_delay_q.i : increment_delay_q.q;
+    assign integrator_load = (part == 0) ? $signed({load_i.i, HALF}) : $signed({load_i.q, HALF});
 
-    always_comb begin
-      gated = increment;
-      if (above[part] && !increment[TERM_W-1] && increment != '0) begin
-        gated = '0;
-      end
-      if (below[part] && increment[TERM_W-1]) begin
-        gated = '0;
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        gated_q[part] <= '0;
-        sum_q[part]   <= '0;
-      end else begin
-        gated_q[part] <= gated;
-        sum_q[part]   <= SUM_W'(integrator_q[part]) + SUM_W'(gated_q[part]);
-      end
-    end
-
-    assign lifted = sum_q[part] + $signed(SUM_W'({int_limit_i, FRAC_W'(0)}));
-
-    always_comb begin
-      if (sum_q[part] > SUM_W'(int_bound)) begin
-        integrator_next[part] = int_bound;
-      end else if (lifted < $signed(SUM_W'(HALF))) begin
-        integrator_next[part] = int_floor;
-      end else begin
-        integrator_next[part] = INT_W'(sum_q[part]);
-      end
-    end
-
-    // Trip wins over the bumpless load, and the load over an update
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         integrator_q[part] <= $signed(INT_W'(HALF));
       end else if (trip_i) begin
         integrator_q[part] <= $signed(INT_W'(HALF));
       end else if (!active_i) begin
-        integrator_q[part] <= integrator_load[part];
-      end else if (run_q[LATENCY+INTEGRATOR_STAGES-2]) begin
-        integrator_q[part] <= integrator_next[part];
+        integrator_q[part] <= integrator_load;
+      end else if (write[part]) begin
+        integrator_q[part] <= integrator_next;
       end
     end
   end
@@ -278,13 +263,16 @@ module ub_ctrl_iq
   // ASSERTIONS
   `UB_ASSERT_KNOWN(a_valid_known, cav_iq_valid_i)
   `UB_ASSERT(a_input_known, cav_iq_valid_i |-> !$isunknown(cav_iq_i) && !$isunknown(setpoint_i))
+  `UB_ASSERT(a_cav_phase, cav_iq_valid_i |-> phase_i == CAV_PHASE)
   `UB_ASSERT(a_one_frame_apart, cav_iq_valid_i |-> !$past(cav_iq_valid_i, 1) && !$past
                                 (cav_iq_valid_i, 2) && !$past(cav_iq_valid_i, 3))
-  `UB_ASSERT(
-    a_drive_clamped,
-    valid_o |-> drive_o.i <= out_limit && drive_o.i >= -out_limit && drive_o.q <= out_limit && drive_o.q >= -out_limit)
+  `UB_ASSERT(a_drive_clamped, valid_o |-> drive_o.i <= $past(out_limit) && drive_o.i >= -$past
+                              (out_limit) && drive_o.q <= $past(out_limit) && drive_o.q >= -$past
+                              (out_limit))
   `UB_ASSERT(a_trip_clears_integrator,
              $past(trip_i) |-> integrator_q[0] == INT_W'(HALF) && integrator_q[1] == INT_W'(HALF))
-  `UB_ASSERT(a_integrator_ready, run_q[LATENCY-3] |-> !run_q[LATENCY+INTEGRATOR_STAGES-2])
+  `UB_ASSERT(a_one_write, !(write[0] && write[1]))
+  `UB_ASSERT(a_write_phases, (!write[0] || phase_i == 2'd3) && (!write[1] || phase_i == 2'd1))
+  `UB_ASSERT(a_valid_latency, valid_o |-> $past(cav_iq_valid_i, LATENCY))
 
 endmodule

@@ -11,6 +11,7 @@ ub_cic_decim.sv
 ub_comp_fir.sv
 ub_cordic_vec.sv
 ub_ctrl_ap.sv
+ub_ctrl_gain.sv
 ub_ctrl_iq.sv
 ub_ddc.sv
 ub_divider.sv

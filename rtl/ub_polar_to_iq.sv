@@ -5,14 +5,14 @@ module ub_polar_to_iq
   input  logic   clk_i,
   input  logic   rst_ni,
   input  polar_t polar_i,
-  input  logic   valid_i,
+  input  logic   valid_i,  // never in two clocks in a row
   output iq_t    iq_o,
   output logic   valid_o
 );
 
 `include "ub_assert.svh"
 
-  localparam int unsigned LATENCY = 6;
+  localparam int unsigned LATENCY = 7;
 
   // 2^37 / (G (2^17 - 1)), so the trigonometric amplitude and the gain fold into one constant
   localparam int unsigned INVERSE_GAIN = 1273511;
@@ -78,72 +78,92 @@ module ub_polar_to_iq
   end
 
   // COMPONENT PRODUCTS
-  // Four quarter products keep the multiply stage as short as the sum after it
-  logic signed [1:0][IQ_W-1:0] component;
-  logic signed [SCALED_LOW_W:0] scaled_low;
-  logic signed [SCALED_W-SCALED_LOW_W-1:0] scaled_high;
+  // One multiply serves both components: the cosine in the clock the lookup
+  // is ready, the sine from a register in the clock after. Four quarter
+  // products keep the multiply stage as short as the sum after it.
+  logic signed [TRIG_W-1:0] sine_q;
+  logic signed [SCALED_W-1:0] scaled_hold_q;
+  logic sine_turn;
 
-  assign scaled_low  = $signed({1'b0, scaled_delay_q[SCALED_LOW_W-1:0]});
-  assign scaled_high = scaled_delay_q[SCALED_W-1:SCALED_LOW_W];
+  assign sine_turn = valid_q[SINCOS_LATENCY];
 
-  for (genvar part = 0; part < 2; part++) begin : g_component
-    logic signed [                  TRIG_W-1:0] trig;
-    logic signed [                TRIG_LOW_W:0] trig_low;
-    logic signed [       TRIG_W-TRIG_LOW_W-1:0] trig_high;
-    logic signed [          TRIG_PARTIAL_W-1:0] low_low_q;
-    logic signed [          TRIG_PARTIAL_W-1:0] low_high_q;
-    logic signed [          TRIG_PARTIAL_W-1:0] high_low_q;
-    logic signed [          TRIG_PARTIAL_W-1:0] high_high_q;
-    logic signed [               PRODUCT_W-1:0] product_q;
-    logic signed [               PRODUCT_W-1:0] product_sum;
-    logic signed [PRODUCT_W-PRODUCT_DROP_W-1:0] rounded;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sine_q        <= '0;
+      scaled_hold_q <= '0;
+    end else begin
+      sine_q        <= sincos.sin;
+      scaled_hold_q <= scaled_delay_q;
+    end
+  end
 
-    assign trig = (part == 0) ? sincos.cos : sincos.sin;
-    assign trig_low = $signed({1'b0, trig[TRIG_LOW_W-1:0]});
-    assign trig_high = trig[TRIG_W-1:TRIG_LOW_W];
+  logic signed [                SCALED_W-1:0] scaled;
+  logic signed [                  TRIG_W-1:0] trig;
+  logic signed [              SCALED_LOW_W:0] scaled_low;
+  logic signed [   SCALED_W-SCALED_LOW_W-1:0] scaled_high;
+  logic signed [                TRIG_LOW_W:0] trig_low;
+  logic signed [       TRIG_W-TRIG_LOW_W-1:0] trig_high;
+  logic signed [          TRIG_PARTIAL_W-1:0] low_low_q;
+  logic signed [          TRIG_PARTIAL_W-1:0] low_high_q;
+  logic signed [          TRIG_PARTIAL_W-1:0] high_low_q;
+  logic signed [          TRIG_PARTIAL_W-1:0] high_high_q;
+  logic signed [               PRODUCT_W-1:0] product_q;
+  logic signed [               PRODUCT_W-1:0] product_total;
+  logic signed [PRODUCT_W-PRODUCT_DROP_W-1:0] rounded;
+  logic signed [                    IQ_W-1:0] component;
+  logic signed [                    IQ_W-1:0] cosine_part_q;
 
-    assign product_sum = (PRODUCT_W'(high_high_q) <<< (SCALED_LOW_W + TRIG_LOW_W))
+  assign scaled = sine_turn ? scaled_hold_q : scaled_delay_q;
+  assign trig = sine_turn ? sine_q : sincos.cos;
+  assign scaled_low = $signed({1'b0, scaled[SCALED_LOW_W-1:0]});
+  assign scaled_high = scaled[SCALED_W-1:SCALED_LOW_W];
+  assign trig_low = $signed({1'b0, trig[TRIG_LOW_W-1:0]});
+  assign trig_high = trig[TRIG_W-1:TRIG_LOW_W];
+
+  assign product_total = (PRODUCT_W'(high_high_q) <<< (SCALED_LOW_W + TRIG_LOW_W))
                        + (PRODUCT_W'(high_low_q) <<< SCALED_LOW_W)
                        + (PRODUCT_W'(low_high_q) <<< TRIG_LOW_W)
                        + PRODUCT_W'(low_low_q)
                        + PRODUCT_W'(2 ** (PRODUCT_DROP_W - 1));
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        low_low_q   <= '0;
-        low_high_q  <= '0;
-        high_low_q  <= '0;
-        high_high_q <= '0;
-        product_q   <= '0;
-      end else begin
-        low_low_q   <= scaled_low * trig_low;
-        low_high_q  <= scaled_low * trig_high;
-        high_low_q  <= scaled_high * trig_low;
-        high_high_q <= scaled_high * trig_high;
-        product_q   <= product_sum;
-      end
-    end
-
-    // Saturate to the 18-bit range
-    assign rounded = product_q[PRODUCT_W-1:PRODUCT_DROP_W];
-
-    always_comb begin
-      if (rounded > $signed((PRODUCT_W - PRODUCT_DROP_W)'(IQ_MAX))) begin
-        component[part] = IQ_W'(IQ_MAX);
-      end else if (rounded < -$signed((PRODUCT_W - PRODUCT_DROP_W)'(IQ_MAX + 1))) begin
-        component[part] = -IQ_W'(IQ_MAX) - IQ_W'(1);
-      end else begin
-        component[part] = IQ_W'(rounded);
-      end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      low_low_q   <= '0;
+      low_high_q  <= '0;
+      high_low_q  <= '0;
+      high_high_q <= '0;
+      product_q   <= '0;
+    end else begin
+      low_low_q   <= scaled_low * trig_low;
+      low_high_q  <= scaled_low * trig_high;
+      high_low_q  <= scaled_high * trig_low;
+      high_high_q <= scaled_high * trig_high;
+      product_q   <= product_total;
     end
   end
 
+  // Saturate to the 18-bit range
+  assign rounded = product_q[PRODUCT_W-1:PRODUCT_DROP_W];
+
+  always_comb begin
+    if (rounded > $signed((PRODUCT_W - PRODUCT_DROP_W)'(IQ_MAX))) begin
+      component = IQ_W'(IQ_MAX);
+    end else if (rounded < -$signed((PRODUCT_W - PRODUCT_DROP_W)'(IQ_MAX + 1))) begin
+      component = -IQ_W'(IQ_MAX) - IQ_W'(1);
+    end else begin
+      component = IQ_W'(rounded);
+    end
+  end
+
+  // The I part waits one clock for the Q part
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      iq_o <= '0;
+      cosine_part_q <= '0;
+      iq_o          <= '0;
     end else begin
-      iq_o.i <= component[0];
-      iq_o.q <= component[1];
+      cosine_part_q <= component;
+      iq_o.i        <= cosine_part_q;
+      iq_o.q        <= component;
     end
   end
 
@@ -151,6 +171,7 @@ module ub_polar_to_iq
   `UB_RESET_AGE(reset_age)
   `UB_STATIC_ASSERT(s_trig_latency, SINCOS_LATENCY == 3)
   `UB_ASSERT_KNOWN(a_valid_known, valid_i)
+  `UB_ASSERT(a_valid_spaced, valid_i |-> !$past(valid_i))
   `UB_ASSERT(a_input_known, valid_i |-> !$isunknown(polar_i))
   `UB_ASSERT(a_output_known, valid_o |-> !$isunknown(iq_o))
   `UB_ASSERT(a_valid_latency, (reset_age >= 5'(LATENCY)) |-> valid_o == $past(valid_i, LATENCY))

@@ -14,13 +14,18 @@ TURN = 1 << 18
 HALF = 1 << 15
 FRAC = 1 << 16
 FULL_SCALE = (1 << 17) - 1
-IQ_LATENCY = 6
-AP_LATENCY = 6
-POLAR_TO_IQ_LATENCY = 6
+IQ_LATENCY = 9
+AP_LATENCY = 7
+POLAR_TO_IQ_LATENCY = 7
+# Clocks after the input in which a frame's own integrators I(m) can be read
+IQ_INTEGRATOR_OFFSET = 7
+AP_INTEGRATOR_OFFSET = 6
 ROUND_BOUND = 0.5 + 1e-6  # drive against the unrounded model
 CONVERT_BOUND = 3.0  # polar to I/Q against the float model, per component
 BUMPLESS_MARGIN = 0.001 * FULL_SCALE
-IQ_LATENCY_LIMIT = 6
+# The specification's 32 and 64 clocks less what the front end, detector and
+# upconverter take (20 clocks in I/Q mode, a budget of 50 in amplitude/phase mode)
+IQ_LATENCY_LIMIT = 12
 AP_LATENCY_LIMIT = 14
 
 BANK_NAMES = ["mode", "sp_amp", "sp_phase", "ramp_amp_step", "ramp_phase_step", "kp_re",
@@ -71,6 +76,7 @@ class Checker:
         self.failures = []
         self.counts = defaultdict(int)
         self.last_clock = max(max(records) for records in dump.records.values() if records)
+        self.rearm_phases = set()
 
     def fail(self, message):
         self.failures.append(message)
@@ -144,11 +150,11 @@ class Checker:
                 continue
             # Gains, output clamp and integrator clamp act in different clocks of the pipeline
             bank = self.dump.bank(clock + 1)
-            out_limit = self.dump.bank(clock + 5)["out_limit"]
+            out_limit = self.dump.bank(clock + 6)["out_limit"]
             int_limit = self.dump.bank(clock + 7)["int_limit"]
             kp = complex(bank["kp_re"], bank["kp_im"]) / 1024
             ki = complex(bank["ki_re"], bank["ki_im"]) / 65536
-            hardware = self.dump.records["I"].get(clock + 5)
+            hardware = self.dump.records["I"].get(clock + IQ_INTEGRATOR_OFFSET)
             if hardware is None:
                 continue
             integrator = complex((hardware[0] - HALF) / FRAC, (hardware[1] - HALF) / FRAC)
@@ -168,7 +174,8 @@ class Checker:
             expected = model.step(complex(si - zi, sq - zq))
             drive = self.dump.records["D"].get(clock + IQ_LATENCY)
             if self.dump.trip_between(clock, clock + IQ_LATENCY):
-                if drive is not None and (drive[1], drive[2]) != (0, 0):
+                tripped = any(self.dump.tripped(c) for c in range(clock, clock + IQ_LATENCY + 1))
+                if tripped and drive is not None and (drive[1], drive[2]) != (0, 0):
                     self.fail(f"drive at clock {clock + IQ_LATENCY} not zero while tripped")
                 continue
             if clock + IQ_LATENCY > self.last_clock or self.dump.bank(clock + IQ_LATENCY)["mode"] != 0:
@@ -191,10 +198,10 @@ class Checker:
             if mode != 1:
                 previous = None
                 continue
-            bank = self.dump.bank(clock + 1)
-            out_limit = self.dump.bank(clock + 5)["out_limit"]
-            int_limit = self.dump.bank(clock + 7)["int_limit"]
-            hardware = self.dump.records["I"].get(clock + 6)
+            bank = self.dump.bank(clock + 2)
+            out_limit = self.dump.bank(clock + 6)["out_limit"]
+            int_limit = self.dump.bank(clock + 8)["int_limit"]
+            hardware = self.dump.records["I"].get(clock + AP_INTEGRATOR_OFFSET)
             if hardware is None:
                 continue
             int_amp = (hardware[2] - HALF) / FRAC
@@ -219,6 +226,14 @@ class Checker:
             ua, up = model.step(ramp_amp - amp, ctrl.wrap_phase(ramp_phase - phase))
             out = self.dump.records["A"].get(clock + AP_LATENCY)
             if self.dump.trip_between(clock, clock + AP_LATENCY + POLAR_TO_IQ_LATENCY):
+                continue
+            if self.dump.bank(clock + 3)["mode"] != 1:
+                # Multiplied after a switch away from this mode, so only its drive is checked
+                drive = self.dump.records["D"].get(clock + AP_LATENCY + POLAR_TO_IQ_LATENCY)
+                self.counts["A/P frames caught by a switch"] += 1
+                if drive is not None and drive[0] == 1:
+                    self.fail(f"A/P drive in clock {clock + AP_LATENCY + POLAR_TO_IQ_LATENCY} "
+                              f"after the switch away from A/P mode")
                 continue
             if out is None:
                 self.fail(f"no A/P output in clock {clock + AP_LATENCY}")
@@ -262,11 +277,11 @@ class Checker:
             if bank["mode"] == 0:
                 # I/Q: the proportional term is the drive minus the loaded integrator
                 sample = first_clock - IQ_LATENCY
-                hardware = self.dump.records["I"][sample + 5]
+                hardware = self.dump.records["I"][sample + IQ_INTEGRATOR_OFFSET]
                 loaded = complex((hardware[0] - HALF) / FRAC, (hardware[1] - HALF) / FRAC)
             else:
                 sample = first_clock - AP_LATENCY - POLAR_TO_IQ_LATENCY
-                hardware = self.dump.records["I"][sample + 6]
+                hardware = self.dump.records["I"][sample + AP_INTEGRATOR_OFFSET]
                 loaded = ctrl.polar_to_iq((hardware[2] - HALF) / FRAC, (hardware[3] - HALF) / FRAC)
             proportional = abs(first - loaded)
             step = abs(first - last)
@@ -292,16 +307,56 @@ class Checker:
             commit = any(c == edge for c, _ in self.dump.banks)
             print(f"trip at clock {edge}, commit in the same clock: {commit}, mode {bank['mode']}")
         for edge in clear_edges:
-            first = min(c for c in self.dump.records["R"] if c > edge)
-            amp, phase = self.dump.records["R"][first]
-            bank = self.dump.bank(first)
-            self.counts["re-arms"] += 1
-            if amp > max(bank["ramp_amp_step"], 0) or (bank["ramp_amp_step"] == 0 and amp != bank["sp_amp"]):
-                self.fail(f"ramp after re-arm at clock {first} starts at {amp}")
-            samples = [c for c in self.dump.records["I"] if edge < c <= edge + 2]
-            for c in samples:
-                if self.dump.records["I"][c] != [HALF, HALF, HALF, HALF]:
-                    self.fail(f"integrators not zero right after re-arm at clock {c}")
+            later = [c for c in trip_edges if c > edge]
+            self.check_rearm(edge, min(later) if later else 1 << 62)
+            self.rearm_phases.add(edge % 4)
+
+    # A re-arm in clock edge (the first clock with the trip low) may fall in any
+    # phase of the frame. A ramp step that began before it moves nothing, and the
+    # first step that begins after it starts from zero. The integrators of the
+    # selected mode stay at zero until the first frame measured after the re-arm.
+    def check_rearm(self, edge, end):
+        bank = self.dump.bank(edge)
+        self.counts["re-arms"] += 1
+        steps = [r for r in sorted(self.dump.records["R"]) if edge < r < end]
+        for r in steps:
+            if r - 3 < edge and self.dump.records["R"][r] != [0, 0]:
+                self.fail(f"ramp step ending in clock {r} began before the re-arm in clock {edge} "
+                          f"and moved to {self.dump.records['R'][r]}")
+        full = [r for r in steps if r - 3 >= edge]
+        if not full:
+            self.fail(f"no ramp step after the re-arm in clock {edge}")
+            return
+        first = full[0]
+        step_bank = self.dump.bank(first - 3)
+        ramp = ctrl.Ramp(step_bank["ramp_amp_step"], step_bank["ramp_phase_step"])
+        ramp.target(step_bank["sp_amp"], step_bank["sp_phase"])
+        expected = ramp.step()
+        measured = tuple(self.dump.records["R"][first])
+        if step_bank["ramp_amp_step"] == 0:
+            self.counts["re-arms with a zero ramp step"] += 1
+        if measured != expected:
+            self.fail(f"first ramp step after the re-arm in clock {edge} (phase {edge % 4}) "
+                      f"reached {measured}, a step from zero gives {expected}")
+        if bank["mode"] == 0:
+            kind, offset, parts, name = "Z", IQ_INTEGRATOR_OFFSET, (0, 1), "I/Q"
+        else:
+            kind, offset, parts, name = "P", AP_INTEGRATOR_OFFSET, (2, 3), "A/P"
+        inputs = [c for c in sorted(self.dump.records[kind]) if edge <= c < end]
+        if not inputs:
+            self.fail(f"no {name} frame after the re-arm in clock {edge}")
+            return
+        for clock in range(edge, inputs[0] + offset + 1):
+            values = self.dump.records["I"].get(clock)
+            if values is None:
+                self.fail(f"no integrator record in clock {clock}")
+                return
+            self.counts["integrator samples after re-arms"] += 1
+            if any(values[k] != HALF for k in parts):
+                self.fail(f"{name} integrators {values} in clock {clock} after the re-arm in clock "
+                          f"{edge}, before the first frame after it could update them")
+        print(f"re-arm in clock {edge} (frame phase {edge % 4}, mode {bank['mode']}): first full "
+              f"ramp step {measured}, {name} integrators zero through clock {inputs[0] + offset}")
 
     # HALF TURN
     def check_half_turn(self):
@@ -338,17 +393,17 @@ class Checker:
             return
         ki = complex(bank["ki_re"], bank["ki_im"]) / 65536
         first = clamped[0]
-        base = self.integrator_iq(first - IQ_LATENCY + 5)
+        base = self.integrator_iq(first - IQ_LATENCY + IQ_INTEGRATOR_OFFSET)
         max_increment = abs(ki) * 2 ** 19
         worst = 0.0
         for c in clamped:
-            value = self.integrator_iq(c - IQ_LATENCY + 5)
+            value = self.integrator_iq(c - IQ_LATENCY + IQ_INTEGRATOR_OFFSET)
             worst = max(worst, abs(value.real) - abs(base.real), abs(value.imag) - abs(base.imag))
         increments = []
         previous = None
         for clock in sorted(self.dump.records["Z"]):
             if start <= clock < end:
-                value = self.integrator_iq(clock + 5)
+                value = self.integrator_iq(clock + IQ_INTEGRATOR_OFFSET)
                 if previous is not None:
                     increments.append(abs(value - previous))
                 previous = value
@@ -404,11 +459,14 @@ class Checker:
                 check()
             except Exception as error:  # a crash in a check is a failure
                 self.fail(f"{check.__name__} crashed: {error!r}")
+        if self.rearm_phases != {0, 1, 2, 3}:
+            self.fail(f"re-arms only in frame phases {sorted(self.rearm_phases)}")
         for key in sorted(self.counts):
             value = self.counts[key]
             print(f"{key}: {value:.3f}" if isinstance(value, float) else f"{key}: {value}")
         minimum = {"ramp steps": 100, "I/Q drives compared": 100, "A/P outputs compared": 100,
-                   "A/P drives compared": 100, "bumpless switches": 3, "re-arms": 1,
+                   "A/P drives compared": 100, "bumpless switches": 3, "re-arms": 6,
+                   "re-arms with a zero ramp step": 4,
                    "tripped integrator samples": 10, "setpoints converted": 100}
         for key, count in minimum.items():
             if self.counts.get(key, 0) < count:

@@ -25,6 +25,25 @@ def default_slot():
     }
 
 
+def rearm_segments():
+    # Re-arms in I/Q mode in every frame phase (slot offset 8 is phase 0), four
+    # with zero ramp steps and one with steps
+    cases = [(8, 0, 0), (9, 0, 0), (10, 0, 0), (11, 0, 0), (11, 3000, 4000)]
+    segments = []
+    for index, (offset, amp_step, phase_step) in enumerate(cases):
+        name = f"phase{offset % 4}_{index}"
+        segments += [
+            (f"trip_{name}", 1, {"trip_set": 2, "ramp_amp_step": amp_step,
+                                 "ramp_phase_step": phase_step}),
+            (f"tripped_{name}", 2, {}),
+            (f"rearm_{name}", 1, {"trip_clear": offset}),
+            (f"after_{name}", 12, {}),
+        ]
+    # A trip of three clocks, shorter than a frame's way through the loop
+    segments += [("short_trip", 1, {"trip_set": 2, "trip_clear": 5}), ("after_short_trip", 12, {})]
+    return segments
+
+
 def scenario():
     # Each segment is (label, number of slots, changes from the previous slot)
     segments = [
@@ -46,6 +65,7 @@ def scenario():
         ("rearm", 1, {"trip_clear": 5}),
         ("after_rearm", 30, {"trip_clear": -1}),
         ("to_iq_again", 20, {"mode": 0}),
+        *rearm_segments(),
         # Open-loop steps for the latency, with the integrators off
         ("latency_iq", 6, {"ki_re": 0, "ki_im": 0, "open_loop": 1, "value_re": 20000,
                            "value_im": -5000}),

@@ -390,11 +390,10 @@ module tb_ub_chan_ctrl;
       if (u_dut.ramp_update) begin
         $fdisplay(dump_fd, "R %0d %0d %0d", clock, u_dut.ramp.amp, u_dut.ramp.phase);
       end
-      if (frame_offset == 0) begin
-        $fdisplay(dump_fd, "I %0d %0d %0d %0d %0d", clock, u_dut.u_ctrl_iq.integrator_q[0],
-                  u_dut.u_ctrl_iq.integrator_q[1], u_dut.u_ctrl_ap.amp_integrator_q,
-                  u_dut.u_ctrl_ap.phase_integrator_q);
-      end
+      // Integrators in every clock, because the two I/Q components update two clocks apart
+      $fdisplay(dump_fd, "I %0d %0d %0d %0d %0d", clock, u_dut.u_ctrl_iq.integrator_q[0],
+                u_dut.u_ctrl_iq.integrator_q[1], u_dut.u_ctrl_ap.amp_integrator_q,
+                u_dut.u_ctrl_ap.phase_integrator_q);
 
       // Upconverter: drive and carrier of clock t reach the DAC at edge t + 4
       for (int k = 4; k > 0; k--) begin
