@@ -100,6 +100,9 @@ $(LINT_SLANG): lint-slang-%: $(LIST_DIR)/%.f
 ELAB := $(addprefix elab-,$(BUILDS))
 .PHONY: $(ELAB) test-build-params
 
+# Every build holds the capture RAM, so elaboration reads it as the SRAM macros.
+$(ELAB) test-build-params: UB_ELAB_SRAM := 1
+
 elab: $(ELAB) test-build-params
 	@echo "elab passed: $(BUILDS)"
 
@@ -154,6 +157,10 @@ SYNTH := $(addprefix synth-,$(BUILDS))
 synth: $(SYNTH)
 
 include $(wildcard syn/units/units.mk)
+
+# The builds, the channel and the capture unit hold the capture RAM.
+SYNTH_SRAM_UNITS := ub_llrf_small ub_channel ub_capture
+$(SYNTH) $(addprefix synth-unit-,$(SYNTH_SRAM_UNITS)): UB_ELAB_SRAM := 1
 
 $(SYNTH): synth-%: $(LIST_DIR)/%.f $(SDC)
 	$(call ub_synth,$(LIST_DIR)/$*.f,$*,$(BUILD)/syn/$*,$(SDC))

@@ -509,6 +509,34 @@ reads a buffer through its capture window. Every window read takes exactly 2
 wait states (``pready_o`` low for the first two clocks of the access phase),
 because a capture write and a window read never use the RAM in the same clock.
 
+- After reset the buffer is writing, the first word goes to address 0 and
+  ``CAPTURE_POINTER`` reads 0 until the first freeze.
+- A frame's word is written in the clock after the source presents it, or one
+  clock later when a window read holds the RAM in that clock.
+- With decimation the first frame after reset or re-arm is written, and then
+  every ``2^CAPTURE_DECIM_LOG2``-th frame. A new ``CAPTURE_DECIM_LOG2`` sets
+  the gap that follows the next written frame.
+- A frame that arrives less than 4 clocks after the previous frame offered to
+  the buffer is skipped. This happens only when the source or the loop mode
+  changes.
+- Source 3 offers no frames, so a count started under it does not advance.
+- A ``CAPTURE_CMD`` trigger or re-arm acts in the clock after its write
+  completes. A trip triggers in the clock that ends with its latch edge, so a
+  buffer re-armed while the channel stays tripped waits for a host trigger or
+  the next trip.
+- The post count is read at the trigger. The writes counted are those in the
+  clocks after the trigger. A count of 0 freezes the buffer at the trigger, and
+  a write in the trigger clock is then the last one.
+- A trigger while counting or frozen is ignored. A re-arm and a trigger in the
+  same clock re-arm the buffer and then start a count.
+- A word still waiting for the RAM when the buffer freezes or is re-armed is
+  dropped, and so is a frame presented in that clock.
+- A re-arm ends a count or a freeze, sends the next word to address 0 and
+  restarts the decimation. The stored words and ``CAPTURE_POINTER`` keep their
+  values until they are overwritten or the next freeze.
+- ``CH_STATUS.capture_frozen`` and ``CH_STATE.capture frozen`` are set at the
+  freeze edge, and the ``CH_STATE`` bit falls at the re-arm edge.
+
 Tuner
 -----
 
@@ -522,6 +550,31 @@ before the first step in a new direction. It does not step towards a limit
 switch that is low, while the channel is tripped, or while the cavity amplitude
 is below ``TUNER_MIN_AMP``. ``TUNER_STEPS`` counts steps, up with
 ``tuner_dir_o`` high and down with it low.
+
+- Windows are consecutive runs of ``2^avg_log2`` forward frames. The first
+  starts with the first frame after reset or after ``TUNER_CTRL.enable``
+  rises, and each window takes ``avg_log2`` at its first frame.
+- The average is the window sum divided by ``2^avg_log2`` and rounded towards
+  minus infinity.
+- The decision made at the end of a window holds until the end of the next.
+  While the average is outside the deadband, steps repeat every interval.
+- The interval is counted in clocks from the rising edge of one pulse to the
+  next, and from a direction change to the first pulse. A width of 0 acts as
+  1, and an interval not above the width acts as the width plus 1. A new
+  ``TUNER_PULSE`` applies from the next pulse start or direction change.
+- The direction changes only when an interval has passed since the last
+  pulse start or direction change.
+- A stop condition blocks new pulses and direction changes, and a pulse
+  already started runs to its full width. A request towards a low limit switch
+  changes neither. The amplitude test uses the latest cavity frame.
+- ``TUNER_STEPS`` is a signed 32-bit count that wraps. It takes each step two
+  clocks after the rising edge of its pulse.
+- ``TUNER_CTRL.enable`` low clears the window and the decision, so no new
+  pulse starts. The direction and ``TUNER_STEPS`` keep their values.
+- After reset ``tuner_dir_o`` is low and counts as the set direction, so a
+  first step downwards does not wait.
+- ``CH_STATE.tuner moving`` is high while a decision to step is not blocked,
+  and while a pulse is high.
 
 Registers
 ---------
@@ -999,6 +1052,13 @@ Where requests meet
      - the freeze wins, the re-arm is ignored
    * - capture write and window read of the same buffer
      - never in the same clock, the read takes its fixed wait states
+   * - capture trigger or trip while the capture counts or is frozen
+     - ignored
+   * - capture re-arm and trigger in the same clock
+     - the buffer is re-armed, then the trigger starts a count, unless a freeze
+       in that clock wins
+   * - tuner stop condition during a step pulse
+     - the pulse runs to its full width, no new pulse starts
    * - ``ROT_START`` landing during a move
      - refused, ``rot_refused`` set, the move continues, the rest of the bank
        lands

@@ -5,26 +5,34 @@ module ub_channel
 #(
     parameter int unsigned CHANNEL = 0
 ) (
-    input  logic               clk_i,
-    input  logic               rst_ni,
-    input  timing_t            timing_i,
-    input  sample_pair_t       cav_adc_i,
-    input  sample_pair_t       fwd_adc_i,
-    input  fe_trim_t           cav_trim_i,
-    input  fe_trim_t           fwd_trim_i,
-    input  chan_bank_t         bank_i,
-    input  logic               commit_i,
-    input  ratio_t             ratio_shadow_i,
-    input  synth_bus_t         synth_bus_i,
-    input  logic               interlock_ni,
-    input  logic               rearm_i,
-    output logic               trip_o,
-    output logic               trip_event_o,
-    output logic               rearm_refused_o,
-    output sample_pair_t       dac_o,
-    output logic         [1:0] overrange_o,      // cavity, forward
-    output logic               refuse_o,
-    output chan_status_t       status_o
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    input  timing_t              timing_i,
+    input  sample_pair_t         cav_adc_i,
+    input  sample_pair_t         fwd_adc_i,
+    input  fe_trim_t             cav_trim_i,
+    input  fe_trim_t             fwd_trim_i,
+    input  chan_bank_t           bank_i,
+    input  logic                 commit_i,
+    input  ratio_t               ratio_shadow_i,
+    input  synth_bus_t           synth_bus_i,
+    input  logic                 interlock_ni,
+    input  logic                 rearm_i,
+    input  logic                 capture_trigger_i,
+    input  logic                 capture_rearm_i,
+    input  capture_read_t        capture_read_i,
+    output logic          [31:0] capture_rdata_o,
+    output logic                 capture_frozen_event_o,
+    input  logic          [ 1:0] tuner_limit_ni,          // synchronized, 0 lower, 1 upper
+    output logic                 tuner_step_o,
+    output logic                 tuner_dir_o,
+    output logic                 trip_o,
+    output logic                 trip_event_o,
+    output logic                 rearm_refused_o,
+    output sample_pair_t         dac_o,
+    output logic          [ 1:0] overrange_o,             // cavity, forward
+    output logic                 refuse_o,
+    output chan_status_t         status_o
 );
 
   `include "ub_assert.svh"
@@ -161,6 +169,7 @@ module ub_channel
   trip_cause_e        first_cause;
   logic        [ 2:0] causes;
   logic        [63:0] trip_time;
+  logic               trip_event;
 
   ub_fault_mgr u_fault (
       .clk_i          (clk_i),
@@ -178,11 +187,12 @@ module ub_channel
       .first_cause_o  (first_cause),
       .causes_o       (causes),
       .trip_time_o    (trip_time),
-      .trip_event_o   (trip_event_o),
+      .trip_event_o   (trip_event),
       .rearm_refused_o(rearm_refused_o)
   );
 
-  assign trip_o = trip;
+  assign trip_o       = trip;
+  assign trip_event_o = trip_event;
 
   // CONTROLLER
   ub_chan_ctrl u_ctrl (
@@ -214,6 +224,53 @@ module ub_channel
       .dac_o        (dac_o)
   );
 
+  // CAPTURE
+  logic                      capture_frozen;
+  logic [CAPTURE_ADDR_W-1:0] capture_pointer;
+
+  ub_capture u_capture (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .source_i      (bank_i.capture_source),
+      .decim_log2_i  (bank_i.capture_decim_log2),
+      .post_count_i  (bank_i.capture_post_count),
+      .cav_iq_i      (cav_iq),
+      .cav_valid_i   (cav_valid),
+      .fwd_iq_i      (fwd_iq),
+      .fwd_valid_i   (fwd_valid),
+      .drive_iq_i    (drive.iq),
+      .drive_valid_i (drive_valid),
+      .trip_event_i  (trip_event),
+      .trigger_i     (capture_trigger_i),
+      .rearm_i       (capture_rearm_i),
+      .read_req_i    (capture_read_i.req),
+      .read_addr_i   (capture_read_i.addr),
+      .read_data_o   (capture_rdata_o),
+      .frozen_o      (capture_frozen),
+      .frozen_event_o(capture_frozen_event_o),
+      .pointer_o     (capture_pointer)
+  );
+
+  // TUNER
+  logic               tuner_moving;
+  logic signed [31:0] tuner_steps;
+
+  ub_tuner u_tuner (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .bank_i     (bank_i),
+      .cav_polar_i(polar),
+      .cav_valid_i(cav_polar_valid),
+      .fwd_phase_i(polar.phase),
+      .fwd_valid_i(fwd_polar_valid),
+      .trip_i     (trip),
+      .limit_ni   (tuner_limit_ni),
+      .step_o     (tuner_step_o),
+      .dir_o      (tuner_dir_o),
+      .moving_o   (tuner_moving),
+      .steps_o    (tuner_steps)
+  );
+
   // READBACK
   polar_t cav_polar_q;
   polar_t fwd_polar_q;
@@ -233,15 +290,19 @@ module ub_channel
   end
 
   always_comb begin
-    status_o             = '0;
-    status_o.cavity      = cav_polar_q;
-    status_o.forward     = fwd_polar_q;
-    status_o.drive       = drive.iq;
-    status_o.tripped     = trip;
-    status_o.established = established;
-    status_o.first_cause = first_cause;
-    status_o.causes      = causes;
-    status_o.trip_time   = trip_time;
+    status_o                 = '0;
+    status_o.cavity          = cav_polar_q;
+    status_o.forward         = fwd_polar_q;
+    status_o.drive           = drive.iq;
+    status_o.tripped         = trip;
+    status_o.established     = established;
+    status_o.first_cause     = first_cause;
+    status_o.causes          = causes;
+    status_o.trip_time       = trip_time;
+    status_o.capture_frozen  = capture_frozen;
+    status_o.capture_pointer = capture_pointer;
+    status_o.tuner_steps     = tuner_steps;
+    status_o.tuner_moving    = tuner_moving;
   end
 
   // ASSERTIONS

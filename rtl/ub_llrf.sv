@@ -48,25 +48,26 @@ module ub_llrf
   );
 
   // REGISTER FILE
-  ctrl_bank_t                            ctrl_active;
-  synth_bank_t                           synth_shadow;
-  logic                                  synth_pending;
-  logic                                  synth_land;
-  chan_bank_t   [NUM_CHANNELS-1:0]       chan_active;
-  chan_bank_t   [NUM_CHANNELS-1:0]       chan_shadow;
-  logic         [NUM_CHANNELS-1:0]       chan_commit;
-  logic         [NUM_CHANNELS-1:0]       chan_load_req;
-  logic         [NUM_CHANNELS-1:0]       chan_land;
-  logic         [NUM_CHANNELS-1:0]       chan_refuse;
-  pll_status_t                           pll_status;
-  pll_events_t                           pll_events;
-  rot_status_t                           rot_status;
-  logic         [  NUM_INPUTS-1:0]       overrange;
-  chan_status_t [NUM_CHANNELS-1:0]       chan_status;
-  chan_events_t [NUM_CHANNELS-1:0]       chan_events;
-  chan_cmd_t    [NUM_CHANNELS-1:0]       chan_cmd;
-  logic         [NUM_CHANNELS-1:0][31:0] capture_rdata;
-  logic                                  hold;
+  ctrl_bank_t                             ctrl_active;
+  synth_bank_t                            synth_shadow;
+  logic                                   synth_pending;
+  logic                                   synth_land;
+  chan_bank_t    [NUM_CHANNELS-1:0]       chan_active;
+  chan_bank_t    [NUM_CHANNELS-1:0]       chan_shadow;
+  logic          [NUM_CHANNELS-1:0]       chan_commit;
+  logic          [NUM_CHANNELS-1:0]       chan_load_req;
+  logic          [NUM_CHANNELS-1:0]       chan_land;
+  logic          [NUM_CHANNELS-1:0]       chan_refuse;
+  pll_status_t                            pll_status;
+  pll_events_t                            pll_events;
+  rot_status_t                            rot_status;
+  logic          [  NUM_INPUTS-1:0]       overrange;
+  chan_status_t  [NUM_CHANNELS-1:0]       chan_status;
+  chan_events_t  [NUM_CHANNELS-1:0]       chan_events;
+  chan_cmd_t     [NUM_CHANNELS-1:0]       chan_cmd;
+  capture_read_t [NUM_CHANNELS-1:0]       capture_read;
+  logic          [NUM_CHANNELS-1:0][31:0] capture_rdata;
+  logic                                   hold;
 
   ub_regfile #(
       .NUM_CHANNELS(NUM_CHANNELS)
@@ -107,7 +108,7 @@ module ub_llrf
       .chan_status_i  (chan_status),
       .chan_events_i  (chan_events),
       .chan_cmd_o     (chan_cmd),
-      .capture_read_o (),
+      .capture_read_o (capture_read),
       .capture_rdata_i(capture_rdata)
   );
 
@@ -229,38 +230,46 @@ module ub_llrf
     logic [1:0] chan_overrange;
     logic       chan_trip_event;
     logic       chan_rearm_refused;
+    logic       chan_capture_frozen;
+    logic [1:0] limit_n;
 
     ub_channel #(
         .CHANNEL(k)
     ) u_channel (
-        .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
-        .timing_i       (timing),
-        .cav_adc_i      (adc_data_i[1+2*k]),
-        .fwd_adc_i      (adc_data_i[2+2*k]),
-        .cav_trim_i     (ctrl_active.fe_trim[1+2*k]),
-        .fwd_trim_i     (ctrl_active.fe_trim[2+2*k]),
-        .bank_i         (chan_active[k]),
-        .commit_i       (chan_commit[k]),
-        .ratio_shadow_i (chan_shadow[k].ratio),
-        .synth_bus_i    (synth_bus),
-        .interlock_ni   (interlock_ni[k]),
-        .rearm_i        (chan_cmd[k].rearm),
-        .trip_o         (trip_o[k]),
-        .trip_event_o   (chan_trip_event),
-        .rearm_refused_o(chan_rearm_refused),
-        .dac_o          (dac_data_o[k]),
-        .overrange_o    (chan_overrange),
-        .refuse_o       (chan_refuse[k]),
-        .status_o       (chan_status[k])
+        .clk_i                 (clk_i),
+        .rst_ni                (rst_ni),
+        .timing_i              (timing),
+        .cav_adc_i             (adc_data_i[1+2*k]),
+        .fwd_adc_i             (adc_data_i[2+2*k]),
+        .cav_trim_i            (ctrl_active.fe_trim[1+2*k]),
+        .fwd_trim_i            (ctrl_active.fe_trim[2+2*k]),
+        .bank_i                (chan_active[k]),
+        .commit_i              (chan_commit[k]),
+        .ratio_shadow_i        (chan_shadow[k].ratio),
+        .synth_bus_i           (synth_bus),
+        .interlock_ni          (interlock_ni[k]),
+        .rearm_i               (chan_cmd[k].rearm),
+        .capture_trigger_i     (chan_cmd[k].capture_trigger),
+        .capture_rearm_i       (chan_cmd[k].capture_rearm),
+        .capture_read_i        (capture_read[k]),
+        .capture_rdata_o       (capture_rdata[k]),
+        .capture_frozen_event_o(chan_capture_frozen),
+        .tuner_limit_ni        (limit_n),
+        .tuner_step_o          (tuner_step_o[k]),
+        .tuner_dir_o           (tuner_dir_o[k]),
+        .trip_o                (trip_o[k]),
+        .trip_event_o          (chan_trip_event),
+        .rearm_refused_o       (chan_rearm_refused),
+        .dac_o                 (dac_data_o[k]),
+        .overrange_o           (chan_overrange),
+        .refuse_o              (chan_refuse[k]),
+        .status_o              (chan_status[k])
     );
 
     assign overrange[1+2*k] = chan_overrange[0];
     assign overrange[2+2*k] = chan_overrange[1];
 
     // LIMIT SWITCHES
-    logic [1:0] limit_n;
-
     ub_sync #(
         .WIDTH      (2),
         .RESET_VALUE(2'b11)
@@ -272,18 +281,12 @@ module ub_llrf
     );
 
     always_comb begin
-      chan_events[k]               = '0;
-      chan_events[k].tuner_limit   = !(&limit_n);
-      chan_events[k].trip          = chan_trip_event;
-      chan_events[k].rearm_refused = chan_rearm_refused;
+      chan_events[k]                = '0;
+      chan_events[k].tuner_limit    = !(&limit_n);
+      chan_events[k].trip           = chan_trip_event;
+      chan_events[k].rearm_refused  = chan_rearm_refused;
+      chan_events[k].capture_frozen = chan_capture_frozen;
     end
-
-    // Capture and the tuner are not built yet.
-    assign capture_rdata[k] = '0;
   end
-
-  // UNBUILT OUTPUTS
-  assign tuner_step_o = '0;
-  assign tuner_dir_o  = '0;
 
 endmodule

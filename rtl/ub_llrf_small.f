@@ -5,6 +5,7 @@ ub_synth_pkg.sv
 ub_rx_pkg.sv
 ub_cordic_atan_pkg.sv
 ub_sincos_table_pkg.sv
+ub_capture.sv
 ub_chan_ctrl.sv
 ub_channel.sv
 ub_cic_decim.sv
@@ -22,6 +23,7 @@ ub_phase_rotator.sv
 ub_pll_filter.sv
 ub_pll_mult.sv
 ub_polar_to_iq.sv
+ub_ram_sp.sv
 ub_ratio_nco.sv
 ub_rational_synth.sv
 ub_ref_pll.sv
@@ -35,6 +37,7 @@ ub_setpoint_ramp.sv
 ub_sincos.sv
 ub_sync.sv
 ub_timer.sv
+ub_tuner.sv
 ub_upconv.sv
 ub_llrf.sv
 ub_llrf_small.sv

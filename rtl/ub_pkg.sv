@@ -101,6 +101,12 @@ package ub_pkg;
     CAPTURE_DRIVE   = 2'd2
   } capture_source_e;
 
+  typedef enum logic [1:0] {
+    CAPTURE_RUN    = 2'd0,  // writing, waiting for a trigger
+    CAPTURE_COUNT  = 2'd1,  // writing the words after a trigger
+    CAPTURE_FROZEN = 2'd2
+  } capture_state_e;
+
   // FRAME AND SLOT TIMER
   typedef struct packed {
     logic [63:0] timestamp;    // clocks since reset release

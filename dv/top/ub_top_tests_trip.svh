@@ -168,6 +168,20 @@
     end
     apb.write_ok(global_addr(REG_COMMIT), banks);
     wait_commit_landed(banks, 40);
+
+    // A trip also freezes the capture. Freezing every buffer by a host trigger first
+    // keeps the capture event out of CH_STATUS in the trip checks below, and the
+    // capture tests cover the freeze on a trip.
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      apb.write_ok(chan_addr(ch, REG_CAPTURE_CMD), 32'h1 << CAPTURE_CMD_TRIGGER);
+    end
+    wait_clocks(8);
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      expect_read(chan_addr(ch, REG_CH_STATUS), 32'h1 << CH_STATUS_CAPTURE_FROZEN,
+                  $sformatf("channel %0d capture frozen by the host", ch));
+      apb.write_ok(chan_addr(ch, REG_CH_STATUS), 32'h1 << CH_STATUS_CAPTURE_FROZEN);
+    end
+
     plant_on = 1'b1;
     for (int ch = 0; ch < count; ch++) begin
       write_loop_gains(ch);

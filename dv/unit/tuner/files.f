@@ -1,0 +1,4 @@
++incdir+../../../rtl/include
+../../../rtl/ub_pkg.sv
+../../../rtl/ub_tuner.sv
+tb_ub_tuner.sv

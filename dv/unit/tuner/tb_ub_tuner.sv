@@ -1,0 +1,377 @@
+// Tuner steps against the phase error, deadband, pulse timing and stop conditions
+module tb_ub_tuner;
+  import ub_pkg::*;
+
+  localparam int unsigned WATCHDOG_CLOCKS = 2000000;
+
+  logic                      clk = 1'b0;
+  logic                      rst_n = 1'b0;
+  chan_bank_t                bank;
+  polar_t                    cav_polar;
+  logic                      cav_valid;
+  logic        [PHASE_W-1:0] fwd_phase;
+  logic                      fwd_valid;
+  logic                      trip;
+  logic        [        1:0] limit_n;
+  logic                      step;
+  logic                      dir;
+  logic                      moving;
+  logic signed [       31:0] steps;
+
+  always #5 clk = ~clk;
+
+  ub_tuner u_dut (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .bank_i     (bank),
+      .cav_polar_i(cav_polar),
+      .cav_valid_i(cav_valid),
+      .fwd_phase_i(fwd_phase),
+      .fwd_valid_i(fwd_valid),
+      .trip_i     (trip),
+      .limit_ni   (limit_n),
+      .step_o     (step),
+      .dir_o      (dir),
+      .moving_o   (moving),
+      .steps_o    (steps)
+  );
+
+  int unsigned clocks = 0;
+  int unsigned errors = 0;
+  int unsigned scenarios = 0;
+
+  always @(posedge clk) begin
+    clocks <= clocks + 1;
+    if (clocks > WATCHDOG_CLOCKS) begin
+      $fatal(1, "watchdog: no end after %0d clocks", WATCHDOG_CLOCKS);
+    end
+  end
+
+  task automatic check(input logic ok, input string what);
+    if (!ok) begin
+      errors++;
+      if (errors < 20) begin
+        $error("%s", what);
+      end
+    end
+  endtask
+
+  // DETECTOR FRAMES
+  // The cavity frame comes at phase 1 and the forward frame of the same frame at phase 2.
+  logic        [PHASE_W-1:0] cav_phase_next;
+  logic        [PHASE_W-1:0] fwd_phase_next;
+  logic        [  AMP_W-1:0] cav_amp_next;
+  int unsigned               phase;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      phase = 0;
+      cav_valid <= 1'b0;
+      fwd_valid <= 1'b0;
+    end else begin
+      cav_valid <= phase == 1;
+      fwd_valid <= phase == 2;
+      if (phase == 1) begin
+        cav_polar.phase <= cav_phase_next;
+        cav_polar.amp   <= cav_amp_next;
+      end else begin
+        cav_polar <= polar_t'($urandom());
+      end
+      fwd_phase <= (phase == 2) ? fwd_phase_next : PHASE_W'($urandom());
+      phase = (phase + 1) % FRAME_CLOCKS;
+    end
+  end
+
+  // PULSE MONITOR
+  // Every pulse must have the set width, keep its direction, start a full
+  // interval after the previous pulse or direction change, and move the count.
+  int unsigned        pulses = 0;
+  int unsigned        pulses_up = 0;
+  int unsigned        pulses_down = 0;
+  int unsigned        width_run = 0;
+  int unsigned        pulse_width = 0;  // width in force when the pulse rose
+  longint             last_rise = -1;
+  longint             last_turn = -1;
+  int unsigned        last_period = 0;  // interval in force at the last pulse or turn
+  logic               step_q = 1'b0;
+  logic               dir_q = 1'b0;
+  logic signed [31:0] expected_steps = 0;
+  // TUNER_STEPS follows the rising edge by two clocks
+  logic signed [31:0] counted_steps = 0;
+  logic signed [31:0] counting_steps = 0;
+
+  function automatic int unsigned eff_width();
+    return (bank.tuner_pulse_width == 0) ? 1 : bank.tuner_pulse_width;
+  endfunction
+
+  function automatic int unsigned eff_period();
+    return (bank.tuner_interval > eff_width()) ? bank.tuner_interval : eff_width() + 1;
+  endfunction
+
+  always @(negedge rst_n) begin
+    step_q         = 1'b0;
+    dir_q          = 1'b0;
+    last_rise      = -1;
+    last_turn      = -1;
+    width_run      = 0;
+    expected_steps = 0;
+    counted_steps  = 0;
+    counting_steps = 0;
+  end
+
+  always @(posedge clk) begin
+    #1;
+    if (!rst_n) begin
+      step_q         = 1'b0;
+      dir_q          = 1'b0;
+      last_rise      = -1;
+      last_turn      = -1;
+      width_run      = 0;
+      expected_steps = 0;
+      counted_steps  = 0;
+      counting_steps = 0;
+      check(!step && !dir && steps == 0, "outputs during reset");
+    end else begin
+      if (dir != dir_q) begin
+        check(!step, "direction changed during a pulse");
+        if (last_rise >= 0) begin
+          check(clocks - last_rise >= last_period, $sformatf(
+                "direction changed %0d clocks after a pulse, interval %0d",
+                clocks - last_rise,
+                last_period
+                ));
+        end
+        if (last_turn >= 0) begin
+          check(clocks - last_turn >= last_period, $sformatf(
+                "direction changed %0d clocks after the last change, interval %0d",
+                clocks - last_turn,
+                last_period
+                ));
+        end
+        last_turn   = clocks;
+        last_period = eff_period();
+      end
+      if (step && !step_q) begin
+        pulses++;
+        if (dir) begin
+          pulses_up++;
+          expected_steps++;
+        end else begin
+          pulses_down++;
+          expected_steps--;
+        end
+        if (last_rise >= 0) begin
+          check(clocks - last_rise >= last_period, $sformatf(
+                "pulses %0d clocks apart, interval %0d", clocks - last_rise, last_period));
+        end
+        if (last_turn >= 0) begin
+          check(clocks - last_turn >= last_period, $sformatf(
+                "pulse %0d clocks after a direction change, interval %0d",
+                clocks - last_turn,
+                last_period
+                ));
+        end
+        last_rise   = clocks;
+        last_period = eff_period();
+        pulse_width = eff_width();
+        width_run   = 0;
+      end
+      if (step) begin
+        width_run++;
+      end
+      if (!step && step_q) begin
+        check(width_run == pulse_width, $sformatf(
+              "pulse width %0d, expected %0d", width_run, pulse_width));
+      end
+      check(steps == counted_steps, $sformatf("TUNER_STEPS %0d, expected %0d", steps, counted_steps
+            ));
+      counted_steps = counting_steps;
+      counting_steps = expected_steps;
+      step_q = step;
+      dir_q = dir;
+    end
+  end
+
+  // SCENARIOS
+  task automatic frames(input int unsigned n);
+    repeat (n * FRAME_CLOCKS) @(negedge clk);
+  endtask
+
+  // Set the frame error e through the phases, with the setpoint applied too.
+  task automatic set_error(input int signed error);
+    logic [PHASE_W-1:0] base;
+    base           = PHASE_W'($urandom());
+    fwd_phase_next = base;
+    cav_phase_next = base + bank.tuner_setpoint + PHASE_W'(error);
+  endtask
+
+  task automatic expect_pulses(input int unsigned earlier, input int unsigned low,
+                               input int unsigned high, input string what);
+    scenarios++;
+    check(pulses - earlier >= low && pulses - earlier <= high, $sformatf(
+          "%s: %0d pulses, expected %0d to %0d", what, pulses - earlier, low, high));
+  endtask
+
+  initial begin
+    int unsigned earlier;
+    int unsigned count;
+    logic        dir_seen;
+
+    bank                   = '0;
+    bank.tuner_enable      = 1'b1;
+    bank.tuner_avg_log2    = 4'd2;
+    bank.tuner_setpoint    = PHASE_W'(18'h2_0000);
+    bank.tuner_deadband    = PHASE_W'(100);
+    bank.tuner_pulse_width = 16'd3;
+    bank.tuner_interval    = 16'd20;
+    bank.tuner_min_amp     = AMP_W'(1000);
+    cav_amp_next           = AMP_W'(5000);
+    trip                   = 1'b0;
+    limit_n                = 2'b11;
+    cav_polar              = '0;
+    fwd_phase              = '0;
+    set_error(0);
+
+    #23 rst_n = 1'b1;
+
+    // Inside the deadband nothing moves.
+    earlier = pulses;
+    set_error(100);
+    frames(200);
+    expect_pulses(earlier, 0, 0, "error at the deadband");
+    check(!moving, "moving inside the deadband");
+
+    // Outside it the tuner turns up, waits an interval and steps every interval.
+    earlier = pulses;
+    set_error(101);
+    frames(200);
+    expect_pulses(earlier, 36, 40, "error above the deadband");
+    check(dir && pulses_down == 0, "stepping up expected");
+
+    // The error wraps, so a phase difference just past half a turn is negative.
+    earlier = pulses;
+    set_error(-20000);
+    frames(200);
+    check(!dir, "negative error did not turn down");
+    expect_pulses(earlier, 34, 40, "wrapped negative error");
+
+    // A reversal waits out the interval of the last pulse.
+    bank.tuner_interval = 16'd300;
+    set_error(5000);
+    frames(150);
+    set_error(-5000);
+    frames(150);
+    check(!dir, "reversal under a long interval did not turn down");
+    bank.tuner_interval = 16'd20;
+
+    // Averaging: -1 and 0 alternate, whose floor average is -1.
+    bank.tuner_deadband = '0;
+    bank.tuner_avg_log2 = 4'd1;
+    earlier = pulses;
+    for (int n = 0; n < 100; n++) begin
+      set_error((n % 2 == 0) ? -1 : 0);
+      frames(1);
+    end
+    check(!dir, "floor average of -1 and 0 did not step down");
+    expect_pulses(earlier, 10, 25, "floor average");
+
+    // +3 and -3 cancel over a window of two, so nothing moves once settled.
+    for (int n = 0; n < 4; n++) begin
+      set_error(3);
+      frames(1);
+      set_error(-3);
+      frames(1);
+    end
+    earlier = pulses;
+    for (int n = 0; n < 100; n++) begin
+      set_error((n % 2 == 0) ? 3 : -3);
+      frames(1);
+    end
+    expect_pulses(earlier, 0, 1, "cancelling window");
+
+    // Stop conditions: the upper limit switch, a trip and a low amplitude.
+    bank.tuner_deadband = PHASE_W'(100);
+    set_error(5000);
+    frames(40);
+    check(dir, "not turned up for the limit case");
+    limit_n[1] = 1'b0;
+    frames(2);
+    earlier = pulses;
+    frames(100);
+    expect_pulses(earlier, 0, 0, "towards the low upper limit");
+    check(!moving, "moving into the limit");
+    limit_n[1] = 1'b1;
+    limit_n[0] = 1'b0;
+    earlier = pulses;
+    frames(50);
+    expect_pulses(earlier, 5, 10, "away from the low lower limit");
+    limit_n[0] = 1'b1;
+
+    trip = 1'b1;
+    frames(2);
+    earlier = pulses;
+    frames(100);
+    expect_pulses(earlier, 0, 0, "while tripped");
+    trip = 1'b0;
+
+    cav_amp_next = AMP_W'(999);
+    frames(3);
+    earlier = pulses;
+    frames(100);
+    expect_pulses(earlier, 0, 0, "amplitude below the minimum");
+    cav_amp_next = AMP_W'(1000);
+    earlier = pulses;
+    frames(100);
+    expect_pulses(earlier, 15, 20, "amplitude at the minimum");
+
+    // A pulse that has started runs to its full width when a trip comes.
+    bank.tuner_pulse_width = 16'd30;
+    bank.tuner_interval    = 16'd40;
+    @(posedge step);
+    @(negedge clk);
+    trip = 1'b1;
+    frames(40);
+    trip = 1'b0;
+
+    // Enable low stops new pulses and keeps the direction and the count.
+    bank.tuner_enable = 1'b0;
+    frames(10);
+    count    = steps;
+    dir_seen = dir;
+    earlier   = pulses;
+    frames(100);
+    expect_pulses(earlier, 0, 0, "disabled");
+    check(steps == count && dir == dir_seen, "disable changed the direction or the count");
+    bank.tuner_enable = 1'b1;
+
+    // Width 0 acts as 1, and an interval below the width stretches to width + 1.
+    bank.tuner_pulse_width = 16'd0;
+    bank.tuner_interval    = 16'd0;
+    earlier = pulses;
+    frames(50);
+    expect_pulses(earlier, 80, 100, "width 0 and interval 0");
+    bank.tuner_pulse_width = 16'd7;
+    bank.tuner_interval    = 16'd3;
+    frames(50);
+
+    // Reset in mid-pulse clears everything, and the first clock after it is quiet.
+    @(posedge step);
+    #2 rst_n = 1'b0;
+    #8 rst_n = 1'b1;
+    @(negedge clk);
+    check(!step && !dir && steps == 0 && !moving, "state after reset");
+    earlier = pulses;
+    set_error(-5000);
+    frames(60);
+    expect_pulses(earlier, 27, 30, "down after reset, no wait for the first step");
+
+    $display("pulses %0d (%0d up, %0d down)", pulses, pulses_up, pulses_down);
+    $display("scenarios %0d", scenarios);
+    if (errors != 0) begin
+      $fatal(1, "tuner check failed with %0d errors", errors);
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

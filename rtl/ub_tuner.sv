@@ -1,0 +1,307 @@
+// Cavity tuner controller of one channel, stepping the motor from the averaged phase error
+module ub_tuner
+  import ub_pkg::*;
+(
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  chan_bank_t                bank_i,
+    input  polar_t                    cav_polar_i,
+    input  logic                      cav_valid_i,
+    input  logic        [PHASE_W-1:0] fwd_phase_i,
+    input  logic                      fwd_valid_i,
+    input  logic                      trip_i,
+    input  logic        [        1:0] limit_ni,     // synchronized, 0 lower, 1 upper
+    output logic                      step_o,
+    output logic                      dir_o,
+    output logic                      moving_o,
+    output logic signed [       31:0] steps_o
+);
+
+  `include "ub_assert.svh"
+
+  localparam int unsigned LOG2_W = 4;
+  localparam int unsigned MAX_LOG2 = 2 ** LOG2_W - 1;
+  localparam int unsigned SUM_W = PHASE_W + MAX_LOG2;
+  localparam int unsigned PULSE_W = 16;
+  localparam int unsigned PERIOD_W = PULSE_W + 1;
+  localparam int unsigned COUNT_LOW_W = 16;
+  localparam int unsigned COUNT_HIGH_W = 32 - COUNT_LOW_W;
+  localparam int unsigned LOWER = 0;
+  localparam int unsigned UPPER = 1;
+
+  typedef logic signed [PHASE_W-1:0] error_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic [MAX_LOG2-1:0] frame_index_t;
+  typedef logic [PERIOD_W-1:0] period_t;
+
+  logic enable;
+
+  assign enable = bank_i.tuner_enable;
+
+  // PHASE ERROR
+  // The forward detector output follows the cavity one of the same frame by a clock.
+  logic   [PHASE_W-1:0] cav_phase_q;
+  logic   [  AMP_W-1:0] cav_amp_q;
+  error_t               error_q;
+  logic                 error_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cav_phase_q <= '0;
+      cav_amp_q   <= '0;
+    end else if (cav_valid_i) begin
+      cav_phase_q <= cav_polar_i.phase;
+      cav_amp_q   <= cav_polar_i.amp;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_q       <= '0;
+      error_valid_q <= 1'b0;
+    end else begin
+      error_valid_q <= fwd_valid_i;
+      if (fwd_valid_i) begin
+        error_q <= error_t'(cav_phase_q - fwd_phase_i - bank_i.tuner_setpoint);
+      end
+    end
+  end
+
+  // AVERAGING WINDOW
+  // A window takes its length from the active bank at its first frame. The
+  // sum is split into a low part, added in the clock after the error, and a
+  // high part, added in the clock after that, so neither carry chain spans
+  // the whole sum. Frames are four clocks apart, so the halves never overlap.
+  localparam int unsigned LOW_W = PHASE_W - 1;
+  localparam int unsigned HIGH_W = SUM_W - LOW_W;
+
+  typedef logic [LOW_W-1:0] low_t;
+  typedef logic [HIGH_W-1:0] high_t;
+
+  frame_index_t              frame_index_q;
+  logic         [LOG2_W-1:0] window_log2_q;
+  logic         [LOG2_W-1:0] frame_log2;
+  logic                      first_frame;
+  logic                      window_last;
+  logic         [   LOW_W:0] low_next;
+  low_t                      low_q;
+  logic                      carry_q;
+  logic                      negative_q;
+  logic                      high_valid_q;
+  logic                      high_first_q;
+  logic                      high_last_q;
+  logic         [LOG2_W-1:0] high_shift_q;
+  high_t                     high_next;
+  high_t                     high_q;
+  sum_t                      window_sum_q;
+  logic         [LOG2_W-1:0] window_shift_q;
+  logic                      window_done_q;
+
+  assign first_frame = frame_index_q == '0;
+  assign frame_log2  = first_frame ? bank_i.tuner_avg_log2 : window_log2_q;
+  assign window_last = frame_index_q == frame_index_t'((1 << frame_log2) - 1);
+  assign low_next    = {1'b0, first_frame ? low_t'(0) : low_q} + {1'b0, error_q[LOW_W-1:0]};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_index_q <= '0;
+      window_log2_q <= '0;
+      low_q         <= '0;
+      carry_q       <= 1'b0;
+      negative_q    <= 1'b0;
+      high_valid_q  <= 1'b0;
+      high_first_q  <= 1'b0;
+      high_last_q   <= 1'b0;
+      high_shift_q  <= '0;
+    end else begin
+      high_valid_q <= 1'b0;
+      if (!enable) begin
+        frame_index_q <= '0;
+      end else if (error_valid_q) begin
+        window_log2_q <= frame_log2;
+        low_q         <= low_next[LOW_W-1:0];
+        carry_q       <= low_next[LOW_W];
+        negative_q    <= error_q[PHASE_W-1];
+        high_valid_q  <= 1'b1;
+        high_first_q  <= first_frame;
+        high_last_q   <= window_last;
+        high_shift_q  <= frame_log2;
+        frame_index_q <= window_last ? '0 : frame_index_q + frame_index_t'(1);
+      end
+    end
+  end
+
+  // The high part adds the sign extension of the error and the low carry.
+  assign high_next = (high_first_q ? high_t'(0) : high_q) + {HIGH_W{negative_q}} + high_t'(carry_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      high_q         <= '0;
+      window_sum_q   <= '0;
+      window_shift_q <= '0;
+      window_done_q  <= 1'b0;
+    end else begin
+      window_done_q <= 1'b0;
+      if (high_valid_q) begin
+        high_q <= high_next;
+        if (high_last_q) begin
+          window_sum_q   <= {high_next, low_q};
+          window_shift_q <= high_shift_q;
+          window_done_q  <= enable;
+        end
+      end
+    end
+  end
+
+  // DEADBAND
+  // The average is floor(sum / 2^avg_log2), which always fits the error width.
+  error_t               average_q;
+  logic                 average_valid_q;
+  logic   [PHASE_W-1:0] average_magnitude;
+  logic                 request_q;
+  logic                 request_up_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      average_q       <= '0;
+      average_valid_q <= 1'b0;
+    end else begin
+      average_valid_q <= window_done_q && enable;
+      if (window_done_q) begin
+        average_q <= error_t'(window_sum_q >>> window_shift_q);
+      end
+    end
+  end
+
+  assign average_magnitude = average_q[PHASE_W-1] ? PHASE_W'(-average_q) : PHASE_W'(average_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      request_q    <= 1'b0;
+      request_up_q <= 1'b0;
+    end else if (!enable) begin
+      request_q <= 1'b0;
+    end else if (average_valid_q) begin
+      request_q    <= average_magnitude > bank_i.tuner_deadband;
+      request_up_q <= !average_q[PHASE_W-1];
+    end
+  end
+
+  // STOP CONDITIONS
+  logic amp_ok_q;
+  logic limit_ahead;
+  logic go;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      amp_ok_q <= 1'b0;
+    end else begin
+      amp_ok_q <= cav_amp_q >= bank_i.tuner_min_amp;
+    end
+  end
+
+  assign limit_ahead = request_up_q ? !limit_ni[UPPER] : !limit_ni[LOWER];
+  assign go = request_q && enable && !trip_i && !limit_ahead && amp_ok_q;
+
+  // STEP PULSES
+  // Pulses run to their full width once started. The interval is counted
+  // from one pulse start to the next, and from a direction change to the
+  // first pulse, and is stretched to keep at least one low clock between pulses.
+  logic        [     PULSE_W-1:0] width;
+  period_t                        period;
+  period_t                        wait_q;
+  logic        [     PULSE_W-1:0] pulse_left_q;
+  logic                           ready;
+  logic                           turn;
+  logic                           fire;
+  logic                           step_q;
+  logic                           dir_q;
+  logic signed [            31:0] steps_q;
+  logic                           fired_q;
+  logic        [   COUNT_LOW_W:0] count_low_next;
+  logic        [ COUNT_LOW_W-1:0] count_low_q;
+  logic                           count_carry_q;
+  logic                           count_up_q;
+  logic                           counted_q;
+  logic        [COUNT_HIGH_W-1:0] count_high_next;
+
+  assign width = (bank_i.tuner_pulse_width == '0) ? PULSE_W'(1) : bank_i.tuner_pulse_width;
+  assign period = (PERIOD_W'(bank_i.tuner_interval) > PERIOD_W'(width))
+                ? PERIOD_W'(bank_i.tuner_interval) : PERIOD_W'(width) + PERIOD_W'(1);
+  // A step down adds all ones to the low half, so there a carry means no borrow.
+  localparam logic [COUNT_LOW_W:0] COUNT_UP = (COUNT_LOW_W + 1)'(1);
+  localparam logic [COUNT_LOW_W:0] COUNT_DOWN = {1'b0, {COUNT_LOW_W{1'b1}}};
+
+  assign count_high_next = steps_q[31:COUNT_LOW_W]
+      + (count_up_q ? COUNT_HIGH_W'(count_carry_q) : (count_carry_q ? '0 : '1));
+  assign ready = wait_q == '0;
+  assign turn = go && ready && (request_up_q != dir_q);
+  assign fire = go && ready && (request_up_q == dir_q);
+  assign count_low_next = {1'b0, steps_q[COUNT_LOW_W-1:0]} + (dir_q ? COUNT_UP : COUNT_DOWN);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q        <= '0;
+      pulse_left_q  <= '0;
+      step_q        <= 1'b0;
+      dir_q         <= 1'b0;
+      steps_q       <= '0;
+      fired_q       <= 1'b0;
+      count_low_q   <= '0;
+      count_carry_q <= 1'b0;
+      count_up_q    <= 1'b0;
+      counted_q     <= 1'b0;
+    end else begin
+      // The count moves in two halves, two clocks after the pulse starts. The
+      // next pulse starts two clocks after this one at the earliest.
+      fired_q   <= fire;
+      counted_q <= fired_q;
+      if (fired_q) begin
+        count_low_q   <= count_low_next[COUNT_LOW_W-1:0];
+        count_carry_q <= count_low_next[COUNT_LOW_W];
+        count_up_q    <= dir_q;
+      end
+      if (counted_q) begin
+        steps_q <= {count_high_next, count_low_q};
+      end
+
+      if (turn || fire) begin
+        wait_q <= period - PERIOD_W'(1);
+      end else if (!ready) begin
+        wait_q <= wait_q - PERIOD_W'(1);
+      end
+
+      if (turn) begin
+        dir_q <= request_up_q;
+      end
+
+      if (fire) begin
+        step_q       <= 1'b1;
+        pulse_left_q <= width - PULSE_W'(1);
+      end else if (pulse_left_q != '0) begin
+        pulse_left_q <= pulse_left_q - PULSE_W'(1);
+      end else begin
+        step_q <= 1'b0;
+      end
+    end
+  end
+
+  assign step_o   = step_q;
+  assign dir_o    = dir_q;
+  assign moving_o = go || step_q;
+  assign steps_o  = steps_q;
+
+  // ASSERTIONS
+  `UB_ASSERT_KNOWN(a_step_known, {step_q, dir_q})
+  `UB_ASSERT(a_dir_steady_in_pulse, step_q |-> $stable(dir_q))
+  `UB_ASSERT(a_no_pulse_while_waiting, fire |-> !step_q)
+  `UB_ASSERT(a_turn_between_pulses, turn |-> !step_q)
+  `UB_ASSERT(a_no_step_towards_limit, fire |-> (dir_q ? limit_ni[UPPER] : limit_ni[LOWER]))
+  `UB_ASSERT(a_no_step_when_tripped, fire |-> !trip_i)
+  `UB_ASSERT(a_count_follows_pulse, counted_q |=> steps_q != $past(steps_q))
+  `UB_ASSERT(a_count_halves_apart, fired_q |-> !counted_q)
+  `UB_COVER(c_turn, turn)
+  `UB_COVER(c_step_up, fire && dir_q)
+  `UB_COVER(c_step_down, fire && !dir_q)
+
+endmodule
