@@ -362,9 +362,10 @@ Lock
 ~~~~
 
 ``PLL_STATE.locked`` is set after 256 consecutive frames with ``I > 0`` and
-``|D| <= PLL_LOCK_THRESHOLD`` while the PLL is enabled and not in hold, and
-clears in the first frame that breaks the condition. In hold and while the
-PLL is disabled it is clear. Its falling edge sets ``STATUS.pll_unlock``.
+``|D| <= PLL_LOCK_THRESHOLD`` while the PLL is enabled and the reference
+present, and clears in the first frame that breaks the condition. While the
+reference is absent (in hold included) and while the PLL is disabled it is
+clear. Its falling edge sets ``STATUS.pll_unlock``.
 
 Monitor and track-and-hold
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -374,9 +375,35 @@ The monitor compares the reference power ``(I^2 + Q^2) / 2^4`` (readable as
 the power falls below ``MON_LOW``. Return needs ``MON_DEBOUNCE`` consecutive
 frames above ``MON_HIGH``. Hold acts only while the PLL is enabled.
 
-- Hold entry is one update at the first slot boundary after loss. ``P``, ``B``
-  and every channel switch to a saved set of frequency word, integrator and
-  per-channel steps.
+- The monitor decides on each frame's power in the clock in which
+  ``REF_POWER`` first shows it. ``PLL_STATE.ref_present``, ``PLL_STATE.hold``,
+  ``DROPOUT_COUNT`` and the ``STATUS.ref_loss`` or ``STATUS.ref_return`` bit
+  change at the edge that ends that clock.
+- Both comparisons are strict. A power equal to ``MON_LOW`` is no loss, and a
+  power equal to ``MON_HIGH`` does not count towards return and restarts the
+  count.
+- Frames count towards return only while the reference is absent, and any
+  frame not above ``MON_HIGH`` restarts the count. A ``MON_DEBOUNCE`` of 0 acts
+  as 1.
+- After reset the reference is absent and no loss is counted for it. Its first
+  arrival sets ``PLL_STATE.ref_present`` without ``STATUS.ref_return``, which
+  only a return after a declared loss sets.
+- ``DROPOUT_COUNT`` counts the losses declared since reset and stops at
+  2^32 - 1.
+- The monitor runs whatever the PLL state. ``PLL_STATE.hold`` is high while the
+  reference is absent and ``CTRL.pll_enable`` is set, once the reference has
+  been present in a clock with the PLL enabled since it was last enabled.
+  Clearing ``CTRL.pll_enable`` drops hold.
+- Before that, an absent reference only freezes ``Ipll`` and ``corr``, and
+  commits land as usual. So a PLL enabled in the same commit as the first word
+  runs on that word until the reference shows, and a reference that has never
+  been tracked is never held.
+- The thresholds come from the active control bank, so a commit during an
+  absence applies from the first frame decided after it lands.
+- Hold entry is one update at the first slot boundary whose last clock sees
+  hold, the entry boundary. ``P``, ``B`` and every channel switch to a saved
+  set of frequency word, integrator and per-channel steps, and the PLL
+  correction is set to the restored integrator.
 - A set is saved at every slot boundary at which the PLL is enabled, not in
   hold, and ``|D|`` has stayed within ``PLL_LOCK_THRESHOLD`` for the last
   ``HOLD_QUALIFY`` frames (a value of 0 qualifies every boundary). The newest
@@ -393,11 +420,19 @@ frames above ``MON_HIGH``. Hold acts only while the PLL is enabled.
   landing one included, are kept. A load whose channels are all refused
   discards nothing. Discarded sets no longer count as saved since the PLL
   became qualified.
+- Hold ends at the return boundary, the first slot boundary whose last clock
+  sees hold low. The return boundary changes no word, step or ratio, and the
+  synthesizer plans again from the slot after it, so a deferred commit lands
+  one slot after the return boundary at the earliest.
 - A set is saved at the return boundary when the PLL is qualified there. A loss
   and a return within one slot are not a new hold entry.
 - From entry until return the integrator, the frequency word, every step, the
   rotator and all ratio state are frozen. Synthesizer-bank commits and
   ratio-changing channel commits stay pending.
+- A reference frame updates the loop filter only if hold stayed low from the
+  clock the frame reaches the PLL to its update 7 clocks later. A frame in
+  flight when hold rises or falls changes neither the integrator nor the
+  correction.
 - On return the loop restarts from the held integrator and acquires the
   reference the shorter way round, so every channel keeps its alignment.
 
@@ -1068,6 +1103,20 @@ Where requests meet
    * - ratio-changing channel commit or synthesizer commit during hold with the
        PLL enabled
      - pending until the boundary where the synthesizer applies it after return
+   * - hold entry during a rotator move
+     - the move pauses. The entry boundary, the return boundary and every
+       boundary between them apply no step and do not count towards
+       ``ROT_INTERVAL``, and the count goes on from where it stopped
+   * - hold entry during the preparation of a ratio load or a move start
+     - the preparation is abandoned at the entry boundary and nothing of it
+       applies. The commit stays pending and a new preparation begins in the
+       slot after the return boundary
+   * - hold entry on the boundary where a synthesizer commit, a ratio load or a
+       move start would land
+     - hold wins. Nothing of it lands at the entry boundary and the commit stays
+       pending. A synthesizer commit lands one slot after the return boundary,
+       a ratio load or move start after a new preparation. Control bank and
+       same-ratio channel commits due at that boundary land
    * - the same commits after a PLL disable
      - applied at the synthesizer's next load boundary, hold no longer acts
    * - control bank commit during hold
@@ -1130,16 +1179,17 @@ Bank handshake
        active one
    * - ``synth_land``, ``chan_land[k]``
      - synthesizer
-     - high in the last clock of a slot, the pending bank applies at the edge
-       that ends it
+     - high in the last clock of a slot, the pending bank is accepted and
+       applies at the edge that ends it. ``chan_land[k]`` is never high for a
+       refused load
    * - ``chan_refuse[k]``
      - synthesizer
      - high in the last clock of a slot, the pending load of channel k is
-       refused
+       refused and its pending bit clears at the edge that ends it
    * - ``hold``
-     - PLL
-     - hold asserted, the synthesizer raises no land strobe while hold and
-       ``pll_enable`` are both high
+     - monitor
+     - reference absent with ``pll_enable`` high, the synthesizer raises no
+       land or refusal strobe at a boundary whose last clock sees it
 
 The register file copies the control bank and every pending channel bank
 without a ratio change at the end of each slot by itself. It copies the

@@ -68,6 +68,7 @@ module ub_llrf
   capture_read_t [NUM_CHANNELS-1:0]       capture_read;
   logic          [NUM_CHANNELS-1:0][31:0] capture_rdata;
   logic                                   hold;
+  logic          [            31:0]       dropout_count;
 
   ub_regfile #(
       .NUM_CHANNELS(NUM_CHANNELS)
@@ -97,13 +98,13 @@ module ub_llrf
       .chan_shadow_o  (chan_shadow),
       .chan_commit_o  (chan_commit),
       .chan_load_req_o(chan_load_req),
-      .chan_land_i    (chan_land & ~chan_refuse),  // the synthesizer raises land on a refused load too
+      .chan_land_i    (chan_land),
       .chan_refuse_i  (chan_refuse),
       .hold_i         (hold),
       .pll_status_i   (pll_status),
       .pll_events_i   (pll_events),
       .rot_status_i   (rot_status),
-      .dropout_count_i(32'd0),
+      .dropout_count_i(dropout_count),
       .overrange_i    (overrange),
       .chan_status_i  (chan_status),
       .chan_events_i  (chan_events),
@@ -154,8 +155,11 @@ module ub_llrf
   logic        [HISTORY_W-1:0] restore_index;
   logic                        restore_valid;
 
-  // The reference monitor is not built yet, so hold is never asserted.
-  assign hold = 1'b0;
+  logic                        ref_power_valid;
+  logic                        ref_absent;
+  logic                        ref_present;
+  logic                        ref_loss;
+  logic                        ref_return;
 
   ub_ref_pll u_ref_pll (
       .clk_i          (clk_i),
@@ -164,7 +168,7 @@ module ub_llrf
       .ctrl_i         (ctrl_active),
       .ref_iq_i       (ref_iq),
       .ref_valid_i    (ref_valid),
-      .hold_i         (hold),
+      .hold_i         (ref_absent),
       .history_save_i (history_save),
       .hold_entry_i   (hold_entry),
       .restore_index_i(restore_index),
@@ -174,7 +178,23 @@ module ub_llrf
       .locked_o       (pll_locked),
       .unlock_o       (pll_unlock),
       .detector_o     (pll_detector),
-      .ref_power_o    (ref_power)
+      .ref_power_o    (ref_power),
+      .power_valid_o  (ref_power_valid)
+  );
+
+  // REFERENCE MONITOR
+  ub_ref_monitor u_ref_monitor (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .ctrl_i         (ctrl_active),
+      .power_i        (ref_power),
+      .power_valid_i  (ref_power_valid),
+      .present_o      (ref_present),
+      .absent_o       (ref_absent),
+      .hold_o         (hold),
+      .loss_o         (ref_loss),
+      .return_o       (ref_return),
+      .dropout_count_o(dropout_count)
   );
 
   // RATIONAL SYNTHESIZER
@@ -214,14 +234,14 @@ module ub_llrf
   // PLL STATUS
   assign pll_status.locked       = pll_locked;
   assign pll_status.hold         = hold;
-  assign pll_status.ref_present  = 1'b0;
+  assign pll_status.ref_present  = ref_present;
   assign pll_status.freq_applied = freq_applied;
   assign pll_status.detector     = pll_detector;
   assign pll_status.ref_power    = ref_power;
 
   assign pll_events.unlock       = pll_unlock;
-  assign pll_events.ref_loss     = 1'b0;
-  assign pll_events.ref_return   = 1'b0;
+  assign pll_events.ref_loss     = ref_loss;
+  assign pll_events.ref_return   = ref_return;
   assign pll_events.rot_done     = rot_done;
   assign pll_events.rot_refused  = rot_refused;
 

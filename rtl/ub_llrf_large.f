@@ -26,6 +26,7 @@ ub_polar_to_iq.sv
 ub_ram_sp.sv
 ub_ratio_nco.sv
 ub_rational_synth.sv
+ub_ref_monitor.sv
 ub_ref_pll.sv
 ub_regfile.sv
 ub_regfile_bank.sv

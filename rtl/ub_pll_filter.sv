@@ -206,6 +206,7 @@ module ub_pll_filter
       corr_q  <= '0;
     end else if (restore_i) begin
       integ_q <= restore_value_i;
+      corr_q  <= SUM_W'(restore_value_i);
     end else if (update) begin
       integ_q <= integ_d;
       corr_q  <= corr_d;
@@ -225,7 +226,7 @@ module ub_pll_filter
   `UB_ASSERT(a_restore_between_frames,
              restore_i |-> !stage_valid_q[LOW_STAGE] && !stage_valid_q[HIGH_STAGE])
   `UB_ASSERT(a_freeze_holds_integrator, (enable_i && freeze_i && !restore_i) |=> $stable(integ_q))
-  `UB_ASSERT(a_freeze_holds_corr, (enable_i && freeze_i) |=> $stable(corr_q))
+  `UB_ASSERT(a_freeze_holds_corr, (enable_i && freeze_i && !restore_i) |=> $stable(corr_q))
   `UB_ASSERT(a_disable_clears, !enable_i |=> integ_q == '0 && corr_q == '0)
   `UB_ASSERT(a_corr_within_limit, !update || (corr_d <= update_pos_q && corr_d >= update_neg_q))
   `UB_ASSERT(a_integ_within_limit,

@@ -161,6 +161,7 @@ module ub_rational_synth
   // BOUNDARY DECISION
   logic   hold_entry;
   logic   hold_leave;
+  logic [NUM_CHANNELS-1:0] land_offer;  // loads due at this boundary, before refusals
   logic   normal_boundary;
   logic   have_set;
   logic   save_now;
@@ -184,8 +185,10 @@ module ub_rational_synth
     end
   end
 
+  // The NCOs decide refusals from the offer, and a refused load raises no land strobe.
   assign synth_land_o  = land_ok && plan_land_q;
-  assign chan_land_o   = (land_ok && plan_target_q) ? load_mask_q : '0;
+  assign land_offer    = (land_ok && plan_target_q) ? load_mask_q : '0;
+  assign chan_land_o   = land_offer & ~chan_refuse_i;
   assign rot_start     = land_ok && plan_start_q;
   assign rot_advance   = land_ok && plan_word_q && !plan_start_q;
   assign rot_refused_o = land_ok && plan_land_q && plan_refuse_q;
@@ -315,7 +318,10 @@ module ub_rational_synth
       run_q           <= run_d;
       prep_saves_q    <= prep_saves_d;
       qualified_q     <= qualified_i;
-      restore_index_q <= restore_index_d;
+      // The NCOs stage their restore steps from this index, so it stays still in hold.
+      if (!held_q) begin
+        restore_index_q <= restore_index_d;
+      end
       if (save_now) begin
         history_freq[0] <= freq_new;
         for (int i = 1; i < HISTORY_DEPTH; i++) begin
@@ -491,7 +497,7 @@ module ub_rational_synth
     synth_bus_o.prep          = (prep_left_q != '0);
     synth_bus_o.prep_go       = prep_go_q;
     synth_bus_o.load_mask     = MAX_CHANNELS'(load_mask_q);
-    synth_bus_o.land          = MAX_CHANNELS'(chan_land_o);
+    synth_bus_o.land          = MAX_CHANNELS'(land_offer);
     synth_bus_o.load_base     = load_base_q;
     synth_bus_o.load_wrap     = load_wrap_q;
     synth_bus_o.restore_index = restore_index_q;
@@ -529,11 +535,34 @@ module ub_rational_synth
   `UB_ASSERT(a_restore_index_kept, hold_entry_o && restore_valid_o |-> COUNT_W'(restore_index_o) < valid_q)
   `UB_ASSERT(a_save_outside_hold, history_save_o |-> timing_i.slot_last && !pll_hold)
   `UB_ASSERT(a_no_history_disabled, !ctrl_i.pll_enable |=> !restore_valid_o)
-  `UB_ASSERT(a_refuse_with_land, (chan_refuse_i & ~chan_land_o) == '0)
+  `UB_ASSERT(a_refuse_with_offer, (chan_refuse_i & ~land_offer) == '0)
+  `UB_ASSERT(a_land_accepted, (chan_land_o & chan_refuse_i) == '0)
   `UB_ASSERT(a_start_prepared, rot_start |-> start_ready_q)
   `UB_ASSERT_KNOWN(a_land_known, synth_land_o)
   `UB_ASSERT_KNOWN(a_chan_land_known, chan_land_o)
   `UB_ASSERT_KNOWN(a_history_known, {history_save_o, hold_entry_o, restore_valid_o})
+  // Track-and-hold: from the entry boundary to the return boundary the word, the rotator,
+  // every ratio command and the preparation stay still, and both accumulators advance by
+  // twice the held word per clock once the entry has reached them.
+  `UB_ASSERT(a_hold_word_frozen, held_q |=> $stable(freq_cur_q) && $stable(restore_index_q))
+  `UB_ASSERT(a_hold_next_word_frozen, held_q && !$rose(held_q) |=> $stable(freq_next_q))
+  `UB_ASSERT(a_hold_commands_idle, held_q && !$rose(held_q) |->
+             !cmd_q.word && !cmd_q.step && !cmd_q.target && !cmd_q.restore)
+  `UB_ASSERT(a_hold_no_preparation, held_q |->
+             (prep_left_q == '0) && !prep_go_q && (load_mask_q == '0) && !prep_start_q)
+  `UB_ASSERT(a_hold_no_land, (held_q || hold_entry) |->
+             !synth_land_o && (land_offer == '0) && !rot_refused_o && !rot_start && !rot_advance)
+  `UB_ASSERT(a_hold_rotator_frozen, held_q |=> $stable(rot_status) && $stable(rot_magnitude) &&
+             $stable(rot_negative))
+  `UB_ASSERT(a_hold_base_advance, held_q && $past(held_q, 3) |->
+             (base_even_q == phase_t'($past(base_even_q) + (freq_cur_q << 1))) &&
+             (base_odd_q == phase_t'($past(base_odd_q) + (freq_cur_q << 1))))
+  `UB_ASSERT(a_hold_pll_advance, held_q && $past(held_q, 3) |->
+             (pll_even_q == phase_t'($past(pll_even_q) + (freq_cur_q << 1))) &&
+             (pll_odd_q == phase_t'($past(pll_odd_q) + (freq_cur_q << 1))))
+  `UB_COVER(c_entry_in_preparation, hold_entry && (prep_left_q != '0))
+  `UB_COVER(c_entry_in_move, hold_entry && rot_busy)
+  `UB_COVER(c_entry_on_land, hold_entry && synth_pending_i && plan_word_q && plan_land_q)
   `UB_COVER(c_restore_older, hold_entry_o && restore_valid_o && (restore_index_o != '0))
   `UB_COVER(c_load_cut, load_landed && (valid_q > prep_saves_q))
 

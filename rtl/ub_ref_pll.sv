@@ -10,7 +10,7 @@ module ub_ref_pll
   input  ctrl_bank_t                  ctrl_i,
   input  iq_t                         ref_iq_i,
   input  logic                        ref_valid_i,
-  input  logic                        hold_i,
+  input  logic                        hold_i,           // reference absent
   input  logic                        history_save_i,   // the synthesizer saves a set
   input  logic                        hold_entry_i,     // the synthesizer restores a set
   input  logic        [HISTORY_W-1:0] restore_index_i,
@@ -20,7 +20,8 @@ module ub_ref_pll
   output logic                        locked_o,
   output logic                        unlock_o,
   output logic signed [         17:0] detector_o,
-  output logic        [         31:0] ref_power_o
+  output logic        [         31:0] ref_power_o,
+  output logic                        power_valid_o     // ref_power_o shows a new frame
 );
 
 `include "ub_assert.svh"
@@ -37,6 +38,8 @@ module ub_ref_pll
   localparam int unsigned POWER_SHIFT = 4;
   localparam int unsigned POWER_W = 32;
   localparam int unsigned SQUARE_LATENCY = 3;
+  localparam int unsigned FLIGHT_CLOCKS = 7;  // frame arrival to the clock before its update
+  localparam int unsigned FLIGHT_W = $clog2(FLIGHT_CLOCKS + 1);
   localparam logic signed [DETECTOR_W-1:0] DETECTOR_RAIL = 2 ** (DETECTOR_W - 1) - 1;
 
   `UB_STATIC_ASSERT(s_power_fits, SQUARE_W - POWER_SHIFT <= POWER_W)
@@ -108,14 +111,30 @@ module ub_ref_pll
   assign detector_o = detector_q;
 
   // LOOP FILTER
-  logic                      active;
-  logic                      freeze;
-  logic                      restore;
-  logic signed [INTEG_W-1:0] restore_value;
-  logic signed [INTEG_W-1:0] integ;
+  logic                       active;
+  logic                       freeze;
+  logic                       filter_freeze;
+  logic                       restore;
+  logic signed [ INTEG_W-1:0] restore_value;
+  logic signed [ INTEG_W-1:0] integ;
+  logic        [FLIGHT_W-1:0] quiet_q;  // clocks since freeze was last high
 
   assign active = ctrl_i.pll_enable && !hold_i;
   assign freeze = ctrl_i.pll_enable && hold_i;
+
+  // A frame in flight at any clock of a hold may carry a detector value taken without a
+  // reference, so updates stay frozen until a whole flight has passed clear of the hold.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quiet_q <= FLIGHT_W'(FLIGHT_CLOCKS);
+    end else if (freeze) begin
+      quiet_q <= '0;
+    end else if (quiet_q != FLIGHT_W'(FLIGHT_CLOCKS)) begin
+      quiet_q <= quiet_q + 1'b1;
+    end
+  end
+
+  assign filter_freeze = freeze || (quiet_q != FLIGHT_W'(FLIGHT_CLOCKS));
 
   ub_pll_filter #(
     .DETECTOR_W(DETECTOR_W),
@@ -125,7 +144,7 @@ module ub_ref_pll
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .enable_i       (ctrl_i.pll_enable),
-    .freeze_i       (freeze),
+    .freeze_i       (filter_freeze),
     .valid_i        (detector_valid_q),
     .detector_i     (detector_q),
     .kp_i           (kp_q),
@@ -143,7 +162,7 @@ module ub_ref_pll
   logic                    error_small;
   logic [LOCK_COUNT_W-1:0] lock_count_d;
   logic [LOCK_COUNT_W-1:0] lock_count_q;
-  logic                    unlock_q;
+  logic                    locked_q;
   logic [   QUALIFY_W-1:0] qualify_count_d;
   logic [   QUALIFY_W-1:0] qualify_count_q;
   logic                    qualified_q;
@@ -174,19 +193,20 @@ module ub_ref_pll
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lock_count_q    <= '0;
-      unlock_q        <= 1'b0;
+      locked_q        <= 1'b0;
       qualify_count_q <= '0;
       qualified_q     <= 1'b0;
     end else begin
       lock_count_q    <= lock_count_d;
-      unlock_q        <= locked_o && lock_count_d != LOCK_COUNT_W'(LOCK_FRAMES);
+      locked_q        <= locked_o;
       qualify_count_q <= qualify_count_d;
       qualified_q     <= active && qualify_count_d >= ctrl_i.hold_qualify;
     end
   end
 
-  assign locked_o    = lock_count_q == LOCK_COUNT_W'(LOCK_FRAMES);
-  assign unlock_o    = unlock_q;
+  // Lock reads clear from the first clock of hold or disable, so its fall follows at once.
+  assign locked_o    = (lock_count_q == LOCK_COUNT_W'(LOCK_FRAMES)) && active;
+  assign unlock_o    = locked_q && !locked_o;
   assign qualified_o = qualified_q;
 
   // HOLD HISTORY
@@ -224,6 +244,7 @@ module ub_ref_pll
   logic        [POWER_HIGH_W-1:0] q_high_q;
   logic        [    SQUARE_W-1:0] power_sum;  // at most 2^35
   logic        [     POWER_W-1:0] power_q;
+  logic                           power_new_q;
 
   ub_pll_mult #(
     .A_W(IQ_W),
@@ -259,7 +280,9 @@ module ub_ref_pll
       i_high_q      <= '0;
       q_high_q      <= '0;
       power_q       <= '0;
+      power_new_q   <= 1'b0;
     end else begin
+      power_new_q   <= power_valid_q[SQUARE_LATENCY];
       power_valid_q <= {power_valid_q[SQUARE_LATENCY-1:0], frame_valid_q};
       if (power_valid_q[SQUARE_LATENCY-1]) begin
         power_low_q <= power_low_d;
@@ -272,7 +295,8 @@ module ub_ref_pll
     end
   end
 
-  assign ref_power_o = power_q;
+  assign ref_power_o   = power_q;
+  assign power_valid_o = power_new_q;
 
   // ASSERTIONS
   `UB_ASSERT_KNOWN(a_ref_valid_known, ref_valid_i)
@@ -280,13 +304,23 @@ module ub_ref_pll
   `UB_ASSERT(a_ref_valid_frame_last, ref_valid_i |-> timing_i.frame_last)
   `UB_ASSERT(a_ref_iq_known, ref_valid_i |-> !$isunknown(ref_iq_i))
   `UB_ASSERT(a_unlock_on_fall, unlock_o |-> !locked_o && $past(locked_o))
-  `UB_ASSERT(a_no_lock_in_hold, !active |=> !locked_o && !qualified_o)
+  `UB_ASSERT(a_no_lock_in_hold, !active |-> !locked_o ##1 !qualified_o)
   `UB_ASSERT_KNOWN(a_history_known, {history_save_i, hold_entry_i, restore_valid_i})
   `UB_ASSERT(a_save_qualified, history_save_i |-> timing_i.slot_last && qualified_q && active)
   `UB_ASSERT(a_entry_in_hold, hold_entry_i |-> timing_i.slot_last && freeze)
   `UB_ASSERT(a_restore_at_boundary, restore |-> timing_i.slot_last && hold_i)
   `UB_ASSERT(a_hold_freezes_integrator, (freeze && !restore) |=> $stable(integ))
-  `UB_ASSERT(a_hold_freezes_corr, freeze |=> $stable(freq_corr_o))
+  `UB_ASSERT(a_hold_freezes_corr, (freeze && !restore) |=> $stable(freq_corr_o))
+  // Track-and-hold: apart from the restore at the entry boundary, the integrator and the
+  // correction change only for a frame whose whole flight saw no hold.
+  `UB_RESET_AGE(reset_age)
+  `UB_ASSERT(a_hold_flight_clear,
+             ((reset_age >= 5'd8) && ctrl_i.pll_enable && $past(ctrl_i.pll_enable) &&
+              !$past(restore) && ($changed(integ) || $changed(freq_corr_o))) |->
+             !$past(freeze, 1) && !$past(freeze, 2) && !$past(freeze, 3) && !$past(freeze, 4) &&
+             !$past(freeze, 5) && !$past(freeze, 6) && !$past(freeze, 7) && !$past(freeze, 8))
+  `UB_ASSERT(a_hold_restore_sets_corr, restore |=> freq_corr_o == ACC_W'($past(restore_value)))
+  `UB_ASSERT(a_power_valid_spacing, power_valid_o |=> !power_valid_o)
   `UB_ASSERT(a_square_non_negative, i_square >= 0 && q_square >= 0)
   `UB_COVER(c_locked, locked_o)
   `UB_COVER(c_unlock, unlock_o)

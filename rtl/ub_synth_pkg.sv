@@ -33,7 +33,7 @@ package ub_synth_pkg;
     logic                    prep;           // a preparation runs, the word is held
     logic                    prep_go;        // one clock, load_base and load_wrap are valid
     logic [MAX_CHANNELS-1:0] load_mask;      // channels loading at the end of the preparation
-    logic [MAX_CHANNELS-1:0] land;           // chan_land_o, combinational in the last clock of a slot
+    logic [MAX_CHANNELS-1:0] land;           // loads due in the last clock of a slot, before refusals
     logic [LOAD_BASE_W-1:0]  load_base;      // B + 2^PREP_SHIFT F at the preparation snapshot
     wrap_bank_t              load_wrap;      // W mod q at the same sample
     logic                    rot_negative;   // rotator step in force after the preparation

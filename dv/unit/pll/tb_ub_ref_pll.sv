@@ -193,6 +193,7 @@ module tb_ub_ref_pll;
     longint expected_corr;
     int     sweep_amplitude;
     int     sweep_degree;
+    bit     hold_seen;  // hold acted in some clock of the frame's flight
   } frame_t;
 
   frame_t pending              [             $];
@@ -213,6 +214,7 @@ module tb_ub_ref_pll;
   int     model_qualify_count;
   bit     model_qualified;
   bit     model_unlock;
+  bit     model_locked_before;
   longint model_integ;
   longint model_corr;
   longint model_history        [ HISTORY_DEPTH];
@@ -227,6 +229,7 @@ module tb_ub_ref_pll;
     model_qualify_count = 0;
     model_qualified     = 1'b0;
     model_unlock        = 1'b0;
+    model_locked_before = 1'b0;
     model_integ         = 0;
     model_corr          = 0;
     foreach (model_history[k]) model_history[k] = 0;
@@ -256,14 +259,16 @@ module tb_ub_ref_pll;
     frame_t filter_frame;
     bit     filter_due;
     longint integ_now;
+    bit     locked_now;
 
     now       = longint'(timing.timestamp);
     integ_now = model_integ;
 
-    // outputs registered at the previous edge
-    if (locked !== (model_lock_count == LOCK_FRAMES)) begin
-      fail($sformatf("locked_o %b, expected %b", locked, model_lock_count == LOCK_FRAMES));
-    end
+    // Lock reads clear in every clock of hold or disable, and unlock marks its fall.
+    locked_now   = (model_lock_count == LOCK_FRAMES) && ctrl.pll_enable && !hold;
+    model_unlock = model_locked_before && !locked_now;
+    model_locked_before = locked_now;
+    if (locked !== locked_now) fail($sformatf("locked_o %b, expected %b", locked, locked_now));
     if (unlock !== model_unlock) fail($sformatf("unlock_o %b, expected %b", unlock, model_unlock));
     if (qualified !== model_qualified) begin
       fail($sformatf("qualified_o %b, expected %b", qualified, model_qualified));
@@ -290,11 +295,17 @@ module tb_ub_ref_pll;
       frame.expected_corr   = next_expected_corr;
       frame.sweep_amplitude = next_sweep_amplitude;
       frame.sweep_degree    = next_sweep_degree;
+      frame.hold_seen       = 1'b0;
       if (frame.check_d && frame.d != frame.expected_d) begin
         fail($sformatf("bench detector %0d disagrees with the model %0d", frame.d, frame.expected_d
              ));
       end
       pending.push_back(frame);
+    end
+
+    // A frame in flight while hold acts never reaches the filter state
+    if (ctrl.pll_enable && hold) begin
+      foreach (pending[k]) pending[k].hold_seen = 1'b1;
     end
 
     // results of frames in flight
@@ -390,8 +401,9 @@ module tb_ub_ref_pll;
       model_corr  = 0;
     end else if (entry && model_valid != 0) begin
       model_integ = model_history[index];
+      model_corr  = model_integ;
       restores++;
-    end else if (filter_due && filter_frame.enable && !freeze) begin
+    end else if (filter_due && filter_frame.enable && !filter_frame.hold_seen) begin
       longint raw;
       longint increment;
       raw        = filter_frame.kp * filter_frame.d * 256 + model_integ;
@@ -419,7 +431,6 @@ module tb_ub_ref_pll;
     if (timing.slot_last) model_held = freeze && (model_held || entry);
     model_qualified_before = model_qualified;
 
-    model_unlock        = model_lock_count == LOCK_FRAMES && lock_next != LOCK_FRAMES;
     model_lock_count    = lock_next;
     model_qualify_count = qualify_next;
     model_qualified     = active && qualify_next >= int'(ctrl.hold_qualify);
@@ -628,7 +639,10 @@ module tb_ub_ref_pll;
     for (int s = 0; s < slots; s++) begin
       repeat (4) begin
         send_frame(-50000, $urandom_range(0, 1) ? 30000 : -30000);
-        if (freq_corr !== frozen) fail($sformatf("%s: correction moved during hold", what));
+        // the entry sets the correction to the restored integrator
+        if (freq_corr !== frozen && !(set >= 0 && freq_corr === ACC_W'(expected))) begin
+          fail($sformatf("%s: correction moved during hold", what));
+        end
       end
       if (freq_applied !== expected_word) begin
         fail($sformatf("%s: word %h in hold, expected %h", what, freq_applied, expected_word));
@@ -745,6 +759,55 @@ module tb_ub_ref_pll;
     repeat (4) send_frame(0, 0);
     recording = 1'b0;
     $display("hold: %0d restores", restores);
+  endtask
+
+  // FRAMES IN FLIGHT AT A HOLD EDGE
+  // A frame whose flight, from arrival to its filter update 7 clocks later, meets a clock
+  // of hold must leave the integrator and the correction alone. The cycle model carries the
+  // same rule, and each case also checks the correction directly.
+  task automatic flight_case(input int hold_start, input int hold_clocks, input bit expect_move,
+                             input string what);
+    longint corr_before;
+    int     flight;
+    wait_boundary();
+    @(posedge clk iff timing.frame_phase == 2);
+    corr_before = freq_corr;
+    // the frame arrives in clock 4 of this loop, a frame later
+    for (int clock = 0; clock < 20; clock++) begin
+      flight      = clock - 4;
+      task_valid <= (flight == 0);
+      task_iq.i  <= 18'sd60000;
+      task_iq.q  <= 18'sd900;
+      hold       <= (flight >= hold_start) && (flight < hold_start + hold_clocks);
+      @(posedge clk);
+    end
+    task_valid <= 1'b0;
+    if ((freq_corr !== ACC_W'(corr_before)) != expect_move) begin
+      fail($sformatf("%s: correction %0d, before %0d", what, freq_corr, corr_before));
+    end else begin
+      $display("hold: %s, correction %s", what, expect_move ? "moves" : "kept");
+    end
+  endtask
+
+  task automatic test_hold_flight();
+    $display("hold flight");
+    wait_boundary();
+    ctrl.pll_enable         <= 1'b1;
+    ctrl.pll_kp             <= 16'sd4;
+    ctrl.pll_ki             <= 16'sd300;
+    ctrl.pll_corr_limit     <= 32'h7FFF_FFFF;
+    ctrl.hold_qualify       <= 16'd0;
+    // arrival is clock 0 of the flight, the update lands at the edge ending clock 7
+    // every hold pulse ends before the slot boundary, so none of them is an entry
+    flight_case(0, 0, 1'b1, "frame clear of hold");
+    flight_case(6, 2, 1'b0, "hold rises just before the update");
+    flight_case(7, 1, 1'b0, "hold only in the update clock");
+    flight_case(0, 1, 1'b0, "hold only in the arrival clock");
+    flight_case(-2, 3, 1'b0, "hold falls after the arrival clock");
+    flight_case(-3, 3, 1'b1, "hold falls at the arrival edge");
+    wait_boundary();
+    ctrl.pll_enable <= 1'b0;
+    repeat (4) send_frame(0, 0);
   endtask
 
   // CLOSED LOOP
@@ -958,6 +1021,7 @@ module tb_ub_ref_pll;
     test_detector();
     test_filter();
     test_hold();
+    test_hold_flight();
     test_lock();
     test_reset();
 

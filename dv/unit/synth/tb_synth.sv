@@ -221,6 +221,9 @@ module tb_synth;
   longint unsigned last_land_slot;
   longint unsigned last_refuse_slot;
   logic            disabled_since_save;
+  longint unsigned return_slot;      // first slot after the return boundary
+  longint unsigned synth_land_slot;  // first slot after the latest synthesizer landing
+  logic            directed;
   longint unsigned stall_clocks;
 
   always @(posedge clk) begin
@@ -392,7 +395,7 @@ module tb_synth;
         word_before   = freq_applied;
         expected_word = ((synth_land ? plan_shadow_freq : plan_active_freq) + plan_corr) & MASK;
         save_due      = ctrl.pll_enable && !hold && qualified;
-        load_landed   = ((chan_land & ~refuse) != '0);
+        load_landed   = (chan_land != '0);
         move_done_due = rot_done;
 
         if (!held && hold && ctrl.pll_enable) begin
@@ -422,6 +425,7 @@ module tb_synth;
           boundary_kind = KIND_HELD;
           if (!(hold && ctrl.pll_enable)) begin
             held = 1'b0;
+            return_slot = slot + 1;
           end
         end else begin
           boundary_kind = KIND_NORMAL;
@@ -441,12 +445,14 @@ module tb_synth;
             fail($sformatf("restore index %0d, expected %0d", restore_index, index));
           end
         end
-        if (boundary_kind != KIND_NORMAL && (synth_land || chan_land != '0 || rot_refused)) begin
+        if (boundary_kind != KIND_NORMAL && (synth_land || chan_land != '0 || refuse != '0 ||
+                                             rot_refused)) begin
           fail("land strobe in hold");
         end
 
         // Synthesizer commit
         if (synth_land) begin
+          synth_land_slot = slot + 1;
           if (synth_shadow.rot_start) begin
             if (rot_refused) begin
               starts_refused++;
@@ -487,13 +493,13 @@ module tb_synth;
 
         // Channel commits
         for (int k = 0; k < NUM_CHANNELS; k++) begin
-          if (refuse[k] && !chan_land[k]) begin
-            fail("refusal without its land strobe");
+          if (refuse[k] && chan_land[k]) begin
+            fail("land strobe raised for a refused load");
           end
-          if (chan_land[k]) begin
+          if (chan_land[k] || refuse[k]) begin
             logic too_fast;
             if (!chan_load_req[k]) begin
-              fail("land strobe without a load request");
+              fail("land or refusal without a load request");
             end
             too_fast = (longint'(chan_shadow[k].p) * freq_applied) >=
                        (longint'(chan_shadow[k].q) << (ACC_W - 1));
@@ -557,115 +563,262 @@ module tb_synth;
         freq_corr <= freq_corr + ACC_W'(longint'($signed($urandom % 65536)) - 32768);
       end
 
-      // Channel 2 ratio changes, channels 0 and 1 stay at 1/5 and 2/1
-      if (!chan_pending[2] && ($urandom % 1500) == 0) begin
-        int unsigned q;
-        q = pick(1, 31);
-        if (($urandom % 8) == 0) begin
-          commit_ratio(2, chan_active[2].p, chan_active[2].q, chan_active[2].align);
-        end else if (($urandom % 2) == 0) begin
-          commit_ratio(2, pick(1, 31), q, pick(0, q - 1));
-        end else begin
-          commit_ratio(2, pick(1, 3), q, pick(0, q - 1));
+      // The directed cases drive hold and commits themselves
+      if (!directed) begin
+        // Channel 2 ratio changes, channels 0 and 1 stay at 1/5 and 2/1
+        if (!chan_pending[2] && ($urandom % 1500) == 0) begin
+          int unsigned q;
+          q = pick(1, 31);
+          if (($urandom % 8) == 0) begin
+            commit_ratio(2, chan_active[2].p, chan_active[2].q, chan_active[2].align);
+          end else if (($urandom % 2) == 0) begin
+            commit_ratio(2, pick(1, 31), q, pick(0, q - 1));
+          end else begin
+            commit_ratio(2, pick(1, 3), q, pick(0, q - 1));
+          end
         end
-      end
 
-      // Frequency commits and rotator moves
-      if (!synth_pending && ($urandom % 2500) == 0) begin
-        freq_draw    = NOMINAL + longint'($urandom % 1000000) * 64'd1000;
-        synth_shadow = '{freq: ACC_W'(freq_draw),
-                         rot_step: synth_shadow.rot_step, rot_count: synth_shadow.rot_count,
-                         rot_interval: synth_shadow.rot_interval, rot_start: 1'b0};
-        synth_pending     = 1'b1;
-      end else if (!synth_pending && ($urandom % (rot_status.busy ? 800 : 3000)) == 0) begin
-        // Random values are drawn into variables first, because the simulator can call
-        // $urandom once per word of a wide struct expression.
-        move_size     = int'(pick(0, 12));
-        move_size     = (($urandom % 2) == 0) ? move_size : -move_size;
-        move_step     = $urandom;
-        move_interval_draw = pick(0, 4);
-        synth_shadow  = '{freq: synth_shadow.freq, rot_step: move_step, rot_count: 16'(move_size),
-                          rot_interval: 16'(move_interval_draw), rot_start: 1'b1};
-        synth_pending = 1'b1;
-      end
-
-      // A ratio change right before a loss
-      if (hold_phase == HOLD_QUALIFIED && loads_done != 0 &&
-          (timing.timestamp >> 4 == last_land_slot + 1 ||
-           timing.timestamp >> 4 == last_refuse_slot + 1) && ($urandom % 2) == 0) begin
-        hold_timer = 0;
-      end
-
-      // Reference loss and return
-      if (timing.slot_phase == 4'(pick(0, 15))) begin
-        if (hold_timer != 0) begin
-          hold_timer--;
+        // Frequency commits and rotator moves
+        if (!synth_pending && ($urandom % 2500) == 0) begin
+          freq_draw    = NOMINAL + longint'($urandom % 1000000) * 64'd1000;
+          synth_shadow = '{freq: ACC_W'(freq_draw),
+                           rot_step: synth_shadow.rot_step, rot_count: synth_shadow.rot_count,
+                           rot_interval: synth_shadow.rot_interval, rot_start: 1'b0};
+          synth_pending     = 1'b1;
+        end else if (!synth_pending && ($urandom % (rot_status.busy ? 800 : 3000)) == 0) begin
+          // Random values are drawn into variables first, because the simulator can call
+          // $urandom once per word of a wide struct expression.
+          move_size     = int'(pick(0, 12));
+          move_size     = (($urandom % 2) == 0) ? move_size : -move_size;
+          move_step     = $urandom;
+          move_interval_draw = pick(0, 4);
+          synth_shadow  = '{freq: synth_shadow.freq, rot_step: move_step, rot_count: 16'(move_size),
+                            rot_interval: 16'(move_interval_draw), rot_start: 1'b1};
+          synth_pending = 1'b1;
         end
-      end
-      if (hold_timer == 0) begin
-        unique case (hold_phase)
-          HOLD_UNQUALIFIED: begin
-            // A disabled PLL never qualifies, and some losses come before qualification
-            if (!ctrl.pll_enable) begin
-            end else if (($urandom % 4) == 0) begin
+
+        // A ratio change right before a loss
+        if (hold_phase == HOLD_QUALIFIED && loads_done != 0 &&
+            (timing.timestamp >> 4 == last_land_slot + 1 ||
+             timing.timestamp >> 4 == last_refuse_slot + 1) && ($urandom % 2) == 0) begin
+          hold_timer = 0;
+        end
+
+        // Reference loss and return
+        if (timing.slot_phase == 4'(pick(0, 15))) begin
+          if (hold_timer != 0) begin
+            hold_timer--;
+          end
+        end
+        if (hold_timer == 0) begin
+          unique case (hold_phase)
+            HOLD_UNQUALIFIED: begin
+              // A disabled PLL never qualifies, and some losses come before qualification
+              if (!ctrl.pll_enable) begin
+              end else if (($urandom % 4) == 0) begin
+                hold       <= 1'b1;
+                hold_phase <= HOLD_LOST;
+                hold_timer = pick(1, 30);
+              end else begin
+                qualified  <= 1'b1;
+                hold_phase <= HOLD_QUALIFIED;
+                hold_timer = pick(5, 300);
+              end
+            end
+            HOLD_QUALIFIED: begin
+              qualified  <= 1'b0;
               hold       <= 1'b1;
               hold_phase <= HOLD_LOST;
-              hold_timer = pick(1, 30);
-            end else begin
-              qualified  <= 1'b1;
-              hold_phase <= HOLD_QUALIFIED;
-              hold_timer = pick(5, 300);
+              hold_timer = pick(1, 60);
             end
-          end
-          HOLD_QUALIFIED: begin
-            qualified  <= 1'b0;
-            hold       <= 1'b1;
-            hold_phase <= HOLD_LOST;
-            hold_timer = pick(1, 60);
-          end
-          HOLD_LOST: begin
-            hold <= 1'b0;
-            // With HOLD_QUALIFY at zero the PLL qualifies as soon as it returns
-            if (ctrl.pll_enable && ($urandom % 4) == 0) begin
-              qualified  <= 1'b1;
-              hold_phase <= HOLD_QUALIFIED;
-              hold_timer = pick(1, 12);
-            end else begin
-              hold_phase <= HOLD_RELOCK;
-              relock_loss = ($urandom % 3) == 0;
-              hold_timer = relock_loss ? pick(1, 8) : pick(20, 200);
+            HOLD_LOST: begin
+              hold <= 1'b0;
+              // With HOLD_QUALIFY at zero the PLL qualifies as soon as it returns
+              if (ctrl.pll_enable && ($urandom % 4) == 0) begin
+                qualified  <= 1'b1;
+                hold_phase <= HOLD_QUALIFIED;
+                hold_timer = pick(1, 12);
+              end else begin
+                hold_phase <= HOLD_RELOCK;
+                relock_loss = ($urandom % 3) == 0;
+                hold_timer = relock_loss ? pick(1, 8) : pick(20, 200);
+              end
             end
-          end
-          default: begin
-            if (relock_loss) begin
-              hold       <= 1'b1;
-              hold_phase <= HOLD_LOST;
-              hold_timer = pick(1, 30);
-              relock_losses++;
-            end else begin
-              hold_phase <= HOLD_UNQUALIFIED;
-              hold_timer = pick(5, 100);
+            default: begin
+              if (relock_loss) begin
+                hold       <= 1'b1;
+                hold_phase <= HOLD_LOST;
+                hold_timer = pick(1, 30);
+                relock_losses++;
+              end else begin
+                hold_phase <= HOLD_UNQUALIFIED;
+                hold_timer = pick(5, 100);
+              end
             end
-          end
-        endcase
-      end
-
-      // Occasional PLL disable, which ends the hold action
-      if (($urandom % 50000) == 0) begin
-        ctrl.pll_enable <= 1'b0;
-        qualified       <= 1'b0;
-        if (hold_phase == HOLD_QUALIFIED) begin
-          hold_phase <= HOLD_UNQUALIFIED;
-          hold_timer = pick(5, 100);
+          endcase
         end
-      end else if (!ctrl.pll_enable && ($urandom % 5000) == 0) begin
-        ctrl.pll_enable <= 1'b1;
-      end
-      if (hold_phase == HOLD_UNQUALIFIED && timing.slot_phase == 4'd5 && ($urandom % 500) == 0) begin
-        ctrl.hold_history <= 3'($urandom);
+
+        // Occasional PLL disable, which ends the hold action
+        if (($urandom % 50000) == 0) begin
+          ctrl.pll_enable <= 1'b0;
+          qualified       <= 1'b0;
+          if (hold_phase == HOLD_QUALIFIED) begin
+            hold_phase <= HOLD_UNQUALIFIED;
+            hold_timer = pick(5, 100);
+          end
+        end else if (!ctrl.pll_enable && ($urandom % 5000) == 0) begin
+          ctrl.pll_enable <= 1'b1;
+        end
+        if (hold_phase == HOLD_UNQUALIFIED && timing.slot_phase == 4'd5 && ($urandom % 500) == 0) begin
+          ctrl.hold_history <= 3'($urandom);
+        end
       end
     end
   end
+
+  // DIRECTED HOLD CASES
+  // Each case raises hold at a chosen point of a move, a preparation or a landing, and
+  // checks the rules of the specification's table of meeting requests on top of the model.
+  task automatic at_phase(input int unsigned phase);
+    @(negedge clk iff timing.slot_phase == 4'(phase));
+  endtask
+
+  task automatic wait_landed();
+    int unsigned guard;
+    guard = 0;
+    while (synth_pending || chan_pending != '0) begin
+      @(negedge clk);
+      guard++;
+      if (guard > STALL_SLOTS * 16) $fatal(1, "directed commit did not land");
+    end
+  endtask
+
+  task automatic qualify(input int unsigned slots);
+    qualified <= 1'b1;
+    repeat (slots) at_phase(15);
+  endtask
+
+  // hold from mid-slot for a number of boundaries, released mid-slot
+  task automatic hold_for(input int unsigned boundaries);
+    hold      <= 1'b1;
+    qualified <= 1'b0;
+    repeat (boundaries) at_phase(15);
+    at_phase(6);
+    hold <= 1'b0;
+  endtask
+
+  task automatic commit_word(input longint unsigned word);
+    synth_shadow = '{freq: ACC_W'(word), rot_step: synth_shadow.rot_step,
+                     rot_count: synth_shadow.rot_count, rot_interval: synth_shadow.rot_interval,
+                     rot_start: 1'b0};
+    synth_pending = 1'b1;
+  endtask
+
+  task automatic directed_move();
+    logic [15:0] remaining;
+    int unsigned slots;
+    int unsigned expected_slots;
+    synth_shadow = '{freq: synth_shadow.freq, rot_step: 32'h0003_1000, rot_count: 16'sd6,
+                     rot_interval: 16'd2, rot_start: 1'b1};
+    synth_pending = 1'b1;
+    wait_landed();
+    while (rot_status.remaining > 16'd4) @(negedge clk);
+    at_phase(7);
+    if (!rot_status.busy) fail("directed move: not running at the hold");
+    remaining = rot_status.remaining;
+    // the boundaries from entry to return neither step nor count towards the interval
+    expected_slots = 1 + 2 * remaining - move_elapsed;
+    hold_for(6);
+    if (rot_status.remaining != remaining) fail("directed move: stepped during hold");
+    slots = 0;
+    while (rot_status.busy && slots <= expected_slots) begin
+      at_phase(0);
+      slots++;
+    end
+    if (slots != expected_slots) begin
+      fail($sformatf("directed move: last step %0d boundaries from return, expected %0d", slots,
+                     expected_slots));
+    end
+    $display("directed: hold in a move kept %0d steps, last step %0d boundaries from return",
+             remaining, slots);
+  endtask
+
+  task automatic directed_preparation();
+    commit_ratio(2, 5, 7, 3);
+    @(negedge clk iff synth_bus.prep);
+    at_phase(15);
+    at_phase(9);
+    if (!synth_bus.prep) fail("directed preparation: not preparing at the hold");
+    hold_for(4);
+    if (chan_active[2] != ratio_t'{p: 5'd1, q: 5'd3, align: 5'd1}) begin
+      fail("directed preparation: ratio changed during hold");
+    end
+    wait_landed();
+    if (last_land_slot <= return_slot || last_land_slot > return_slot + 1 + 8) begin
+      fail($sformatf("directed preparation: landed %0d slots after return",
+                     last_land_slot - return_slot));
+    end
+    $display("directed: hold in a preparation, load landed %0d slots after return",
+             last_land_slot - return_slot);
+  endtask
+
+  task automatic directed_word_landing();
+    at_phase(14);
+    commit_word(NOMINAL + 64'd777000);
+    // the plan in slot phase 0 takes the commit, so the next boundary would land it
+    at_phase(0);
+    at_phase(14);
+    if (!u_synth.plan_land_q) fail("directed landing: no landing planned");
+    hold      <= 1'b1;
+    qualified <= 1'b0;
+    at_phase(0);
+    if (!synth_pending) fail("directed landing: landed on the entry boundary");
+    repeat (3) at_phase(15);
+    at_phase(6);
+    hold <= 1'b0;
+    wait_landed();
+    if (synth_land_slot != return_slot + 1) begin
+      fail($sformatf("directed landing: word landed %0d slots after return",
+                     synth_land_slot - return_slot));
+    end
+    $display("directed: hold on a word landing, landed %0d slot after return",
+             synth_land_slot - return_slot);
+  endtask
+
+  task automatic directed_load_landing();
+    commit_ratio(2, 1, 3, 1);
+    @(negedge clk iff u_synth.plan_target_q);
+    at_phase(14);
+    hold      <= 1'b1;
+    qualified <= 1'b0;
+    at_phase(0);
+    if (!chan_pending[2]) fail("directed load landing: landed on the entry boundary");
+    repeat (3) at_phase(15);
+    at_phase(6);
+    hold <= 1'b0;
+    wait_landed();
+    if (last_land_slot <= return_slot || last_land_slot > return_slot + 1 + 8) begin
+      fail($sformatf("directed load landing: landed %0d slots after return",
+                     last_land_slot - return_slot));
+    end
+    $display("directed: hold on a load landing, landed %0d slots after return",
+             last_land_slot - return_slot);
+  endtask
+
+  task automatic run_directed();
+    wait_landed();
+    qualify(12);
+    directed_word_landing();
+    qualify(12);
+    directed_load_landing();
+    qualify(12);
+    directed_preparation();
+    qualify(12);
+    directed_move();
+    qualified <= 1'b0;
+    hold_phase = HOLD_UNQUALIFIED;
+    hold_timer = 50;
+  endtask
 
   // WATCHDOG
   // A pending commit must land within STALL_SLOTS slots unless the reference is held.
@@ -754,6 +907,9 @@ module tb_synth;
     last_refuse_slot = 0;
     disabled_since_save = 1'b0;
     stall_clocks  = 0;
+    return_slot   = 0;
+    synth_land_slot = 0;
+    directed      = 1'b1;
     hold_phase    = HOLD_UNQUALIFIED;
     hold_timer    = 50;
     relock_loss   = 1'b0;
@@ -780,6 +936,8 @@ module tb_synth;
     commit_ratio(0, 1, 5, 0);
     commit_ratio(1, 2, 1, 0);
     commit_ratio(2, 3, 7, 2);
+    run_directed();
+    directed = 1'b0;
 
     while (timing.timestamp < clocks) begin
       @(posedge clk);
