@@ -116,6 +116,7 @@ class ub_ref_source;
   real phase_turns;  // phase at the last sample
   real phase_total;  // the same phase, never wrapped
   longint last_sample;
+  longint dropout_from;
   longint dropout_until;
 
   function new(input real nominal_turns, input real amplitude);
@@ -125,6 +126,7 @@ class ub_ref_source;
     phase_turns = 0.0;
     phase_total = 0.0;
     last_sample = 0;
+    dropout_from = 0;
     dropout_until = -1;
   endfunction
 
@@ -133,8 +135,20 @@ class ub_ref_source;
     phase_total += degrees / 360.0;
   endfunction
 
+  // Silent from sample from_sample for the given number of samples
   function void dropout(input longint from_sample, input longint samples);
+    dropout_from = from_sample;
     dropout_until = from_sample + samples;
+  endfunction
+
+  // Comes back at sample n with the given unwrapped phase and offset. The
+  // phase line is moved as a whole, so it must be called while the source is
+  // silent and before sample n is drawn.
+  function void restart(input longint n, input real total_turns, input real new_offset_hz);
+    offset_hz = new_offset_hz;
+    phase_total = total_turns - real'(n - last_sample) * (nominal_turns + offset_hz / SAMPLE_RATE);
+    phase_turns = wrap_turns(phase_total);
+    dropout_until = n;
   endfunction
 
   function real sample(input longint n);
@@ -143,7 +157,7 @@ class ub_ref_source;
     phase_turns = wrap_turns(phase_turns + advance);
     phase_total += advance;
     last_sample = n;
-    if (n < dropout_until) return 0.0;
+    if (n >= dropout_from && n < dropout_until) return 0.0;
     return amplitude * $cos(2.0 * PI * phase_turns);
   endfunction
 

@@ -5,6 +5,9 @@ TOP_BUILD := $(BUILD)/top
 TOP_NAMES := apb apb-random overrange ratio-refuse latency hold-iq hold-ap mode-switch limit-change ramp ref-sweep pll-lock rotator word-overflow \
   trip trip-rearm trip-commit trip-mode
 TOP_BUILDS := small large
+# Test groups add to TOP_NAMES (both builds) or TOP_NAMES_SMALL (small build only).
+TOP_NAMES_SMALL :=
+include $(sort $(wildcard $(TOP_DIR)/tests_*.mk))
 TOP_SEED ?= 1
 TOP_SIM_ARGS := --timescale 1ns/1ps
 TOP_EXPECT := $(MODEL_BUILD)/top_expect.svh
@@ -31,6 +34,7 @@ TOP_TESTS += test-top-$(1)-$(2)
 endef
 
 $(foreach build,$(TOP_BUILDS),$(foreach name,$(TOP_NAMES),$(eval $(call top_test_rule,$(name),$(build)))))
+$(foreach name,$(TOP_NAMES_SMALL),$(eval $(call top_test_rule,$(name),small)))
 
 test-top-latency-large: test-top-latency-small
 

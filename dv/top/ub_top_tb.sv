@@ -139,6 +139,8 @@ module ub_top_tb;
   real            forward_gain;
   real            forward_scale[NUM_CHANNELS];  // extra gain on one channel's forward sample
   real            forward_tone[NUM_CHANNELS];   // carrier amplitude added to the forward sample
+  bit             tuner_coupled[NUM_CHANNELS];  // motor position detunes the cavity
+  int             tuner_position_seen[NUM_CHANNELS];
 
   real            beam_amp[NUM_CHANNELS];
   real            beam_phase[NUM_CHANNELS];  // radians against the bench carrier
@@ -182,6 +184,8 @@ module ub_top_tb;
       detune_clock[ch] = -1;
       forward_scale[ch] = 1.0;
       forward_tone[ch] = 0.0;
+      tuner_coupled[ch] = 1'b0;
+      tuner_position_seen[ch] = 0;
     end
     for (int i = 0; i < NUM_INPUTS; i++) begin
       adc[i] = new(LOOP_ADC_NOISE);
@@ -238,6 +242,10 @@ module ub_top_tb;
       // CAVITIES
       for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
         if (k == detune_clock[ch]) cavity[ch].set_detune(detune_hz[ch]);
+        if (tuner_coupled[ch] && motors.position[ch] != tuner_position_seen[ch]) begin
+          tuner_position_seen[ch] = motors.position[ch];
+          cavity[ch].set_tuner_position(tuner_position_seen[ch]);
+        end
         for (int s = 0; s < 2; s++) begin
           x[s] = drive_gain * dac_model.convert(s == 0 ? dac_data[ch].s0 : dac_data[ch].s1);
           forward[s] = forward_gain * forward_scale[ch] * x[s];

@@ -21,7 +21,13 @@
       "trip-rearm":  return 12000;
       "trip-commit": return 12000;
       "trip-mode":   return 9000;
-      default:       return 1000;
+      default: begin
+        longint group_budget;
+        if (dropout_budget(name, group_budget)) return group_budget;
+        if (capture_budget(name, group_budget)) return group_budget;
+        if (tuner_budget(name, group_budget)) return group_budget;
+        return 1000;
+      end
     endcase
   endfunction
 
@@ -45,7 +51,13 @@
       "trip-rearm": test_trip_rearm();
       "trip-commit": test_trip_commit();
       "trip-mode": test_trip_mode();
-      default:     check(1'b0, $sformatf("unknown test %s", name));
+      default: begin
+        bit known;
+        run_dropout_test(name, known);
+        if (!known) run_capture_test(name, known);
+        if (!known) run_tuner_test(name, known);
+        if (!known) check(1'b0, $sformatf("unknown test %s", name));
+      end
     endcase
   endtask
 
@@ -83,3 +95,6 @@
   `include "ub_top_tests_loop.svh"
   `include "ub_top_tests_synth.svh"
   `include "ub_top_tests_trip.svh"
+  `include "ub_top_tests_dropout.svh"
+  `include "ub_top_tests_capture.svh"
+  `include "ub_top_tests_tuner.svh"

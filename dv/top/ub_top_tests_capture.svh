@@ -1,0 +1,886 @@
+// Capture tests, included inside ub_top_tb
+
+  function automatic bit capture_budget(input string name, output longint clocks);
+    clocks = 0;
+    case (name)
+      "capture-trip":  clocks = 40000 + 17000 * NUM_CHANNELS;
+      "capture-host":  clocks = 50000 + 17000 * NUM_CHANNELS;
+      "capture-reset": clocks = 16000;
+      default: return 1'b0;
+    endcase
+    return 1'b1;
+  endfunction
+
+  task automatic run_capture_test(input string name, output bit known);
+    known = 1'b1;
+    case (name)
+      "capture-trip":  test_capture_trip();
+      "capture-host":  test_capture_host();
+      "capture-reset": test_capture_reset();
+      default: known = 1'b0;
+    endcase
+  endtask
+
+  // CAPTURE STIMULUS
+  // The model file holds one period of ADC words for a cavity and a forward
+  // input and the DDC output of every frame. Each channel plays it from its own
+  // frame offset on a zero frequency word.
+  localparam int CAPTURE_TOLERANCE = 3;  // DDC LSB between the design and the model before the word drops two bits
+  localparam int CAPTURE_LAG_MAX = 40;  // clocks from a frame's last sample to its write, the loop latency and a frame
+  localparam int CAPTURE_MATCH_WORDS = 32;
+  localparam int CAPTURE_SOURCES = 3;
+
+  int          capture_frames;
+  int          capture_cavity_adc[];
+  int          capture_forward_adc[];
+  int          capture_cavity_i[];
+  int          capture_cavity_q[];
+  int          capture_forward_i[];
+  int          capture_forward_q[];
+  int          capture_cavity_taps[6];
+  int          capture_forward_taps[6];
+  int          capture_dip_start;
+  int          capture_dip_frames;
+  int          capture_burst_start;
+  int          capture_burst_frames;
+  int          capture_collapse_threshold;
+  int          capture_forward_threshold;
+  int          capture_trip_frames;
+  bit          capture_stimulus_on;
+  int          capture_offset[NUM_CHANNELS];
+  logic [31:0] capture_words[NUM_CHANNELS][CAPTURE_DEPTH];
+  int unsigned capture_window_reads;
+  int unsigned capture_window_bad;
+  int          capture_lag_low[CAPTURE_SOURCES];  // clocks from 4m to the write of frame m, as narrowed so far
+  int          capture_lag_high[CAPTURE_SOURCES];
+
+  task automatic capture_load_vectors();
+    string path;
+    string key;
+    int fd;
+    int got;
+    if (!$value$plusargs("capture_vectors=%s", path)) path = "build/capture/capture_vectors.txt";
+    fd = $fopen(path, "r");
+    check(fd != 0, $sformatf("capture vectors %s open", path));
+    if (fd == 0) return;
+    got = $fscanf(fd, "%s %d\n", key, capture_frames);
+    got = $fscanf(fd, "%s %d %d %d %d %d %d\n", key, capture_cavity_taps[0], capture_cavity_taps[1], capture_cavity_taps[2],
+                  capture_cavity_taps[3], capture_cavity_taps[4], capture_cavity_taps[5]);
+    got = $fscanf(fd, "%s %d %d %d %d %d %d\n", key, capture_forward_taps[0], capture_forward_taps[1],
+                  capture_forward_taps[2], capture_forward_taps[3], capture_forward_taps[4], capture_forward_taps[5]);
+    got = $fscanf(fd, "%s %d %d\n", key, capture_dip_start, capture_dip_frames);
+    got = $fscanf(fd, "%s %d %d\n", key, capture_burst_start, capture_burst_frames);
+    got = $fscanf(fd, "%s %d %d %d\n", key, capture_collapse_threshold, capture_forward_threshold, capture_trip_frames);
+    check(got == 4 && key == "thresholds" && capture_frames > CAPTURE_DEPTH, $sformatf("capture vector header in %s", path));
+    capture_cavity_adc = new[8 * capture_frames];
+    capture_forward_adc = new[8 * capture_frames];
+    capture_cavity_i = new[capture_frames];
+    capture_cavity_q = new[capture_frames];
+    capture_forward_i = new[capture_frames];
+    capture_forward_q = new[capture_frames];
+    for (int m = 0; m < capture_frames; m++) begin
+      for (int s = 0; s < 8; s++) got = $fscanf(fd, "%d", capture_cavity_adc[8*m+s]);
+      for (int s = 0; s < 8; s++) got = $fscanf(fd, "%d", capture_forward_adc[8*m+s]);
+      got = $fscanf(fd, "%d %d %d %d\n", capture_cavity_i[m], capture_cavity_q[m], capture_forward_i[m], capture_forward_q[m]);
+      if (got != 4) begin
+        check(1'b0, $sformatf("capture vectors end at frame %0d of %0d", m, capture_frames));
+        break;
+      end
+    end
+    $fclose(fd);
+    for (int k = 0; k < CAPTURE_SOURCES; k++) begin
+      capture_lag_low[k] = -1000000;
+      capture_lag_high[k] = 1000000;
+    end
+    capture_window_reads = 0;
+    capture_window_bad = 0;
+    note($sformatf("capture vectors: %0d frames from %s", capture_frames, path));
+  endtask
+
+  // Drives the ADC word that the next edge registers, samples 2k and 2k + 1 of clock k
+  always @(posedge clk) begin
+    longint n;
+    #1;
+    if (capture_stimulus_on) begin
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        n = (2 * clock_count + 8 * longint'(capture_offset[ch])) % (8 * longint'(capture_frames));
+        adc_force_word[1+2*ch] = {16'(capture_cavity_adc[n+1]), 16'(capture_cavity_adc[n])};
+        adc_force_word[2+2*ch] = {16'(capture_forward_adc[n+1]), 16'(capture_forward_adc[n])};
+      end
+    end
+  end
+
+  task automatic capture_start_stimulus();
+    plant_on = 1'b0;
+    for (int i = 0; i < NUM_INPUTS; i++) begin
+      adc_force_word[i] = '0;
+      adc_forced[i] = 1'b1;
+    end
+    capture_stimulus_on = 1'b1;
+  endtask
+
+  // Frame offset that puts the given stimulus frame at frame `target` of a channel
+  function automatic int capture_offset_for(input int stimulus_frame, input longint target);
+    longint value;
+    value = (longint'(stimulus_frame) - target) % capture_frames;
+    if (value < 0) value += capture_frames;
+    return int'(value);
+  endfunction
+
+  // EXPECTED WORDS
+  // The drive source carries the cavity DDC output, because every capture
+  // test runs the I/Q loop with Kp = -1 and a zero setpoint.
+  function automatic void capture_expected(input int ch, input int source, input longint frame, output int z_i,
+                                       output int z_q);
+    longint index;
+    index = (frame + capture_offset[ch]) % capture_frames;
+    if (index < 0) index += capture_frames;
+    if (source == CAPTURE_FORWARD) begin
+      z_i = capture_forward_i[index];
+      z_q = capture_forward_q[index];
+    end else begin
+      z_i = capture_cavity_i[index];
+      z_q = capture_cavity_q[index];
+    end
+  endfunction
+
+  function automatic int floor_quarter(input int value);
+    return (value >= 0) ? value / 4 : -((-value + 3) / 4);
+  endfunction
+
+  // A word holds bits 17:2 of each component.
+  function automatic bit capture_field_ok(input logic [15:0] field, input int z);
+    int seen;
+    seen = int'($signed(field));
+    return seen >= floor_quarter(z - CAPTURE_TOLERANCE) && seen <= floor_quarter(z + CAPTURE_TOLERANCE);
+  endfunction
+
+  function automatic bit capture_word_ok(input int ch, input int source, input longint frame, input logic [31:0] word);
+    int z_i;
+    int z_q;
+    capture_expected(ch, source, frame, z_i, z_q);
+    return capture_field_ok(word[15:0], z_i) && capture_field_ok(word[31:16], z_q);
+  endfunction
+
+  function automatic string capture_word_text(input int ch, input int source, input longint frame,
+                                          input logic [31:0] word);
+    int z_i;
+    int z_q;
+    capture_expected(ch, source, frame, z_i, z_q);
+    return $sformatf("I %0d Q %0d, model frame %0d I %0d Q %0d (quarters %0d %0d)", $signed(word[15:0]),
+                     $signed(word[31:16]), frame, z_i, z_q, floor_quarter(z_i), floor_quarter(z_q));
+  endfunction
+
+  // WINDOW ACCESS
+  function automatic logic [17:0] window_addr(input int ch, input int address);
+    return CAPTURE_BASE + 18'(ch) * CAPTURE_STRIDE + 18'(4 * address);
+  endfunction
+
+  task automatic capture_window_read(input int ch, input int address, output logic [31:0] value);
+    bit err;
+    apb.read(window_addr(ch, address), value, err);
+    capture_window_reads++;
+    if (err || apb.last_wait_states != CAPTURE_WAIT_STATES) begin
+      if (capture_window_bad < 5) begin
+        note($sformatf("window read of channel %0d word %0d: err %0d after %0d wait states", ch, address, err,
+                       apb.last_wait_states));
+      end
+      capture_window_bad++;
+    end
+  endtask
+
+  task automatic capture_read_window(input int ch);
+    for (int a = 0; a < CAPTURE_DEPTH; a++) capture_window_read(ch, a, capture_words[ch][a]);
+  endtask
+
+  // Back-to-back reads of random words of every window until the given clock
+  task automatic capture_window_traffic(input longint end_clock);
+    logic [31:0] value;
+    while (clock_count < end_clock) begin
+      capture_window_read($urandom_range(NUM_CHANNELS - 1, 0), $urandom_range(CAPTURE_DEPTH - 1, 0), value);
+    end
+  endtask
+
+  task automatic capture_check_window_reads(input string what);
+    check(capture_window_bad == 0 && capture_window_reads > 0,
+          $sformatf("%s: %0d of %0d window reads without exactly %0d wait states or with pslverr", what,
+                    capture_window_bad, capture_window_reads, CAPTURE_WAIT_STATES));
+  endtask
+
+  // SET-UP
+  function automatic logic [31:0] capture_ctrl(input int source, input int decim_log2, input int post);
+    return (32'(source) << CAPTURE_SOURCE_LSB) | (32'(decim_log2) << CAPTURE_DECIM_LSB)
+         | (32'(post) << CAPTURE_POST_LSB);
+  endfunction
+
+  task automatic capture_write_taps(input int ch);
+    for (int t = 0; t < 6; t++) begin
+      write_chan(ch, REG_CAV_TAP + 10'(4 * t), 32'(capture_cavity_taps[t]));
+      write_chan(ch, REG_FWD_TAP + 10'(4 * t), 32'(capture_forward_taps[t]));
+    end
+  endtask
+
+  // Kp = -1 with a zero setpoint makes the drive equal to the cavity DDC output.
+  task automatic capture_setup_channel(input int ch, input int source, input int decim_log2, input int post);
+    capture_write_taps(ch);
+    write_chan(ch, REG_KP_RE, 32'(-1024));
+    write_chan(ch, REG_CAPTURE_CTRL, capture_ctrl(source, decim_log2, post));
+  endtask
+
+  task automatic capture_commit(input logic [31:0] banks);
+    apb.write_ok(global_addr(REG_COMMIT), banks);
+    wait_commit_landed(banks, 40);
+  endtask
+
+  // FREEZE
+  // Polls CH_STATE until the buffer shows frozen. `seen` is the clock of the
+  // read that first saw it, and `exact` says that an earlier read saw it running.
+  task automatic capture_wait_frozen(input int ch, input longint limit, output longint seen, output bit exact);
+    logic [31:0] value;
+    longint done;
+    seen = -1;
+    exact = 1'b0;
+    do begin
+      timed_read(chan_addr(ch, REG_CH_STATE), value, done);
+      if (value[CH_STATE_CAPTURE_FROZEN]) begin
+        seen = done;
+        break;
+      end
+      exact = 1'b1;
+    end while (clock_count < limit);
+    check(seen >= 0, $sformatf("channel %0d capture frozen by clock %0d", ch, limit));
+  endtask
+
+  // BUFFER CHECK
+  // The word at the pointer is matched against the frames that the trigger
+  // clock, the post count and the lag bound allow. All `valid` words back from
+  // the pointer must then follow the model one write (2^decim frames) apart,
+  // across the wrap of the ring. The trigger is the clock in which it acts:
+  // the clock after a CAPTURE_CMD write, or the clock ending with the trip's
+  // latch edge. Writes in later clocks are counted, so the lag d of a source
+  // (frame m is written in clock 4m + d, or one later behind a window read)
+  // must agree with every capture of that source in the run. The freeze then
+  // shows one clock after the last write, or after the trigger for a post
+  // count of 0. After a re-arm (clock `rearm`, or -1) address 0 holds the
+  // first frame written after it.
+  task automatic capture_check_buffer(input int ch, input int source, input int decim_log2, input int post,
+                                  input longint trigger, input int valid, input int pointer, input longint rearm,
+                                  input longint seen, input bit exact, input string what, output longint last_frame);
+    longint step;
+    longint first;
+    longint last;
+    longint written_before;
+    longint first_rearmed;
+    longint freeze_low;
+    longint freeze_high;
+    int hits;
+    int best;
+    int found;
+    int bad;
+    int low;
+    int high;
+    longint best_frame;
+    int depth;
+    step = longint'(1) << decim_log2;
+    depth = (valid < CAPTURE_MATCH_WORDS) ? valid : CAPTURE_MATCH_WORDS;
+    first = (trigger - CAPTURE_LAG_MAX) / 4 - step + post * step - 64 * step;
+    last = (trigger + 1) / 4 + post * step + 64 * step;
+    found = 0;
+    best = -1;
+    last_frame = -1;
+    best_frame = first;
+    for (longint m = first; m <= last; m++) begin
+      hits = 0;
+      for (int i = 0; i < depth; i++) begin
+        if (capture_word_ok(ch, source, m - i * step, capture_words[ch][(pointer-i)&(CAPTURE_DEPTH-1)])) hits++;
+      end
+      if (hits > best) begin
+        best = hits;
+        best_frame = m;
+      end
+      if (hits == depth) begin
+        found++;
+        last_frame = m;
+      end
+    end
+    check(found == 1, $sformatf("%s: %0d frames match the %0d words back from pointer %0d (best frame %0d with %0d), word %s",
+                                what, found, depth, pointer, best_frame, best,
+                                capture_word_text(ch, source, best_frame, capture_words[ch][pointer])));
+    if (found != 1) begin
+      for (int i = 0, shown = 0; i < depth && shown < 3; i++) begin
+        if (!capture_word_ok(ch, source, best_frame - i * step, capture_words[ch][(pointer-i)&(CAPTURE_DEPTH-1)])) begin
+          note($sformatf("%s: best match, word %0d: %s", what, (pointer - i) & (CAPTURE_DEPTH - 1),
+                         capture_word_text(ch, source, best_frame - i * step, capture_words[ch][(pointer-i)&(CAPTURE_DEPTH-1)])));
+          shown++;
+        end
+      end
+      return;
+    end
+
+    // Every valid word
+    bad = 0;
+    for (int i = 0; i < valid; i++) begin
+      if (!capture_word_ok(ch, source, last_frame - i * step, capture_words[ch][(pointer-i)&(CAPTURE_DEPTH-1)])) begin
+        if (bad < 5) begin
+          note($sformatf("%s: word %0d (%0d back from the pointer): %s", what, (pointer - i) & (CAPTURE_DEPTH - 1), i,
+                         capture_word_text(ch, source, last_frame - i * step,
+                                       capture_words[ch][(pointer-i)&(CAPTURE_DEPTH-1)])));
+        end
+        bad++;
+      end
+    end
+    check(bad == 0, $sformatf("%s: %0d of %0d words differ from the model", what, bad, valid));
+
+    // Lag from the post count
+    written_before = last_frame - post * step;
+    low = int'(trigger - 4 * (written_before + step));
+    high = int'(trigger - 4 * written_before);
+    if (low > capture_lag_low[source]) capture_lag_low[source] = low;
+    if (high < capture_lag_high[source]) capture_lag_high[source] = high;
+    note($sformatf("%s: pointer %0d holds frame %0d, trigger clock %0d, post %0d, lag %0d..%0d, source so far %0d..%0d%s",
+                   what, pointer, last_frame, trigger, post, low, high, capture_lag_low[source], capture_lag_high[source],
+                   (rearm >= 0) ? $sformatf(", re-armed in clock %0d", rearm) : ""));
+    check(capture_lag_low[source] <= capture_lag_high[source] && capture_lag_high[source] >= 0
+            && capture_lag_low[source] <= CAPTURE_LAG_MAX,
+          $sformatf("%s: the post count of %0d implies a write lag of %0d..%0d clocks, the source so far %0d..%0d",
+                    what, post, low, high, capture_lag_low[source], capture_lag_high[source]));
+
+    // Freeze edge
+    freeze_low = (post == 0) ? trigger : 4 * last_frame + capture_lag_low[source];
+    freeze_high = (post == 0) ? trigger : 4 * last_frame + capture_lag_high[source] + 1;
+    if (seen >= 0) begin
+      check(seen >= freeze_low + 1 && (!exact || seen <= freeze_high + 3),
+            $sformatf("%s: freeze first seen by a read completing in clock %0d%s, freeze edge in clock %0d..%0d", what,
+                      seen, exact ? "" : " (frozen at the first poll)", freeze_low, freeze_high));
+    end
+
+    // First write after a re-arm
+    if (rearm >= 0) begin
+      first_rearmed = last_frame - longint'(pointer) * step;
+      check(valid > pointer && 4 * first_rearmed + capture_lag_high[source] + 1 >= rearm
+              && 4 * first_rearmed + capture_lag_low[source] <= rearm + 5,
+            $sformatf("%s: address 0 holds frame %0d, written in clock %0d..%0d, re-arm in clock %0d", what,
+                      first_rearmed, 4 * first_rearmed + capture_lag_low[source],
+                      4 * first_rearmed + capture_lag_high[source] + 1, rearm));
+    end
+  endtask
+
+  task automatic capture_expect_frozen_state(input int ch, input bit frozen, input string what);
+    logic [31:0] value;
+    read_chan(ch, REG_CH_STATE, value);
+    check(value[CH_STATE_CAPTURE_FROZEN] == frozen,
+          $sformatf("%s: CH_STATE %h, expected capture frozen %0d", what, value, frozen));
+  endtask
+
+  task automatic capture_read_pointer(input int ch, output int pointer);
+    logic [31:0] value;
+    read_chan(ch, REG_CAPTURE_POINTER, value);
+    check(value[31:CAPTURE_ADDR_W] == 0, $sformatf("channel %0d CAPTURE_POINTER %h has bits above 11", ch, value));
+    pointer = int'(value[CAPTURE_ADDR_W-1:0]);
+  endtask
+
+  // Re-reads the pointer, the 1,024 words around it, where a write after the
+  // freeze would land first, and 512 words elsewhere
+  task automatic capture_expect_unchanged(input int ch, input int pointer, input string what);
+    logic [31:0] value;
+    int now_pointer;
+    int changed;
+    int address;
+    int reads;
+    changed = 0;
+    reads = 0;
+    capture_read_pointer(ch, now_pointer);
+    check(now_pointer == pointer, $sformatf("%s: pointer %0d, was %0d", what, now_pointer, pointer));
+    for (int i = -511; i < 1024 + 512; i++) begin
+      address = (i < 513) ? ((pointer + i) & (CAPTURE_DEPTH - 1)) : $urandom_range(CAPTURE_DEPTH - 1, 0);
+      capture_window_read(ch, address, value);
+      reads++;
+      if (value !== capture_words[ch][address]) begin
+        if (changed < 5) note($sformatf("%s: word %0d now %h, was %h", what, address, value, capture_words[ch][address]));
+        changed++;
+      end
+    end
+    check(changed == 0, $sformatf("%s: %0d of %0d re-read frozen words changed", what, changed, reads));
+    capture_expect_frozen_state(ch, 1'b1, what);
+  endtask
+
+  // TRIPS
+  // Channel k trips on its interlock (k mod 3 = 0), on collapse in the
+  // cavity dip (1) or on forward power in the burst (2), after the ring has
+  // been filled under window reads at full rate. Each buffer is checked whole.
+  task automatic test_capture_trip();
+    localparam longint FILL_CLOCK = 16700;  // every word written once
+    localparam longint ARM_CLOCK = 20900;
+    int post[6] = '{100, 0, 4095, 1, 2047, 555};
+    int order[$];
+    int cause;
+    int pointer;
+    longint trip_time;
+    longint latch_offset;
+    int trip_pointer;
+    longint seen;
+    bit exact;
+    longint last_frame;
+    longint target;
+    longint done;
+    logic [31:0] value;
+    logic [31:0] banks;
+    string what;
+
+    capture_load_vectors();
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      target = 5300 + 40 * ch;
+      case (ch % 3)
+        0: capture_offset[ch] = 997 * ch;
+        1: capture_offset[ch] = capture_offset_for(capture_dip_start, target);
+        default: capture_offset[ch] = capture_offset_for(capture_burst_start, target);
+      endcase
+    end
+    capture_start_stimulus();
+    banks = commit_all_channels();
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) capture_setup_channel(ch, CAPTURE_CAVITY, 0, post[ch]);
+    apb.write_ok(chan_addr(1, REG_CH_IRQ_ENABLE), 32'h1 << CH_STATUS_CAPTURE_FROZEN);
+    capture_commit(banks);
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) capture_expect_frozen_state(ch, 1'b0, $sformatf("channel %0d before trips", ch));
+
+    // Reads at full rate while capture runs, once every word has been written
+    wait_clock(FILL_CLOCK);
+    capture_window_traffic(ARM_CLOCK - 100);
+    capture_check_window_reads("reads while capture runs");
+    check(irq === 1'b0, "irq_o low before any freeze");
+
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      if (ch % 3 == 1) begin
+        write_chan(ch, REG_COLLAPSE_THRESHOLD, 32'(capture_collapse_threshold));
+        write_chan(ch, REG_COLLAPSE_FRAMES, 32'(capture_trip_frames));
+      end else if (ch % 3 == 2) begin
+        write_chan(ch, REG_FWD_THRESHOLD, 32'(capture_forward_threshold));
+        write_chan(ch, REG_FWD_FRAMES, 32'(capture_trip_frames));
+      end
+    end
+    capture_commit(banks);
+    for (int ch = 0; ch < NUM_CHANNELS; ch += 3) begin
+      wait_clock(ARM_CLOCK + 100 + 120 * ch);
+      interlocks.open_chain(ch, $urandom_range(12000, 100));
+    end
+
+    // Buffers in the order they freeze
+    for (int p = 0; p <= 4095; p++) begin
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) if (post[ch] == p) order.push_back(ch);
+    end
+    foreach (order[i]) begin
+      int ch;
+      ch = order[i];
+      cause = ch % 3;
+      what = $sformatf("channel %0d %s trip, post %0d", ch, (cause == 0) ? "interlock" : (cause == 1) ? "collapse" : "forward",
+                       post[ch]);
+      repeat (400) begin
+        read_chan(ch, REG_CH_STATE, value);
+        if (value[CH_STATE_TRIPPED]) break;
+        wait_clocks(4);
+      end
+      check(value[CH_STATE_TRIPPED] == 1'b1, $sformatf("%s: channel tripped", what));
+      if (!value[CH_STATE_TRIPPED]) continue;
+      read_trip_time(ch, trip_time);
+      capture_wait_frozen(ch, trip_time + 4 * (post[ch] + 2) + 400, seen, exact);
+      if (seen < 0) continue;
+      expect_read(chan_addr(ch, REG_CH_STATUS), (32'h1 << CH_STATUS_TRIP) | (32'h1 << CH_STATUS_CAPTURE_FROZEN),
+                  $sformatf("%s: CH_STATUS", what));
+      if (ch == 1) begin
+        check(irq === 1'b1, $sformatf("%s: irq_o high with capture_frozen enabled", what));
+        apb.write_ok(chan_addr(ch, REG_CH_STATUS), 32'h1 << CH_STATUS_CAPTURE_FROZEN);
+        expect_read(chan_addr(ch, REG_CH_STATUS), 32'h1 << CH_STATUS_TRIP, $sformatf("%s: W1C of capture_frozen", what));
+        check(irq === 1'b0, $sformatf("%s: irq_o low after the W1C", what));
+        capture_expect_frozen_state(ch, 1'b1, $sformatf("%s: state stays frozen after the W1C", what));
+      end
+      capture_read_pointer(ch, pointer);
+      capture_read_window(ch);
+      capture_check_buffer(ch, CAPTURE_CAVITY, 0, post[ch], trip_time, CAPTURE_DEPTH, pointer, -1, seen, exact, what,
+                       last_frame);
+    end
+
+    // A new trip and a trigger leave a frozen buffer alone.
+    interlocks.close_chain(0, 0);
+    wait_clocks(8);
+    rearm(0, done);
+    expect_tripped(0, 1'b0, "channel 0 re-armed");
+    capture_read_pointer(0, pointer);
+    interlocks.open_chain(0, 3000);
+    apb.write_ok(chan_addr(0, REG_CAPTURE_CMD), 32'h1 << CAPTURE_CMD_TRIGGER);
+    wait_clocks(4 * post[0] + 200);
+    expect_tripped(0, 1'b1, "channel 0 tripped again");
+    capture_expect_unchanged(0, pointer, "channel 0 after a second trip and a trigger");
+
+    // A trip freeze and a capture re-arm in the same clock: the freeze wins.
+    // A first trip measures the clocks from the interlock's start edge to the
+    // latch edge, and the second puts the re-arm on the latch clock.
+    write_chan(0, REG_CAPTURE_CTRL, capture_ctrl(CAPTURE_CAVITY, 0, 0));
+    capture_commit(32'h1 << COMMIT_CHAN_BIT);
+    for (int attempt = 0; attempt < 2; attempt++) begin
+      longint start_edge;
+      longint latch;
+      interlocks.close_chain(0, 0);
+      wait_clocks(8);
+      rearm(0, done);
+      expect_tripped(0, 1'b0, $sformatf("channel 0 re-armed before trip %0d", attempt));
+      apb.write_ok(chan_addr(0, REG_CAPTURE_CMD), 32'h1 << CAPTURE_CMD_REARM);
+      capture_expect_frozen_state(0, 1'b0, $sformatf("channel 0 capture re-armed before trip %0d", attempt));
+      start_edge = clock_count + 40;
+      if (attempt == 0) begin
+        drop_interlock(0, start_edge, 3000);
+        wait_clocks(20);
+        read_trip_time(0, latch);
+        latch_offset = latch - start_edge;
+        note($sformatf("interlock latch %0d clocks after its start edge", latch_offset));
+      end else begin
+        latch = start_edge + latch_offset;
+        fork
+          drop_interlock(0, start_edge, 3000);
+          begin
+            wait_clock(latch - 3);
+            timed_write(chan_addr(0, REG_CAPTURE_CMD), 32'h1 << CAPTURE_CMD_REARM, done);
+          end
+        join
+        check(done + 1 == latch, $sformatf("capture re-arm acts in clock %0d, trip latch clock %0d", done + 1, latch));
+        wait_clocks(20);
+        read_trip_time(0, trip_time);
+        check(trip_time == latch, $sformatf("TRIP_TIME %0d, expected %0d", trip_time, latch));
+        capture_read_pointer(0, pointer);
+        wait_clocks(200);
+        capture_expect_frozen_state(0, 1'b1, "freeze and capture re-arm in one clock");
+        capture_read_pointer(0, trip_pointer);
+        check(trip_pointer == pointer, $sformatf("pointer %0d after the freeze and re-arm, %0d later", pointer,
+                                                 trip_pointer));
+      end
+    end
+    capture_check_window_reads("every window read");
+  endtask
+
+  function automatic longint capture_freeze_estimate(input longint trigger, input int decim_log2, input int post);
+    return trigger + ((longint'(4 * post)) << decim_log2);
+  endfunction
+
+  // HOST TRIGGERS
+  // Each source on its own channel (k mod 3 gives cavity, forward, drive) with
+  // a host trigger and the whole ring checked, with a second trigger while
+  // channel 0 counts. Then a refused window write, a trip and a trigger on a
+  // frozen buffer, a re-arm with decimation whose words from address 0 on are
+  // checked, and a re-arm and trigger in one write.
+  task automatic test_capture_host();
+    int post[6] = '{300, 0, 1234, 4095, 17, 999};
+    int decim[6] = '{2, 1, 3, 1, 2, 4};
+    int repost[6] = '{100, 50, 10, 60, 30, 5};
+    longint trigger[NUM_CHANNELS];
+    longint rearm_clock[NUM_CHANNELS];
+    int frozen_pointer[NUM_CHANNELS];
+    int order[$];
+    longint frames[$];
+    longint change_rearm;
+    longint change_clock;
+    int switch_index;
+    int bad_gaps;
+    logic [31:0] value;
+    int pointer;
+    int valid;
+    longint seen;
+    bit exact;
+    longint last_frame;
+    longint done;
+    logic [31:0] banks;
+    bit err;
+    string what;
+
+    capture_load_vectors();
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) capture_offset[ch] = 701 * ch + 11;
+    capture_start_stimulus();
+    banks = commit_all_channels();
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) capture_setup_channel(ch, ch % 3, 0, post[ch]);
+    capture_commit(banks);
+    wait_clock(17000);
+
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      wait_clocks($urandom_range(40, 1));
+      timed_write(chan_addr(ch, REG_CAPTURE_CMD), 32'h1 << CAPTURE_CMD_TRIGGER, done);
+      trigger[ch] = done + 1;
+    end
+    // A new post count and a second trigger while counting change nothing.
+    wait_clock(trigger[0] + 400);
+    write_chan(0, REG_CAPTURE_CTRL, capture_ctrl(CAPTURE_CAVITY, 0, 7));
+    capture_commit(32'h1 << COMMIT_CHAN_BIT);
+    apb.write_ok(chan_addr(0, REG_CAPTURE_CMD), 32'h1 << CAPTURE_CMD_TRIGGER);
+    wait_clocks(60);
+    capture_expect_frozen_state(0, 1'b0, "channel 0 counting after a new post count and a second trigger");
+    // A trip while counting is a trigger too, and is ignored as well.
+    interlocks.open_chain(0, 700);
+    wait_clocks(100);
+    expect_tripped(0, 1'b1, "channel 0 tripped while counting");
+    capture_expect_frozen_state(0, 1'b0, "channel 0 counting after a trip");
+
+    for (int p = 0; p <= 4095; p++) begin
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) if (post[ch] == p) order.push_back(ch);
+    end
+    foreach (order[i]) begin
+      int ch;
+      ch = order[i];
+      what = $sformatf("channel %0d host trigger, source %0d, post %0d", ch, ch % 3, post[ch]);
+      capture_wait_frozen(ch, trigger[ch] + 4 * (post[ch] + 2) + 400, seen, exact);
+      if (seen < 0) continue;
+      expect_read(chan_addr(ch, REG_CH_STATUS), (32'h1 << CH_STATUS_CAPTURE_FROZEN) | (32'(ch == 0) << CH_STATUS_TRIP),
+                  $sformatf("%s: CH_STATUS", what));
+      capture_read_pointer(ch, pointer);
+      frozen_pointer[ch] = pointer;
+      if (ch < 3) begin
+        capture_read_window(ch);
+        valid = CAPTURE_DEPTH;
+      end else begin
+        // The trip test reads these windows whole.
+        valid = 1024;
+        for (int i = 0; i < valid; i++) begin
+          capture_window_read(ch, (pointer - i) & (CAPTURE_DEPTH - 1), capture_words[ch][(pointer-i)&(CAPTURE_DEPTH-1)]);
+        end
+      end
+      capture_check_buffer(ch, ch % 3, 0, post[ch], trigger[ch], valid, pointer, -1, seen, exact, what, last_frame);
+      if (ch == 1) begin
+        // Window write refused after two wait states
+        apb.write(window_addr(1, pointer), 32'h1234_5678, err);
+        check(err && apb.last_wait_states == CAPTURE_WAIT_STATES,
+              $sformatf("window write: err %0d after %0d wait states", err, apb.last_wait_states));
+        // A trip and a second trigger while frozen
+        interlocks.open_chain(1, 500);
+        apb.write_ok(chan_addr(1, REG_CAPTURE_CMD), 32'h1 << CAPTURE_CMD_TRIGGER);
+        wait_clocks(400);
+        expect_tripped(1, 1'b1, "channel 1 tripped while frozen");
+        capture_expect_unchanged(1, pointer, "channel 1 after a window write, a trip and a trigger");
+        interlocks.close_chain(1, 0);
+        wait_clocks(8);
+        rearm(1, done);
+        expect_tripped(1, 1'b0, "channel 1 re-armed");
+      end
+    end
+
+    interlocks.close_chain(0, 0);
+    wait_clocks(8);
+    rearm(0, done);
+    expect_tripped(0, 1'b0, "channel 0 re-armed");
+
+    // Re-arm with decimation. The pointer keeps its value until the next freeze.
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      write_chan(ch, REG_CAPTURE_CTRL, capture_ctrl(ch % 3, decim[ch], repost[ch]));
+      apb.write_ok(chan_addr(ch, REG_CH_STATUS), 32'h1F);
+    end
+    capture_commit(banks);
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      timed_write(chan_addr(ch, REG_CAPTURE_CMD), 32'h1 << CAPTURE_CMD_REARM, done);
+      rearm_clock[ch] = done + 1;
+      capture_expect_frozen_state(ch, 1'b0, $sformatf("channel %0d after the re-arm", ch));
+      expect_read(chan_addr(ch, REG_CH_STATUS), 32'h0, $sformatf("channel %0d CH_STATUS after the re-arm", ch));
+      expect_read(chan_addr(ch, REG_CAPTURE_POINTER), 32'(frozen_pointer[ch]),
+                  $sformatf("channel %0d CAPTURE_POINTER after the re-arm", ch));
+    end
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      wait_clock(rearm_clock[ch] + 4000 + $urandom_range(3, 0));
+      timed_write(chan_addr(ch, REG_CAPTURE_CMD), 32'h1 << CAPTURE_CMD_TRIGGER, done);
+      trigger[ch] = done + 1;
+    end
+    order.delete();
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      int slot;
+      slot = order.size();
+      while (slot > 0 && capture_freeze_estimate(trigger[order[slot-1]], decim[order[slot-1]], repost[order[slot-1]])
+                           > capture_freeze_estimate(trigger[ch], decim[ch], repost[ch])) slot--;
+      order.insert(slot, ch);
+    end
+    foreach (order[i]) begin
+      int ch;
+      ch = order[i];
+      what = $sformatf("channel %0d re-armed, source %0d, decimation 2^%0d, post %0d", ch, ch % 3, decim[ch],
+                       repost[ch]);
+      capture_wait_frozen(ch, trigger[ch] + ((longint'(4 * (repost[ch] + 2))) << decim[ch]) + 400, seen, exact);
+      if (seen < 0) continue;
+      capture_read_pointer(ch, pointer);
+      for (int a = 0; a <= pointer; a++) capture_window_read(ch, a, capture_words[ch][a]);
+      capture_check_buffer(ch, ch % 3, decim[ch], repost[ch], trigger[ch], pointer + 1, pointer, rearm_clock[ch], seen,
+                       exact, what, last_frame);
+    end
+
+    // Re-arm and trigger in one write: the count starts from the re-arm.
+    timed_write(chan_addr(0, REG_CAPTURE_CMD), (32'h1 << CAPTURE_CMD_REARM) | (32'h1 << CAPTURE_CMD_TRIGGER), done);
+    capture_wait_frozen(0, done + ((longint'(4 * (repost[0] + 2))) << decim[0]) + 400, seen, exact);
+    if (seen >= 0) begin
+      capture_read_pointer(0, pointer);
+      check(pointer == repost[0] - 1 || pointer == repost[0],
+            $sformatf("re-arm and trigger together: pointer %0d after a count of %0d", pointer, repost[0]));
+      for (int a = 0; a <= pointer; a++) capture_window_read(0, a, capture_words[0][a]);
+      capture_check_buffer(0, CAPTURE_CAVITY, decim[0], repost[0], done + 1, pointer + 1, pointer, done + 1, seen, exact,
+                       "channel 0 re-armed and triggered in one write", last_frame);
+    end
+
+    // Source 3 offers no frames, so its count waits until a real source returns.
+    write_chan(1, REG_CAPTURE_CTRL, capture_ctrl(3, 0, 5));
+    capture_commit(32'h1 << (COMMIT_CHAN_BIT + 1));
+    expect_read(chan_addr(1, REG_CAPTURE_CTRL), capture_ctrl(3, 0, 5), "CAPTURE_CTRL source 3 reads back");
+    apb.write_ok(chan_addr(1, REG_CAPTURE_CMD), (32'h1 << CAPTURE_CMD_REARM) | (32'h1 << CAPTURE_CMD_TRIGGER));
+    wait_clocks(400);
+    capture_expect_frozen_state(1, 1'b0, "channel 1 counting under source 3");
+    write_chan(1, REG_CAPTURE_CTRL, capture_ctrl(CAPTURE_FORWARD, 0, 5));
+    capture_commit(32'h1 << (COMMIT_CHAN_BIT + 1));
+    done = clock_count;
+    capture_wait_frozen(1, done + 4 * 5 + 100, seen, exact);
+    check(seen >= done + 4 * 3, $sformatf("channel 1 froze in clock %0d, source back in clock %0d", seen, done));
+
+    // Freezes at a post count of 0 in every clock of the frame, each followed
+    // by a re-arm, so a word held back at one freeze would show at address 0
+    // of the next buffer.
+    for (int ch = 0; ch < 2; ch++) write_chan(ch, REG_CAPTURE_CTRL, capture_ctrl(ch, 0, 0));
+    capture_commit(32'h3 << COMMIT_CHAN_BIT);
+    for (int k = 0; k < 8; k++) begin
+      int ch;
+      longint rearmed;
+      ch = k % 2;
+      timed_write(chan_addr(ch, REG_CAPTURE_CMD), 32'h1 << CAPTURE_CMD_REARM, done);
+      rearmed = done + 1;
+      wait_clocks(100 + k / 2);
+      timed_write(chan_addr(ch, REG_CAPTURE_CMD), 32'h1 << CAPTURE_CMD_TRIGGER, done);
+      capture_wait_frozen(ch, done + 40, seen, exact);
+      if (seen < 0) continue;
+      capture_read_pointer(ch, pointer);
+      for (int a = 0; a <= pointer; a++) capture_window_read(ch, a, capture_words[ch][a]);
+      capture_check_buffer(ch, ch, 0, 0, done + 1, pointer + 1, pointer, rearmed, seen, exact,
+                       $sformatf("channel %0d frozen at once, trigger in clock %0d", ch, done + 1), last_frame);
+    end
+
+    // A new decimation sets the gap after the next written frame. Each word
+    // from address 0 on is matched to its frame, and the gaps must run 2, ...,
+    // 2, 8, ... with the change at the first frame written from the copy edge.
+    write_chan(0, REG_CAPTURE_CTRL, capture_ctrl(CAPTURE_CAVITY, 1, 30));
+    capture_commit(32'h1 << COMMIT_CHAN_BIT);
+    timed_write(chan_addr(0, REG_CAPTURE_CMD), 32'h1 << CAPTURE_CMD_REARM, done);
+    change_rearm = done + 1;
+    wait_clocks(600);
+    write_chan(0, REG_CAPTURE_CTRL, capture_ctrl(CAPTURE_CAVITY, 3, 30));
+    change_clock = (clock_count / SLOT_CLOCKS + 2) * SLOT_CLOCKS;
+    commit_at(32'h1 << COMMIT_CHAN_BIT, change_clock);
+    wait_clock(change_clock + 200);
+    timed_write(chan_addr(0, REG_CAPTURE_CMD), 32'h1 << CAPTURE_CMD_TRIGGER, done);
+    capture_wait_frozen(0, done + 32 * 32 + 400, seen, exact);
+    if (seen >= 0) begin
+      capture_read_pointer(0, pointer);
+      frames.delete();
+      for (int a = 0; a <= pointer; a++) begin
+        longint from;
+        longint found_frame;
+        capture_window_read(0, a, value);
+        from = (a == 0) ? (change_rearm - CAPTURE_LAG_MAX) / 4 - 2 : frames[a-1] + 1;
+        found_frame = -1;
+        for (longint m = from; m < from + 24; m++) begin
+          if (capture_word_ok(0, CAPTURE_CAVITY, m, value)) begin
+            found_frame = m;
+            break;
+          end
+        end
+        if (found_frame < 0) break;
+        frames.push_back(found_frame);
+      end
+      check(frames.size() == pointer + 1, $sformatf("decimation change: %0d of %0d words matched to frames",
+                                                    frames.size(), pointer + 1));
+      switch_index = -1;
+      bad_gaps = 0;
+      for (int i = 0; i + 1 < frames.size(); i++) begin
+        if (switch_index < 0 && frames[i+1] - frames[i] == 8) switch_index = i;
+        if (frames[i+1] - frames[i] != ((switch_index >= 0) ? 8 : 2)) bad_gaps++;
+      end
+      check(bad_gaps == 0 && switch_index > 0,
+            $sformatf("decimation change: %0d gaps out of order, first gap of 8 after word %0d", bad_gaps, switch_index));
+      if (switch_index > 0) begin
+        check(4 * frames[switch_index] + capture_lag_high[CAPTURE_CAVITY] + 1 >= change_clock - 1
+                && 4 * frames[switch_index - 1] + capture_lag_low[CAPTURE_CAVITY] <= change_clock,
+              $sformatf("decimation change copied in clock %0d: frames %0d and %0d around it, lag %0d..%0d",
+                        change_clock, frames[switch_index - 1], frames[switch_index],
+                        capture_lag_low[CAPTURE_CAVITY], capture_lag_high[CAPTURE_CAVITY]));
+        note($sformatf("decimation change copied in clock %0d: gaps of 2 up to frame %0d, then 8", change_clock,
+                       frames[switch_index]));
+      end
+    end
+    capture_check_window_reads("every window read");
+  endtask
+
+  // RESET
+  // A reset lands in a window read while one buffer counts after its trigger
+  // and another is frozen. The first access after the release is a window
+  // read, then capture starts again and its words since the reset are checked.
+  task automatic test_capture_reset();
+    logic [31:0] value;
+    logic [31:0] banks;
+    longint trigger;
+    longint landed;
+    longint seen;
+    longint done;
+    bit exact;
+    longint last_frame;
+    int pointer;
+    int valid;
+    bit err;
+
+    capture_load_vectors();
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) capture_offset[ch] = 313 * ch + 5;
+    capture_start_stimulus();
+    banks = commit_all_channels();
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) capture_setup_channel(ch, ch % 3, 0, (ch == 0) ? 4000 : 10);
+    capture_commit(banks);
+    wait_clock(3000);
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) apb.write_ok(chan_addr(ch, REG_CAPTURE_CMD), 32'h1 << CAPTURE_CMD_TRIGGER);
+    wait_clock(3400);
+    capture_expect_frozen_state(0, 1'b0, "channel 0 counting before the reset");
+    capture_expect_frozen_state(1, 1'b1, "channel 1 frozen before the reset");
+    capture_read_pointer(1, pointer);
+
+    // Words near a frozen pointer have been written, so their reads are known.
+    fork
+      apb.read(window_addr(1, pointer), value, err);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        @(negedge clk);
+        #3;
+        rst_n = 1'b0;
+      end
+    join
+    repeat (3) @(posedge clk);
+    check(!apb.pready, "pready low in reset");
+    #1;
+    rst_n = 1'b1;
+    check(clock_count == 0, "release is followed by clock 0");
+    capture_window_read(1, (pointer - 1) & (CAPTURE_DEPTH - 1), value);
+    #1;
+    check(clock_count - 1 == 1 + CAPTURE_WAIT_STATES,
+          $sformatf("window read set up in clock 0 completed in clock %0d", clock_count - 1));
+    capture_check_window_reads("first access after the reset");
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      expect_read(chan_addr(ch, REG_CH_STATE), 32'h0, $sformatf("channel %0d CH_STATE after the reset", ch));
+      expect_read(chan_addr(ch, REG_CH_STATUS), 32'h0, $sformatf("channel %0d CH_STATUS after the reset", ch));
+      expect_read(chan_addr(ch, REG_CAPTURE_POINTER), 32'h0, $sformatf("channel %0d CAPTURE_POINTER after the reset", ch));
+      expect_read(chan_addr(ch, REG_CAPTURE_CTRL), 32'h0, $sformatf("channel %0d CAPTURE_CTRL after the reset", ch));
+    end
+
+    // Capture again from the reset on
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) capture_setup_channel(ch, ch % 3, 0, 20);
+    capture_commit(banks);
+    landed = clock_count;
+    wait_clock(2800);
+    timed_write(chan_addr(0, REG_CAPTURE_CMD), 32'h1 << CAPTURE_CMD_TRIGGER, done);
+    trigger = done + 1;
+    capture_wait_frozen(0, trigger + 4 * 22 + 400, seen, exact);
+    if (seen < 0) return;
+    capture_read_pointer(0, pointer);
+    valid = int'((trigger - landed - CAPTURE_LAG_MAX - 12) / 4) + 20;
+    for (int i = 0; i < valid; i++) begin
+      capture_window_read(0, (pointer - i) & (CAPTURE_DEPTH - 1), capture_words[0][(pointer-i)&(CAPTURE_DEPTH-1)]);
+    end
+    capture_check_buffer(0, CAPTURE_CAVITY, 0, 20, trigger, valid, pointer, -1, seen, exact, "channel 0 after the reset",
+                     last_frame);
+    // The first word after the reset went to address 0, and the DDC presents
+    // its first frame within a few frames of the release.
+    check(last_frame >= 0 && last_frame - pointer >= -(CAPTURE_LAG_MAX / 4) - 1 && last_frame - pointer <= 8,
+          $sformatf("channel 0: address 0 holds frame %0d after the reset", last_frame - pointer));
+    capture_check_window_reads("every window read");
+  endtask
