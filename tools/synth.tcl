@@ -105,6 +105,12 @@ link_design $top
 
 read_sdc [dict get $options -sdc]
 
+# Synthesis sizes the netlist against its estimate of the layout and spends the time left over
+# on area, so that the netlist, timed as it stands with wires by fan-out and no repair, missed
+# the clock by up to 3.1 ns. Aim at 80% of the period (a smaller aim changed nothing) and
+# lengthen register paths by a tenth, so the netlist itself meets the clock.
+set_layout_estimate -figures {aim 0.8 derate 0.1}
+
 synthesize
 
 # RESULTS
@@ -112,6 +118,7 @@ file mkdir $out
 write_netlist $out/$top.v
 
 report_cell_usage > $out/cells.txt
+report_estimate -path_count 2 > $out/estimate.txt
 report_checks -path_count 10 -path_delay max -format full > $out/paths.txt
 
 set slack [worst_slack -max]
