@@ -1,10 +1,10 @@
 Timing at the slow corner
 =========================
 
-The block runs on one clock of 80 MHz (12.5 ns). We synthesize every unit as
-its own top at the slow corner of IHP SG13G2 (1.08 V, 125 C) with the
-technology LEF, and registers keep their own polarity. Every unit is
-constrained by the shared ``syn/ub_llrf.sdc``:
+The block runs on one clock of 80 MHz (12.5 ns). We synthesize every build
+and unit at the slow corner of IHP SG13G2 (1.08 V, 125 C) with the technology
+LEF, and registers keep their own polarity. Every run is constrained by the
+shared ``syn/ub_llrf.sdc``:
 
 - clock ``clk_i`` at 12.5 ns with 0.25 ns of setup uncertainty;
 - a quarter of the period (3.125 ns) of external delay on every input and
@@ -20,205 +20,172 @@ run is the final judge.
 Two slack figures
 -----------------
 
-Synthesis reports two figures, and they differ by more than a nanosecond on
-most units:
+Synthesis reports two figures:
 
 - The estimate slack counts the wires, the clock tree and the port buffers
-  that layout will add. Synthesis sizes the netlist against it and trades any
-  time left over for area, so a unit whose estimate just meets is as small as
-  it can be and no faster.
+  that layout will add. Synthesis sizes the netlist against it.
 - The netlist slack is static timing of the synthesized netlist with an ideal
-  clock, wires by fan-out and no buffering. The make targets print it and fail
+  clock, wires by fan-out and no repair. The make targets print it and fail
   when it is negative.
 
-Because of the trade for area, a unit whose estimate meets with a few tens of
-picoseconds to spare shows a netlist slack of -0.4 to -1.5 ns spread over many
-unrelated paths. A netlist slack that is positive means that even the smallest
-netlist meets the clock (front end, detector, sine and cosine). A missed
-estimate is a real failure and names one path to fix first.
+Synthesis trades any time that the estimate leaves over for area. Left to do
+so, it built the 48-bit accumulators, the slice multiplies and the controller
+sums as ripple chains that the estimate passed and the netlist missed by up
+to 3.1 ns, with several hundred failing endpoints in each build. The synthesis
+script therefore aims at 80% of the period and lengthens register-to-register
+paths by a tenth (the setting is in ``tools/synth.tcl``). A smaller aim gave
+the same netlist, and a derate alone or a looser aim left the large build
+further behind. Together with the changes below, the setting costs 1.3% of
+area in the small build and 1.2% in the large one.
+
+The aim also shortens the budget of the register file's combinational paths
+from ``paddr_i`` and ``pwdata_i`` to ``prdata_o``, which have a port delay at
+both ends. They cannot reach the aimed budget, and in both builds they are
+the latest paths of the estimate.
 
 Results
 -------
 
-Area is the cell area in um². Slacks are in ns. Each row comes from
-``make synth-unit-<top>`` (``make synth-units`` runs them all, one after the
-other, on four threads each).
+Area is the cell area in um². Slacks are in ns. "Before" is the design
+without the changes of the next section and without the synthesis setting,
+"after" is the design with both. Each whole-build row comes from
+``make synth-ub_llrf_small`` or ``make synth-ub_llrf_large``, which took
+about 1 and 2 minutes on eight threads of a loaded machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - cells
+     - area
+     - estimate slack
+     - netlist slack
+     - total negative slack
+     - worst netlist path
+   * - ``ub_llrf_small`` before
+     - 360,534
+     - 6,628,172
+     - -0.16
+     - -2.780
+     - -637.3
+     - ``u_nco.rem_even_q[0]`` to ``u_nco.theta_even_q[47]`` in channel 2
+   * - ``ub_llrf_small`` after
+     - 367,652
+     - 6,714,991
+     - 1.07
+     - -0.131
+     - -0.7
+     - ``u_cav_ddc.u_comp.tap_q[31]`` to ``u_sin_im.partial_q[2][25]`` in
+       channel 1
+   * - ``ub_llrf_large`` before
+     - 667,513
+     - 12,502,275
+     - -0.73
+     - -3.114
+     - -2,179.5
+     - ``u_nco.rem_even_q[0]`` to ``u_nco.theta_even_q[47]`` in channel 0
+   * - ``ub_llrf_large`` after
+     - 680,060
+     - 12,647,816
+     - -0.55
+     - -0.625
+     - -12.9
+     - ``u_ctrl.phase_q[1]`` to ``u_ctrl_iq.raw_q[41]`` in channel 0
+
+The units that the changes touched, each synthesized as its own top with the
+setting (``make synth-unit-<top>``, under 15 s each):
 
 .. list-table::
    :header-rows: 1
 
    * - top
      - cells
-     - area
      - estimate slack
      - netlist slack
      - worst netlist path
-   * - ``ub_llrf_small``
-     - 387,296
-     - 5,320,762
-     - -0.66
-     - -2.907
-     - ``u_nco.rot_q`` to ``u_nco.rot_plus_q[47]`` in channel 1 (the estimate
-       names ``u_nco.u_divider.carry_q`` to ``shift_q[59]``)
    * - ``ub_channel``
-     - 108,726
-     - 1,477,390
-     - -0.06
-     - -1.821
-     - ``u_nco.rot_q[0]`` to ``u_nco.rot_plus_q[47]``
-   * - ``ub_rational_synth``
-     - 15,691
-     - 220,137
-     - 0.14
-     - -0.985
-     - ``synth_shadow_i[0]`` to ``freq_next_q[47]``
-   * - ``ub_ref_pll``
-     - 10,398
-     - 165,840
-     - 0.25
-     - -0.244
-     - ``u_i_square.low_pair_q[11]`` to ``u_i_square.product_q[35]``
-   * - ``ub_regfile_large``
-     - 39,553
-     - 735,097
-     - 0.02
-     - -0.010
-     - ``synth_land_i`` to a channel shadow register
-   * - ``ub_frontend``
-     - 3,120
-     - 41,525
-     - 2.13
-     - 3.298
-     - ``gain_q[8]`` to the gain multiply
+     - 97,212
+     - 2.36
+     - 0.617
+     - ``u_fwd_ddc.u_comp.tap_q[31]`` to ``u_sin_im.partial_q[2][25]``
    * - ``ub_ratio_nco``
-     - 17,498
-     - 245,990
-     - 0.14
-     - -1.159
-     - ``new_rot_mag_rem_q[1]`` to ``new_rot_q[47]``
-   * - ``ub_ddc``
-     - 17,844
-     - 255,045
-     - 0.07
-     - -2.079
-     - ``carrier_i`` to a mixer partial product
-   * - ``ub_cordic_vec``
-     - 5,379
-     - 89,204
-     - 2.43
-     - 3.056
-     - ``stage_q[7]`` to ``stage_q[8]``
-   * - ``ub_chan_ctrl``
-     - 29,960
-     - 406,787
-     - 0.05
-     - -1.543
-     - ``u_ctrl_iq.integrator_q`` to ``u_ctrl_iq.sum_q``
+     - 17,995
+     - 2.71
+     - 2.834
+     - ``u_sincos_odd.lookup_q`` to ``u_sincos_odd.partial_q``
    * - ``ub_upconv``
-     - 6,227
-     - 82,392
-     - 0.57
-     - -0.396
-     - ``carrier_q`` to a slice product
+     - 6,487
+     - 2.70
+     - 2.800
+     - ``cos_product_q`` to ``sum_q``
    * - ``ub_sincos``
-     - 3,822
-     - 43,944
-     - 0.11
-     - 0.140
-     - ``phase_i`` to the table register
+     - 3,810
+     - 2.54
+     - 2.954
+     - ``lookup_q`` to ``partial_q``
 
-``ub_regfile_large`` is a thin wrapper in ``syn/units/`` that fixes
-``NUM_CHANNELS`` to 6, because the synthesis script takes no parameters.
-Each run takes under a minute, and the small build whole takes about
-25 seconds.
+The other units were not synthesized again on their own, so their earlier
+per-unit figures are not repeated here.
+
+Changes for timing
+------------------
+
+None of these changes moves a phase, a carrier, a land or refuse strobe, a
+divider schedule or a latency:
+
+- The ratio NCO forms the whole increment of each phase accumulator in the
+  clock before the add: at a boundary the two steps, the rotator quotient and
+  the remainder carry, otherwise the doubled step. The remainder wrap of the
+  next update is also found a clock ahead, from the next remainder and the
+  next increment remainder, so each accumulator is one 48-bit add with a
+  registered carry in. Assertions check that the registered wrap equals the
+  wrap of the remainders in every clock without a load.
+- The divider divides each round of four dividend bits in two radix-4 steps
+  against one to four times the divisor, with three times the divisor loaded
+  beside the product. The digit carry lowers the limits of the second step
+  instead of being added to its trial. The round digit (0 to 16) then picks
+  the quotient or its successor as the upper part of both new words. In
+  small-build runs without the synthesis setting, the worst netlist path into
+  ``successor_q`` went from -1.42 ns to +2.38 ns.
+- The upconverter multiplies the drive by three 6-bit slices of the carrier
+  instead of two 9-bit ones.
+- The sine and cosine lookup mirrors the table index by complementing it when
+  the fraction is nonzero and negating it otherwise, so the OR of the
+  fraction only selects between two values.
+- The polar to I/Q conversion scales the amplitude in three 6-bit slices,
+  because the mode select in front of it takes a quarter of that clock in the
+  large build.
 
 Failing paths
 -------------
 
-The first runs above found the worst paths in the ratio NCO: the rotator
-update (``rot_q`` to ``rot_plus_q``), the rotator preparation
-(``new_rot_mag_rem_q`` to ``new_rot_q``), the 48-bit adds fed straight from
-the synthesizer bus, and the divider's 60-bit product sum in front of its
-quotient rounds. We then changed the NCO and the divider without changing a
-phase, a land strobe or the divider's schedule:
+No path of the small build misses the estimate. In the large build the
+estimate misses by 0.55 ns on the register file's combinational path from
+``pwdata_i`` to ``prdata_o``, and the netlist misses in both builds:
 
-- ``rot_plus_q`` is loaded from a precomputed value in the clock that loads
-  ``rot_q``, instead of adding one every clock;
-- the rotator result, the doubled step and the odd-sample load value are added
-  in two 24-bit halves over two clocks, which adds one preparation state and
-  still leaves about 10 clocks of margin in the preparation;
-- at the boundary clock the NCO only registers the operands chosen by the bus
-  command, and the phase accumulators add them in the next clock;
-- the divider keeps its product in carry-save form, adds it within 4-bit
-  groups, and keeps the quotient together with the quotient plus one, so no
-  carry runs through the rounds.
-
-.. list-table:: After the NCO and divider changes
-   :header-rows: 1
-
-   * - top
-     - cells
-     - estimate slack
-     - netlist slack
-     - worst netlist path
-     - target
-   * - ``ub_channel``
-     - 109,574
-     - 0.45
-     - -1.232
-     - ``u_nco.rem_even_q[0]`` to ``u_nco.theta_even_q[47]``
-     - ``make synth-unit-ub_channel``
-   * - ``ub_llrf_small``
-     - 393,828
-     - -0.21
-     - -2.267
-     - ``u_nco.rem_odd_q[0]`` to ``u_nco.theta_odd_q[47]`` in channel 1
-     - ``make synth-ub_llrf_small``
-   * - ``ub_llrf_large``
-     - 738,114
-     - -0.15
-     - -3.504
-     - ``u_nco.ratio_q`` to ``u_nco.theta_odd_q[47]`` in channel 5
-     - ``make synth-ub_llrf_large``
-
-The per-unit table above was taken before these changes. What still fails in
-the NCO is the 48-bit phase accumulator itself: the remainder carry and the
-step add of ``theta_even_q`` and ``theta_odd_q`` share one clock, and the
-sample phase must be exact in every clock. Spreading that add needs the
-increment one clock earlier on the synthesizer bus. The divider's
-``successor_q`` misses by about 0.6 ns. The whole builds also carry many
-smaller misses spread over the controller and register file, which is the
-pattern the trade for area leaves. We list the miss in the known issues.
-
-The DDC mixer multiplies the carrier straight from its input port, so in the
-unit run the port delay and the first partial product share one clock. In the
-channel run the carrier comes from a register of the NCO, and no mixer path
-is negative.
-
-Controller path
----------------
-
-The controller, the polar to I/Q conversion and the upconverter meet the
-estimate, and the estimate of no larger run names one of their paths. Two
-stages were rebalanced without changing a result bit or a latency:
-
-- the anti-windup gate now acts in the clamp clock, so the integrator add
-  (``sum_q`` in the I/Q loop, ``amp_sum_q`` in the amplitude/phase loop)
-  starts from a register instead of a zero test and a gate;
-- the amplitude times sine and cosine product of ``ub_polar_to_iq`` is formed
-  as four quarter products, summed in the clock that follows.
-
-In whole small build runs before and after these changes, the controller's
-negative netlist endpoints fell from 291 to 70 and its worst netlist slack
-rose from -2.7 ns to -0.8 ns. The rest are spread over the gain multiplies
-and integrators, in the pattern that the trade for area leaves.
-
-The gain multiplies no longer take their gains straight from ``bank_i`` (see
-below). Each operand is registered in the phase of the frame that uses it, so
-a commit still applies from the frame in which the bank lands.
+- The compensation FIR of the DDCs (``u_comp``) misses by up to 0.13 ns in
+  the small build and 0.57 ns in the large one, from ``tap_q`` to the
+  partial products ``partial_q`` of the sine and cosine branches. These are
+  all 5 failing endpoints of the small build and 56 of the 72 of the large
+  one. The tap goes straight into the coefficient multiply, so slicing that
+  multiply as in the upconverter would shorten it.
+- In the large build the I/Q loop misses by up to 0.63 ns from the
+  controller's frame phase ``phase_q`` to ``raw_q``, where the phase chooses
+  the integrator in front of a wide add. Choosing the integrator a clock
+  ahead, as ``subtract_q`` does for ``term_q``, takes the choice off the
+  add. The amplitude/phase loop misses by up to 0.13 ns into
+  ``phase_integrator_q`` from the shared gain product.
+- The read path from ``paddr_i`` and ``pwdata_i`` to ``prdata_o`` runs from
+  port to port, with a quarter of the period of port delay at each end. It
+  cannot reach the aimed budget of the setting, so synthesis gives up part
+  of the aim in the whole large build. The latest register path of its
+  estimate is then the boundary increment of the ratio NCO, from the bus
+  command ``cmd_q`` to ``odd_inc_q`` (10.3 ns), which still meets the clock.
+  A register on the read data, or a smaller port budget agreed with the bus,
+  would give the read path room.
 
 Channel controller area
-~~~~~~~~~~~~~~~~~~~~~~~
+-----------------------
 
 Only one loop runs at a time and every gain product is needed once per
 frame, so the two loops now share two multiplies (``ub_ctrl_gain``) instead of
@@ -284,6 +251,7 @@ frame.
 The I/Q latency grows by the operand register and by the two clocks that the
 Q part trails the I part. The amplitude/phase latency grows by one clock in
 the loop and one in the conversion. Both stay within the specification's 32
-and 64 clocks and are equal in both builds. The worst netlist path, which the
+and 64 clocks and are equal in both builds. These unit figures were taken
+before the synthesis setting above was added. The worst netlist path, which the
 estimate names as well, now runs from an operand register of the shared
 multiplies (``u_gain.g_lane[0].value_q``) to a partial product.

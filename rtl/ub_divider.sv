@@ -1,4 +1,4 @@
-// Radix-2 iterative multiply-divide by a small divisor, four quotient bits per clock
+// Iterative multiply-divide by a small divisor, four quotient bits per clock
 module ub_divider #(
   parameter int unsigned OPERAND_WIDTH  = 55,
   parameter int unsigned HIGH_SHIFT     = 48,  // position of the addend
@@ -28,7 +28,6 @@ module ub_divider #(
   localparam int unsigned ROUND_W = $clog2(DIVIDEND_WIDTH / STEPS + 1);
   localparam int unsigned LONG_ROUNDS = DIVIDEND_WIDTH / STEPS;
   localparam int unsigned SHORT_ROUNDS = SHORT_WIDTH / STEPS;
-  localparam int unsigned REM_W = DIVISOR_WIDTH + 1;
   localparam int unsigned DIGITS = DIVIDEND_WIDTH / STEPS;
 
   typedef logic [DIVIDEND_WIDTH-1:0] wide_t;
@@ -110,9 +109,15 @@ module ub_divider #(
     end
   end
 
-  // RESTORING ROUNDS
-  // The last step of a round may give a quotient digit of 2, so the quotient is kept with its
-  // successor, and a digit of 2 takes the successor.
+  // ROUNDS
+  // A round divides 16 rem + four dividend bits + the digit carry, which is at most 16 times the
+  // divisor. It takes two radix-4 steps against multiples of the divisor, and the carry lowers
+  // the limits of the second step instead of lengthening its sum.
+  localparam int unsigned PAIR_W = DIVISOR_WIDTH + 3;
+
+  typedef logic [PAIR_W-1:0] pair_t;
+  typedef logic [QUOTIENT_WIDTH+STEPS-1:0] shifted_t;  // quotient with the bits it pushes out
+
   wide_t                     shift_q;
   wide_t                     shift_d;
   logic [DIGITS-1:0]         carries_q;
@@ -130,10 +135,73 @@ module ub_divider #(
   logic                      successor_high_q;
   logic                      successor_high_d;
   logic                      done_q;
-  logic [REM_W-1:0]          trial;
-  logic [REM_W-1:0]          double_divisor;
+  pair_t                     triple_q;     // 3 times the divisor
 
-  assign double_divisor = {divisor_q, 1'b0};
+  // Multiples and the carry-lowered limits
+  pair_t multiple[4];
+  pair_t limit[4];
+  logic  digit_carry;
+
+  always_comb begin
+    digit_carry = carries_q[DIGITS-1];
+    multiple[0] = PAIR_W'(divisor_q);
+    multiple[1] = PAIR_W'(divisor_q) << 1;
+    multiple[2] = triple_q;
+    multiple[3] = PAIR_W'(divisor_q) << 2;
+    for (int k = 0; k < 4; k++) begin
+      limit[k] = multiple[k] - PAIR_W'(digit_carry);
+    end
+  end
+
+  // Radix-4 steps
+  pair_t                    lower_trial;
+  logic [1:0]               lower_digit;
+  logic [DIVISOR_WIDTH-1:0] lower_rem;
+  pair_t                    upper_trial;
+  logic [2:0]               upper_digit;
+  logic [DIVISOR_WIDTH-1:0] upper_rem;
+  logic [STEPS:0]           round_digit;      // 0 to 16
+  logic [STEPS:0]           round_successor;  // round_digit + 1
+
+  always_comb begin
+    lower_trial = PAIR_W'({rem_q, shift_q[DIVIDEND_WIDTH-1-:2]});
+    lower_digit = 2'd0;
+    lower_rem   = lower_trial[DIVISOR_WIDTH-1:0];
+    for (int k = 0; k < 3; k++) begin
+      if (lower_trial >= multiple[k]) begin
+        lower_digit = 2'(k + 1);
+        lower_rem   = DIVISOR_WIDTH'(lower_trial - multiple[k]);
+      end
+    end
+
+    upper_trial = PAIR_W'({lower_rem, shift_q[DIVIDEND_WIDTH-3-:2]});
+    upper_digit = 3'd0;
+    upper_rem   = DIVISOR_WIDTH'(upper_trial + PAIR_W'(digit_carry));
+    for (int k = 0; k < 4; k++) begin
+      if (upper_trial >= limit[k]) begin
+        upper_digit = 3'(k + 1);
+        upper_rem   = DIVISOR_WIDTH'(upper_trial - limit[k]);
+      end
+    end
+
+    round_digit     = {1'b0, lower_digit, 2'b00} + (STEPS + 1)'(upper_digit);
+    round_successor = round_digit + 1'b1;
+  end
+
+  // New quotient and successor: a round digit of 16 or more moves on from the successor
+  shifted_t quotient_shifted;
+  shifted_t successor_shifted;
+  logic     quotient_from_successor;
+  logic     successor_from_successor;
+
+  assign quotient_from_successor  = round_digit[STEPS];
+  assign successor_from_successor = round_successor[STEPS];
+  assign quotient_shifted         = quotient_from_successor ?
+                                    {successor_q, round_digit[STEPS-1:0]} :
+                                    {quotient_q, round_digit[STEPS-1:0]};
+  assign successor_shifted        = successor_from_successor ?
+                                    {successor_q, round_successor[STEPS-1:0]} :
+                                    {quotient_q, round_successor[STEPS-1:0]};
 
   always_comb begin
     shift_d          = shift_q;
@@ -144,7 +212,6 @@ module ub_divider #(
     successor_d      = successor_q;
     high_d           = high_q;
     successor_high_d = successor_high_q;
-    trial            = '0;
 
     if (start_i) begin
       rounds_d = '0;
@@ -158,34 +225,16 @@ module ub_divider #(
       high_d           = 1'b0;
       successor_high_d = 1'b0;
     end else if (rounds_q != '0) begin
-      for (int s = 0; s < STEPS; s++) begin
-        trial = {rem_d, shift_d[DIVIDEND_WIDTH-1]};
-        if (s == STEPS - 1) begin
-          trial = trial + REM_W'(carries_d[DIGITS-1]);
-        end
-        shift_d = shift_d << 1;
-        if ((s == STEPS - 1) && (trial >= double_divisor)) begin
-          trial            = trial - double_divisor;
-          high_d           = successor_high_d | successor_d[QUOTIENT_WIDTH-1];
-          successor_high_d = high_d;
-          quotient_d       = {successor_d[QUOTIENT_WIDTH-2:0], 1'b0};
-          successor_d      = {successor_d[QUOTIENT_WIDTH-2:0], 1'b1};
-        end else if (trial >= {1'b0, divisor_q}) begin
-          trial            = trial - {1'b0, divisor_q};
-          high_d           = high_d | quotient_d[QUOTIENT_WIDTH-1];
-          successor_high_d = successor_high_d | successor_d[QUOTIENT_WIDTH-1];
-          quotient_d       = {quotient_d[QUOTIENT_WIDTH-2:0], 1'b1};
-          successor_d      = {successor_d[QUOTIENT_WIDTH-2:0], 1'b0};
-        end else begin
-          high_d           = high_d | quotient_d[QUOTIENT_WIDTH-1];
-          successor_high_d = high_d;
-          successor_d      = {quotient_d[QUOTIENT_WIDTH-2:0], 1'b1};
-          quotient_d       = {quotient_d[QUOTIENT_WIDTH-2:0], 1'b0};
-        end
-        rem_d = trial[DIVISOR_WIDTH-1:0];
-      end
-      carries_d = carries_d << 1;
-      rounds_d  = rounds_q - 1'b1;
+      shift_d          = shift_q << STEPS;
+      carries_d        = carries_q << 1;
+      rounds_d         = rounds_q - 1'b1;
+      rem_d            = upper_rem;
+      quotient_d       = quotient_shifted[QUOTIENT_WIDTH-1:0];
+      successor_d      = successor_shifted[QUOTIENT_WIDTH-1:0];
+      high_d           = (quotient_from_successor ? successor_high_q : high_q) |
+                         (|quotient_shifted[QUOTIENT_WIDTH+STEPS-1:QUOTIENT_WIDTH]);
+      successor_high_d = (successor_from_successor ? successor_high_q : high_q) |
+                         (|successor_shifted[QUOTIENT_WIDTH+STEPS-1:QUOTIENT_WIDTH]);
     end
   end
 
@@ -200,6 +249,7 @@ module ub_divider #(
       high_q           <= 1'b0;
       successor_high_q <= 1'b0;
       done_q           <= 1'b0;
+      triple_q         <= '0;
     end else begin
       shift_q          <= shift_d;
       carries_q        <= carries_d;
@@ -210,6 +260,9 @@ module ub_divider #(
       high_q           <= high_d;
       successor_high_q <= successor_high_d;
       done_q           <= !start_i && !product_valid_q && (rounds_q == ROUND_W'(1));
+      if (product_valid_q) begin
+        triple_q <= PAIR_W'(divisor_q) + (PAIR_W'(divisor_q) << 1);
+      end
     end
   end
 
@@ -221,8 +274,11 @@ module ub_divider #(
   // ASSERTIONS
   `UB_STATIC_ASSERT(s_whole_rounds, (DIVIDEND_WIDTH % STEPS == 0) && (SHORT_WIDTH % STEPS == 0))
   `UB_STATIC_ASSERT(s_short_fits, SHORT_WIDTH <= DIVIDEND_WIDTH)
+  `UB_STATIC_ASSERT(s_radix_four_pairs, (STEPS == 4) && (QUOTIENT_WIDTH >= STEPS))
   `UB_ASSERT(a_divisor_nonzero, (rounds_q != '0) |-> (divisor_q != '0))
   `UB_ASSERT(a_remainder_below_divisor, done_q |-> (rem_q < divisor_q))
+  `UB_ASSERT(a_round_digit_range, (rounds_q != '0) && !start_i && !product_valid_q |->
+             (rem_q < divisor_q) && (round_digit <= (STEPS + 1)'(16)))
   `UB_ASSERT(a_product_fits, product_valid_q |->
              ((({1'b0, sum_q} + {1'b0, carry_q}) >> DIVIDEND_WIDTH) == '0))
   `UB_ASSERT(a_successor_follows, (rounds_q != '0) |-> (successor_q == quotient_q + 1'b1))

@@ -20,10 +20,11 @@ module ub_polar_to_iq
   localparam int unsigned SCALE_DROP_W = 16;
   localparam int unsigned SCALED_W = AMP_W + INVERSE_GAIN_W - SCALE_DROP_W + 1;  // signed
   localparam int unsigned PRODUCT_DROP_W = 21;
-  localparam int unsigned AMP_LOW_W = AMP_W / 2;
+  localparam int unsigned AMP_SLICE_W = AMP_W / 3;
+  localparam int unsigned AMP_TOP_W = AMP_W - 2 * AMP_SLICE_W;
   localparam int unsigned TRIG_LOW_W = TRIG_W / 2;
   localparam int unsigned SCALED_LOW_W = SCALED_W / 2;
-  localparam int unsigned AMP_PARTIAL_W = AMP_LOW_W + INVERSE_GAIN_W;
+  localparam int unsigned AMP_PARTIAL_W = AMP_TOP_W + INVERSE_GAIN_W;
   localparam int unsigned TRIG_PARTIAL_W = SCALED_W - SCALED_LOW_W + TRIG_W - TRIG_LOW_W + 1;
   localparam int unsigned PRODUCT_W = SCALED_W + TRIG_W;
   localparam int unsigned IQ_MAX = 2 ** (IQ_W - 1) - 1;
@@ -52,26 +53,31 @@ module ub_polar_to_iq
   );
 
   // AMPLITUDE SCALING
-  // Runs beside the lookup and waits one clock for it
+  // Runs beside the lookup and waits one clock for it. The amplitude is taken in three slices,
+  // because the select in front of this unit leaves the first clock short.
   logic [AMP_PARTIAL_W-1:0] amp_low_q;
+  logic [AMP_PARTIAL_W-1:0] amp_mid_q;
   logic [AMP_PARTIAL_W-1:0] amp_high_q;
   logic signed [SCALED_W-1:0] scaled_q;
   logic signed [SCALED_W-1:0] scaled_delay_q;
   logic [AMP_W+INVERSE_GAIN_W-1:0] scaled_sum;
 
-  assign scaled_sum = ((AMP_W + INVERSE_GAIN_W)'(amp_high_q) << AMP_LOW_W)
+  assign scaled_sum = ((AMP_W + INVERSE_GAIN_W)'(amp_high_q) << (2 * AMP_SLICE_W))
+                    + ((AMP_W + INVERSE_GAIN_W)'(amp_mid_q) << AMP_SLICE_W)
                     + (AMP_W + INVERSE_GAIN_W)'(amp_low_q)
                     + (AMP_W + INVERSE_GAIN_W)'(2 ** (SCALE_DROP_W - 1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       amp_low_q      <= '0;
+      amp_mid_q      <= '0;
       amp_high_q     <= '0;
       scaled_q       <= '0;
       scaled_delay_q <= '0;
     end else begin
-      amp_low_q      <= polar_i.amp[AMP_LOW_W-1:0] * INVERSE_GAIN_W'(INVERSE_GAIN);
-      amp_high_q     <= polar_i.amp[AMP_W-1:AMP_LOW_W] * INVERSE_GAIN_W'(INVERSE_GAIN);
+      amp_low_q      <= polar_i.amp[AMP_SLICE_W-1:0] * INVERSE_GAIN_W'(INVERSE_GAIN);
+      amp_mid_q      <= polar_i.amp[2*AMP_SLICE_W-1:AMP_SLICE_W] * INVERSE_GAIN_W'(INVERSE_GAIN);
+      amp_high_q     <= polar_i.amp[AMP_W-1:2*AMP_SLICE_W] * INVERSE_GAIN_W'(INVERSE_GAIN);
       scaled_q       <= $signed({1'b0, scaled_sum[SCALE_DROP_W+:SCALED_W-1]});
       scaled_delay_q <= scaled_q;
     end

@@ -305,34 +305,36 @@ module ub_ratio_nco
   rem_t   restore_rem_q;
 
   // BOUNDARY INCREMENTS
-  phase_t      step_new;
-  rem_t        step_rem_new;
-  phase_t      pre_step_q;      // S + rotator quotient, with the remainder carry
-  rem_t        pre_step_rem_q;
-  low_sum_t    pre_low_q;       // low half of pre_step_q, a clock ahead
-  logic [RW:0] pre_sum;
-  phase_t      pre_sel;
-  rem_t        pre_rem_sel;
-  logic [RW:0] even_sum;
-  logic        even_carry;
+  phase_t        step_new;
+  rem_t          step_rem_new;
+  phase_t        pre_step_q;      // S + rotator quotient, with the remainder carry
+  rem_t          pre_step_rem_q;
+  low_sum_t      pre_low_q;       // low half of pre_step_q, a clock ahead
+  logic [RW:0]   pre_sum;
+  phase_t        pre_sel;
+  rem_t          pre_rem_sel;
+  logic [RW:0]   even_sum;
+  logic          even_carry;
   logic [RW+1:0] odd_sum;
-  logic [1:0]  odd_carry;
-  phase_t      odd_operand;
-  logic [RW:0] step2_sum;
+  logic [1:0]    odd_carry;
+  phase_t        odd_operand;
+  logic [RW:0]   step2_sum;
+  rem_t          q_next;          // ratio_q.q in the next clock
 
-  // The accumulators add these in the next clock. The boundary increments stay as operands, so
-  // the boundary command from the bus meets no wide sum before a register.
+  // Whole increments of the next accumulator update, with their remainders
   phase_t even_inc_q;
+  phase_t even_inc_d;
   phase_t odd_inc_q;
-  phase_t extra_inc_q;         // new step after a boundary, doubled for the odd sample
-  logic   even_carry_q;
-  logic   odd_carry_q;
+  phase_t odd_inc_d;
   rem_t   even_inc_rem_q;
+  rem_t   even_inc_rem_d;
   rem_t   odd_inc_rem_q;
+  rem_t   odd_inc_rem_d;
   logic   load_apply_q;
   logic   save_apply_q;
 
   assign pre_sum = {1'b0, step_rem_q} + {1'b0, rot_rem_q};
+  assign q_next  = (boundary_clock && load_now) ? target_q.q : q_cur;
 
   always_comb begin
     step_new     = step_q;
@@ -366,6 +368,19 @@ module ub_ratio_nco
     end
 
     step2_sum = {step_rem_new, 1'b0};
+
+    // Two samples across the boundary, or two of the current step
+    if (boundary_clock) begin
+      even_inc_d     = pre_sel + step_new + phase_t'(even_carry);
+      odd_inc_d      = odd_operand + (step_new << 1) + phase_t'(odd_carry == 2'd2);
+      even_inc_rem_d = even_carry ? rem_t'(even_sum - {1'b0, q_cur}) : rem_t'(even_sum);
+      odd_inc_rem_d  = rem_t'(odd_sum - ({2'b00, q_cur} * odd_carry));
+    end else begin
+      even_inc_d     = step2_q;
+      odd_inc_d      = step2_q;
+      even_inc_rem_d = step2_rem_q;
+      odd_inc_rem_d  = step2_rem_q;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -383,9 +398,6 @@ module ub_ratio_nco
       pre_low_q      <= '0;
       even_inc_q     <= '0;
       odd_inc_q      <= '0;
-      extra_inc_q    <= '0;
-      even_carry_q   <= 1'b0;
-      odd_carry_q    <= 1'b0;
       even_inc_rem_q <= '0;
       odd_inc_rem_q  <= '0;
       load_apply_q   <= 1'b0;
@@ -399,14 +411,11 @@ module ub_ratio_nco
       pre_step_rem_q <= (pre_sum >= {1'b0, q_cur}) ? rem_t'(pre_sum - {1'b0, q_cur}) : rem_t'(pre_sum);
       load_apply_q   <= boundary_clock && load_now;
       save_apply_q   <= boundary_clock && cmd.save;
+      even_inc_q     <= even_inc_d;
+      odd_inc_q      <= odd_inc_d;
+      even_inc_rem_q <= even_inc_rem_d;
+      odd_inc_rem_q  <= odd_inc_rem_d;
       if (boundary_clock) begin
-        even_inc_q     <= pre_sel;
-        odd_inc_q      <= odd_operand;
-        extra_inc_q    <= step_new;
-        even_carry_q   <= even_carry;
-        odd_carry_q    <= (odd_carry == 2'd2);
-        even_inc_rem_q <= even_carry ? rem_t'(even_sum - {1'b0, q_cur}) : rem_t'(even_sum);
-        odd_inc_rem_q  <= rem_t'(odd_sum - ({2'b00, q_cur} * odd_carry));
         if (load_now) begin
           ratio_q     <= target_q;
           step_q      <= new_step_q;
@@ -425,35 +434,41 @@ module ub_ratio_nco
           rot_plus_q <= new_rot_plus_q;
           rot_rem_q  <= new_rot_rem_q;
         end
-      end else begin
-        even_inc_q     <= step2_q;
-        odd_inc_q      <= step2_q;
-        extra_inc_q    <= '0;
-        even_carry_q   <= 1'b0;
-        odd_carry_q    <= 1'b0;
-        even_inc_rem_q <= step2_rem_q;
-        odd_inc_rem_q  <= step2_rem_q;
       end
     end
   end
 
   // ACCUMULATORS
   // theta_even holds the phase of sample 2(c - 2) in clock c, theta_odd the sample after it.
-  ratio_t acc_ratio_q;
-  phase_t theta_even_q;
-  rem_t   rem_even_q;
-  phase_t theta_odd_q;
-  rem_t   rem_odd_q;
-  logic [RW:0] even_rem_sum;
-  logic [RW:0] odd_rem_sum;
-  logic   even_wrap;
-  logic   odd_wrap;
+  // The remainder wraps are found a clock ahead, so each phase update is one add with a carry in.
+  ratio_t        acc_ratio_q;
+  phase_t        theta_even_q;
+  rem_t          rem_even_q;
+  rem_t          rem_even_d;
+  logic          even_wrap_q;   // rem_even_q + even_inc_rem_q reaches q_cur
+  logic          even_wrap_d;
+  phase_t        theta_odd_q;
+  rem_t          rem_odd_q;
+  rem_t          rem_odd_d;
+  logic          odd_wrap_q;
+  logic          odd_wrap_d;
+  logic [RW:0]   even_rem_sum;
+  logic [RW:0]   odd_rem_sum;
 
   always_comb begin
     even_rem_sum = {1'b0, rem_even_q} + {1'b0, even_inc_rem_q};
     odd_rem_sum  = {1'b0, rem_odd_q} + {1'b0, odd_inc_rem_q};
-    even_wrap    = (even_rem_sum >= {1'b0, q_cur});
-    odd_wrap     = (odd_rem_sum >= {1'b0, q_cur});
+
+    if (load_apply_q) begin
+      rem_even_d = load_even_rem_q;
+      rem_odd_d  = load_odd_rem_q;
+    end else begin
+      rem_even_d = even_wrap_q ? rem_t'(even_rem_sum - {1'b0, q_cur}) : rem_t'(even_rem_sum);
+      rem_odd_d  = odd_wrap_q ? rem_t'(odd_rem_sum - {1'b0, q_cur}) : rem_t'(odd_rem_sum);
+    end
+
+    even_wrap_d = (({1'b0, rem_even_d} + {1'b0, even_inc_rem_d}) >= {1'b0, q_next});
+    odd_wrap_d  = (({1'b0, rem_odd_d} + {1'b0, odd_inc_rem_d}) >= {1'b0, q_next});
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -461,21 +476,23 @@ module ub_ratio_nco
       acc_ratio_q  <= '{p: RW'(1), q: RW'(1), align: '0};
       theta_even_q <= '0;
       rem_even_q   <= '0;
+      even_wrap_q  <= 1'b0;
       theta_odd_q  <= '0;
       rem_odd_q    <= '0;
-    end else if (load_apply_q) begin
-      acc_ratio_q  <= ratio_q;
-      theta_even_q <= load_even_q;
-      rem_even_q   <= load_even_rem_q;
-      theta_odd_q  <= load_odd_q;
-      rem_odd_q    <= load_odd_rem_q;
+      odd_wrap_q   <= 1'b0;
     end else begin
-      theta_even_q <= theta_even_q + even_inc_q + extra_inc_q + phase_t'(even_carry_q) +
-                      phase_t'(even_wrap);
-      rem_even_q   <= even_wrap ? rem_t'(even_rem_sum - {1'b0, q_cur}) : rem_t'(even_rem_sum);
-      theta_odd_q  <= theta_odd_q + odd_inc_q + (extra_inc_q << 1) + phase_t'(odd_carry_q) +
-                      phase_t'(odd_wrap);
-      rem_odd_q    <= odd_wrap ? rem_t'(odd_rem_sum - {1'b0, q_cur}) : rem_t'(odd_rem_sum);
+      rem_even_q  <= rem_even_d;
+      rem_odd_q   <= rem_odd_d;
+      even_wrap_q <= even_wrap_d;
+      odd_wrap_q  <= odd_wrap_d;
+      if (load_apply_q) begin
+        acc_ratio_q  <= ratio_q;
+        theta_even_q <= load_even_q;
+        theta_odd_q  <= load_odd_q;
+      end else begin
+        theta_even_q <= theta_even_q + even_inc_q + phase_t'(even_wrap_q);
+        theta_odd_q  <= theta_odd_q + odd_inc_q + phase_t'(odd_wrap_q);
+      end
     end
   end
 
@@ -555,6 +572,8 @@ module ub_ratio_nco
   `UB_ASSERT(a_load_from_pending, (synth_bus_i.land[CHANNEL] && !refused_q) |->
              (target_q == ratio_shadow_i) && (prep_state_q == PREP_DONE))
   `UB_ASSERT(a_rot_plus_follows, rot_plus_q == rot_q + phase_t'(1))
+  `UB_ASSERT(a_even_wrap_ahead, !load_apply_q |-> (even_wrap_q == (even_rem_sum >= {1'b0, q_cur})))
+  `UB_ASSERT(a_odd_wrap_ahead, !load_apply_q |-> (odd_wrap_q == (odd_rem_sum >= {1'b0, q_cur})))
   `UB_ASSERT(a_pre_step_settled, (boundary_clock && cmd.step) |->
              (pre_step_q == step_q + rot_q + phase_t'(pre_sum >= {1'b0, q_cur})))
   `UB_ASSERT_KNOWN(a_refuse_known, refuse_o)

@@ -49,10 +49,13 @@ module ub_sincos
   assign fraction_nonzero = |fraction;
   assign fraction_mirror = -fraction;
 
-  // A quarter turn minus the offset, so the mirrored index reaches the end entry
-  assign index_mirror = (TABLE_INDEX_W + 1)'(2 ** TABLE_INDEX_W)
-                      - (TABLE_INDEX_W + 1)'(index)
-                      - (TABLE_INDEX_W + 1)'(fraction_nonzero);
+  // A quarter turn minus the offset, so the mirrored index reaches the end entry. With a
+  // nonzero fraction that is the complement of the index, so the wide OR of the fraction only
+  // chooses between two values formed beside it.
+  logic [TABLE_INDEX_W:0] index_negated;
+
+  assign index_negated = (TABLE_INDEX_W + 1)'(2 ** TABLE_INDEX_W) - (TABLE_INDEX_W + 1)'(index);
+  assign index_mirror  = fraction_nonzero ? {1'b0, ~index} : index_negated;
 
   logic [1:0] mirror;
   logic [1:0] negate;

@@ -14,8 +14,9 @@ module ub_upconv
 
 `include "ub_assert.svh"
 
-  localparam int unsigned TRIG_LOW_W = TRIG_W / 2;
-  localparam int unsigned PARTIAL_W = IQ_W + TRIG_W - TRIG_LOW_W + 1;
+  localparam int unsigned SLICE_W = TRIG_W / 3;  // carrier bits per slice product
+  localparam int unsigned TOP_W = TRIG_W - 2 * SLICE_W;
+  localparam int unsigned PARTIAL_W = IQ_W + TOP_W + 1;
   localparam int unsigned PRODUCT_W = IQ_W + TRIG_W;
   localparam int unsigned SUM_W = PRODUCT_W + 1;
   localparam int unsigned DROP_W = 19;
@@ -62,8 +63,10 @@ module ub_upconv
   for (genvar slot = 0; slot < 2; slot++) begin : g_sample
     sincos_t                     trig;
     logic signed [PARTIAL_W-1:0] cos_low_q;
+    logic signed [PARTIAL_W-1:0] cos_mid_q;
     logic signed [PARTIAL_W-1:0] cos_high_q;
     logic signed [PARTIAL_W-1:0] sin_low_q;
+    logic signed [PARTIAL_W-1:0] sin_mid_q;
     logic signed [PARTIAL_W-1:0] sin_high_q;
     logic signed [PRODUCT_W-1:0] cos_product_q;
     logic signed [PRODUCT_W-1:0] sin_product_q;
@@ -75,22 +78,28 @@ module ub_upconv
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         cos_low_q     <= '0;
+        cos_mid_q     <= '0;
         cos_high_q    <= '0;
         sin_low_q     <= '0;
+        sin_mid_q     <= '0;
         sin_high_q    <= '0;
         cos_product_q <= '0;
         sin_product_q <= '0;
         sum_q         <= '0;
       end else begin
-        // Slice products
-        cos_low_q     <= drive_q.i * $signed({1'b0, trig.cos[TRIG_LOW_W-1:0]});
-        cos_high_q    <= drive_q.i * $signed(trig.cos[TRIG_W-1:TRIG_LOW_W]);
-        sin_low_q     <= drive_q.q * $signed({1'b0, trig.sin[TRIG_LOW_W-1:0]});
-        sin_high_q    <= drive_q.q * $signed(trig.sin[TRIG_W-1:TRIG_LOW_W]);
+        // Slice products, the two lower slices unsigned
+        cos_low_q     <= drive_q.i * $signed({1'b0, trig.cos[SLICE_W-1:0]});
+        cos_mid_q     <= drive_q.i * $signed({1'b0, trig.cos[2*SLICE_W-1:SLICE_W]});
+        cos_high_q    <= drive_q.i * $signed(trig.cos[TRIG_W-1:2*SLICE_W]);
+        sin_low_q     <= drive_q.q * $signed({1'b0, trig.sin[SLICE_W-1:0]});
+        sin_mid_q     <= drive_q.q * $signed({1'b0, trig.sin[2*SLICE_W-1:SLICE_W]});
+        sin_high_q    <= drive_q.q * $signed(trig.sin[TRIG_W-1:2*SLICE_W]);
 
         // Products
-        cos_product_q <= (PRODUCT_W'(cos_high_q) <<< TRIG_LOW_W) + PRODUCT_W'(cos_low_q);
-        sin_product_q <= (PRODUCT_W'(sin_high_q) <<< TRIG_LOW_W) + PRODUCT_W'(sin_low_q);
+        cos_product_q <= (PRODUCT_W'(cos_high_q) <<< (2 * SLICE_W)) +
+                         (PRODUCT_W'(cos_mid_q) <<< SLICE_W) + PRODUCT_W'(cos_low_q);
+        sin_product_q <= (PRODUCT_W'(sin_high_q) <<< (2 * SLICE_W)) +
+                         (PRODUCT_W'(sin_mid_q) <<< SLICE_W) + PRODUCT_W'(sin_low_q);
 
         // Difference with the half-LSB bias
         sum_q         <= SUM_W'(cos_product_q) - SUM_W'(sin_product_q) + SUM_W'(2 ** (DROP_W - 1));
@@ -125,6 +134,7 @@ module ub_upconv
 
   // ASSERTIONS
   `UB_STATIC_ASSERT(s_depth, UPCONV_DEPTH == 4)
+  `UB_STATIC_ASSERT(s_slices, TOP_W >= SLICE_W)
   `UB_ASSERT_KNOWN(a_valid_known, drive_valid_i)
   `UB_ASSERT_KNOWN(a_trip_known, trip_i)
   `UB_ASSERT(a_drive_known, drive_valid_i |-> !$isunknown(drive_i))
