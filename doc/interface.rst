@@ -553,7 +553,9 @@ because a capture write and a window read never use the RAM in the same clock.
   the gap that follows the next written frame.
 - A frame that arrives less than 4 clocks after the previous frame offered to
   the buffer is skipped. This happens only when the source or the loop mode
-  changes.
+  changes. A frame is offered when it is not skipped and the buffer is not
+  frozen in its clock, and a frame dropped at a re-arm or a freeze still
+  counts as offered.
 - Source 3 offers no frames, so a count started under it does not advance.
 - A ``CAPTURE_CMD`` trigger or re-arm acts in the clock after its write
   completes. A trip triggers in the clock that ends with its latch edge, so a

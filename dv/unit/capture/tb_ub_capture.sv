@@ -1,11 +1,14 @@
-// Capture runs with triggers, trips, re-arms, host reads and resets, checked word by word
+// Capture runs with triggers, trips, re-arms, host reads, source changes and resets, checked word by word
 module tb_ub_capture;
   import ub_pkg::*;
 
   localparam int unsigned ADDR_W = 6;
   localparam int unsigned DEPTH = 2 ** ADDR_W;
   localparam int unsigned NUM_RUNS = 60;
+  localparam int unsigned NUM_CHANGE_ROUNDS = 40;
   localparam int unsigned WATCHDOG_CLOCKS = 400000;
+  localparam int unsigned OFFER_GAP = 4;  // closest offered frames that are both taken
+  localparam int NEVER = 32'h3fff_ffff;
 
   logic                         clk = 1'b0;
   logic                         rst_n = 1'b0;
@@ -59,8 +62,18 @@ module tb_ub_capture;
   int unsigned clocks = 0;
   int unsigned errors = 0;
   int unsigned freezes = 0;
+  int unsigned change_freezes = 0;
   int unsigned words_checked = 0;
   int unsigned busy_reads = 0;
+  int unsigned live_reads_checked = 0;
+  int unsigned skipped_at_gap[OFFER_GAP];
+  int unsigned taken_across_sources = 0;
+  int unsigned skipped_while_counting = 0;
+  int unsigned skipped_under_decimation = 0;
+  int unsigned skipped_after_drop = 0;
+  int unsigned dropped_offers = 0;
+  int unsigned taken_after_frozen_frame = 0;
+  int unsigned taken_after_skipped_frame = 0;
 
   always @(posedge clk) begin
     clocks <= clocks + 1;
@@ -81,11 +94,13 @@ module tb_ub_capture;
   // SOURCES
   // Each stream presents one word per frame at its own phase, counted from
   // the clock after reset. The words carry a running number, so every stored
-  // word names its frame.
+  // word names its frame. A drive phase change can put two drive words in one
+  // frame, so the drive stream numbers its own words.
   int unsigned phase = 0;
   int unsigned drive_phase = 2;
   logic        streams_on = 1'b1;
   int unsigned frame_number = 0;
+  int unsigned drive_number = 0;
 
   function automatic iq_t frame_word(input int unsigned stream, input int unsigned number);
     iq_t word;
@@ -115,19 +130,58 @@ module tb_ub_capture;
         fwd_iq <= frame_word(1, frame_number);
       end
       if (phase == drive_phase) begin
-        drive_iq <= frame_word(2, frame_number);
+        drive_number++;
+        drive_iq <= frame_word(2, drive_number);
       end
       phase = (phase + 1) % FRAME_CLOCKS;
     end
   end
 
   // EXPECTED WORDS
-  // The words the buffer keeps, in write order since the last reset or re-arm.
+  // The model runs on the rising edge from the inputs of the clock that the
+  // edge ends. Clock n is the clock that ends at edge n. The words the buffer
+  // keeps are held in write order since the last reset or re-arm.
   logic        [31:0] kept                [$];
+  int                 edge_index = 0;
+  int unsigned        since_offer = OFFER_GAP;
+  int unsigned        since_presented = OFFER_GAP;
+  typedef enum {
+    PRESENTED_OFFERED,
+    PRESENTED_SKIPPED,
+    PRESENTED_FROZEN
+  } presented_e;
+  presented_e         previous_kind = PRESENTED_OFFERED;
+  int                 previous_stream = -1;
+  logic               previous_dropped = 1'b0;
   int unsigned        skip = 0;
   logic               counting = 1'b0;
+  int unsigned        count_target = 0;
   int unsigned        after_trigger = 0;
   logic               model_frozen = 1'b0;
+
+  // Freeze and pointer expectations, by clock number
+  int                 frozen_from_earliest = NEVER;
+  int                 frozen_from_latest = NEVER;
+  int                 freeze_frame_clock = NEVER;
+  int                 last_read_clock = -NEVER;
+  logic [ADDR_W-1:0]  held_pointer = '0;
+  logic [ADDR_W-1:0]  frozen_pointer = '0;
+  logic               held_pointer_known = 1'b1;
+  logic               frozen_pointer_known = 1'b1;
+
+  // RAM contents by address, with the clock of the frame that wrote each word
+  logic        [31:0] ram_word  [DEPTH];
+  int                 ram_clock [DEPTH];
+  logic               ram_known [DEPTH];
+  int                 last_write_clock = -NEVER;
+  int unsigned        last_write_address = 0;
+
+  initial begin
+    for (int unsigned address = 0; address < DEPTH; address++) begin
+      ram_known[address] = 1'b0;
+      ram_clock[address] = -NEVER;
+    end
+  end
 
   function automatic logic source_valid_now();
     unique case (source)
@@ -146,17 +200,164 @@ module tb_ub_capture;
     endcase
   endfunction
 
+  // A word written within two clocks of a re-arm or reset may be written or
+  // dropped, so the model forgets it.
+  task automatic forget_recent_write(input int now);
+    if (last_write_clock >= now - 2) begin
+      ram_known[last_write_address] = 1'b0;
+    end
+  endtask
+
+  task automatic freeze_model(input int frame_clock, input logic at_trigger);
+    model_frozen = 1'b1;
+    counting = 1'b0;
+    frozen_pointer = ADDR_W'(kept.size() - 1);
+    frozen_pointer_known = kept.size() != 0;
+    if (at_trigger) begin
+      frozen_from_earliest = frame_clock + 1;
+      frozen_from_latest   = frame_clock + 1;
+      freeze_frame_clock   = NEVER;
+    end else begin
+      frozen_from_earliest = frame_clock + 2;
+      frozen_from_latest   = frame_clock + 3;
+      freeze_frame_clock   = frame_clock;
+    end
+  endtask
+
   always @(posedge clk) begin
-    if (rst_n && !model_frozen && source_valid_now()) begin
-      if (skip == 0) begin
-        kept.push_back(stored(source_word_now()));
-        skip = (1 << decim_log2) - 1;
-        if (counting) begin
-          after_trigger++;
-          model_frozen = after_trigger == post_count;
+    int  now;
+    int  gap;
+    logic frozen_before;
+
+    edge_index++;
+    now = edge_index;
+    if (!rst_n) begin
+      forget_recent_write(now);
+      kept.delete();
+      since_offer          = OFFER_GAP;
+      since_presented      = OFFER_GAP;
+      previous_kind        = PRESENTED_OFFERED;
+      previous_stream      = -1;
+      previous_dropped     = 1'b0;
+      skip                 = 0;
+      counting             = 1'b0;
+      after_trigger        = 0;
+      model_frozen         = 1'b0;
+      frozen_from_earliest = NEVER;
+      frozen_from_latest   = NEVER;
+      freeze_frame_clock   = NEVER;
+      held_pointer         = '0;
+      held_pointer_known   = 1'b1;
+    end else begin
+      // Outputs of this clock
+      if (frozen && now < frozen_from_earliest) begin
+        check(1'b0, $sformatf("frozen in clock %0d, expected no earlier than %0d", now,
+                              frozen_from_earliest));
+      end
+      if (!frozen && now >= frozen_from_latest) begin
+        check(1'b0, $sformatf("not frozen in clock %0d, expected from %0d", now, frozen_from_latest));
+      end
+      if (frozen && frozen_pointer_known) begin
+        check(pointer == frozen_pointer, $sformatf(
+              "frozen pointer %0d in clock %0d, expected %0d", pointer, now, frozen_pointer));
+      end
+      if (!frozen && held_pointer_known) begin
+        check(pointer == held_pointer, $sformatf(
+              "pointer %0d before the freeze in clock %0d, expected %0d", pointer, now, held_pointer));
+      end
+
+      if (read_req) begin
+        last_read_clock = now;
+      end
+
+      // Re-arm, then trigger, then the frame of this clock
+      frozen_before = model_frozen;
+      if (rearm) begin
+        forget_recent_write(now);
+        if (model_frozen) begin
+          held_pointer       = frozen_pointer;
+          held_pointer_known = frozen_pointer_known;
         end
-      end else begin
-        skip--;
+        kept.delete();
+        skip                 = 0;
+        counting             = 1'b0;
+        after_trigger        = 0;
+        model_frozen         = 1'b0;
+        frozen_from_earliest = NEVER;
+        frozen_from_latest   = NEVER;
+        freeze_frame_clock   = NEVER;
+      end
+
+      if ((trigger || trip_event) && !counting && !model_frozen) begin
+        counting      = 1'b1;
+        count_target  = post_count;
+        after_trigger = 0;
+        if (count_target == 0) begin
+          freeze_model(now, 1'b1);
+        end
+      end
+
+      // A frame of the chosen source that comes less than 4 clocks after the
+      // previous offered frame is skipped and starts no new gap. Any other
+      // frame is offered unless the buffer was frozen in its clock. An offered
+      // frame in a re-arm clock, or in the clock of a trigger that freezes at
+      // once, is dropped but still starts a gap.
+      if (source_valid_now()) begin
+        gap = since_offer;
+        if (gap < OFFER_GAP) begin
+          skipped_at_gap[gap]++;
+          if (counting) skipped_while_counting++;
+          if (decim_log2 != 0) skipped_under_decimation++;
+          if (previous_dropped) skipped_after_drop++;
+        end else if (!frozen_before) begin
+          if (since_presented < OFFER_GAP && previous_kind == PRESENTED_SKIPPED) begin
+            taken_after_skipped_frame++;
+          end
+          if (since_presented < OFFER_GAP && previous_kind == PRESENTED_FROZEN) begin
+            taken_after_frozen_frame++;
+          end
+          if (gap == OFFER_GAP && previous_stream >= 0 && previous_stream != int'(source)) begin
+            taken_across_sources++;
+          end
+          previous_stream  = int'(source);
+          previous_dropped = rearm || model_frozen;
+          since_offer      = 0;
+          if (previous_dropped) begin
+            dropped_offers++;
+          end else if (skip == 0) begin
+            last_write_address = kept.size() % DEPTH;
+            last_write_clock = now;
+            ram_word[last_write_address]  = stored(source_word_now());
+            ram_clock[last_write_address] = now;
+            ram_known[last_write_address] = 1'b1;
+            kept.push_back(stored(source_word_now()));
+            skip = (1 << decim_log2) - 1;
+            if (counting) begin
+              after_trigger++;
+              if (after_trigger == count_target) begin
+                freeze_model(now, 1'b0);
+              end
+            end
+          end else begin
+            skip--;
+          end
+        end
+        since_presented = 0;
+        previous_kind = (gap < OFFER_GAP) ? PRESENTED_SKIPPED :
+            frozen_before ? PRESENTED_FROZEN : PRESENTED_OFFERED;
+      end
+      if (since_offer < OFFER_GAP) begin
+        since_offer++;
+      end
+      if (since_presented < OFFER_GAP) begin
+        since_presented++;
+      end
+
+      // With no window read in the frame clock or the next, the last word is
+      // written in the next clock, and the freeze is seen one clock later.
+      if (freeze_frame_clock != NEVER && now == freeze_frame_clock + 1 &&
+          last_read_clock < freeze_frame_clock) begin
+        frozen_from_latest = freeze_frame_clock + 2;
       end
     end
   end
@@ -194,32 +395,42 @@ module tb_ub_capture;
     do @(negedge clk); while (phase != (source_phase + 2) % FRAME_CLOCKS);
   endtask
 
-  task automatic start_run();
-    kept.delete();
-    skip          = 0;
-    counting      = 1'b0;
-    after_trigger = 0;
-    model_frozen  = 1'b0;
-  endtask
-
   // A re-arm at any phase drops the frame of its own clock.
   task automatic rearm_buffer();
     wait_clear_phase();
     idle($urandom_range(0, FRAME_CLOCKS - 1));
     rearm = 1'b1;
-    start_run();
-    model_frozen = 1'b1;
     @(negedge clk);
-    rearm        = 1'b0;
-    model_frozen = 1'b0;
+    rearm = 1'b0;
+  endtask
+
+  // Newest first, back over the ring or the words since the re-arm.
+  task automatic check_ring(input logic with_changes);
+    logic [31:0] data;
+    int unsigned written;
+    logic [ADDR_W-1:0] expected_pointer;
+
+    written = kept.size();
+    expected_pointer = ADDR_W'(written - 1);
+    check(pointer == expected_pointer, $sformatf(
+          "pointer %0d, expected %0d after %0d words", pointer, expected_pointer, written));
+
+    for (int unsigned back = 0; back < DEPTH && back < written; back++) begin
+      if (with_changes && $urandom_range(0, 1) == 1) begin
+        source      = capture_source_e'($urandom_range(0, 2));
+        drive_phase = $urandom_range(1, 3);
+      end
+      window_read(pointer - ADDR_W'(back), data);
+      check(data == kept[written-1-back], $sformatf(
+            "word %0d back from the pointer: %h, expected %h", back, data, kept[written-1-back]));
+      words_checked++;
+    end
+    check(frozen, "buffer thawed during the read-back");
   endtask
 
   // Trigger in a clock clear of writes, then wait for the freeze and read the whole ring back.
   task automatic trigger_and_check(input logic by_trip);
     int unsigned waited;
-    logic [31:0] data;
-    int unsigned written;
-    logic [ADDR_W-1:0] expected_pointer;
 
     // No window read is near, so every word is written in the clock after
     // its frame. A frame in the trigger clock is then written after it, so it
@@ -231,8 +442,6 @@ module tb_ub_capture;
     end else begin
       trigger = 1'b1;
     end
-    counting     = 1'b1;
-    model_frozen = post_count == 0;
     @(negedge clk);
     trip_event = 1'b0;
     trigger    = 1'b0;
@@ -247,20 +456,170 @@ module tb_ub_capture;
     check(after_trigger == post_count, $sformatf(
           "%0d words after the trigger, post count %0d", after_trigger, post_count));
     freezes++;
+    check_ring(1'b0);
+  endtask
 
-    written = kept.size();
-    expected_pointer = ADDR_W'(written - 1);
-    check(pointer == expected_pointer, $sformatf(
-          "pointer %0d, expected %0d after %0d words", pointer, expected_pointer, written));
+  // SOURCE CHANGES
+  // Traffic runs one clock at a time from the falling edge: source and drive
+  // phase changes at random, and window reads as often as the register file
+  // can issue them. A read is checked where the model knows the word, which
+  // was written at least one clock before the RAM can serve the read.
+  int unsigned             since_request = OFFER_GAP;
+  logic                    read_open = 1'b0;
+  int                      read_clock;
+  logic       [ADDR_W-1:0] read_address;
+  logic       [      31:0] read_expected;
+  int                      read_word_clock;
+  logic                    read_checkable;
 
-    // Newest first, back over the ring or the words since the re-arm.
-    for (int unsigned back = 0; back < DEPTH && back < written; back++) begin
-      window_read(pointer - ADDR_W'(back), data);
-      check(data == kept[written-1-back], $sformatf(
-            "word %0d back from the pointer: %h, expected %h", back, data, kept[written-1-back]));
-      words_checked++;
+  task automatic change_sources();
+    int unsigned pick;
+    pick = $urandom_range(0, 15);
+    if (pick < 5) begin
+      source = capture_source_e'($urandom_range(0, 2));
+    end else if (pick == 5) begin
+      source = capture_source_e'(2'd3);
     end
-    check(frozen, "buffer thawed during the read-back");
+    if ($urandom_range(0, 7) == 0) begin
+      drive_phase = $urandom_range(1, 3);
+    end
+  endtask
+
+  task automatic traffic_clock(input logic allow_request);
+    int now;
+
+    @(negedge clk);
+    read_req   = 1'b0;
+    trigger    = 1'b0;
+    trip_event = 1'b0;
+    rearm      = 1'b0;
+    now        = edge_index + 1;
+
+    if (read_open && now >= read_clock + 2) begin
+      read_open = 1'b0;
+      if (now == read_clock + 2 && read_checkable && ram_known[read_address] &&
+          (ram_clock[read_address] == read_word_clock || ram_clock[read_address] > read_clock)) begin
+        check(read_data == read_expected, $sformatf(
+              "read of address %0d in clock %0d under traffic: %h, expected %h", read_address,
+              read_clock, read_data, read_expected));
+        live_reads_checked++;
+      end
+    end
+
+    change_sources();
+    if (since_request < OFFER_GAP) begin
+      since_request++;
+    end
+    if (allow_request && since_request >= OFFER_GAP && $urandom_range(0, 1) == 1) begin
+      read_req        = 1'b1;
+      read_addr       = ADDR_W'($urandom());
+      read_open       = 1'b1;
+      read_clock      = now;
+      read_address    = read_addr;
+      read_expected   = ram_word[read_addr];
+      read_word_clock = ram_clock[read_addr];
+      read_checkable  = ram_known[read_addr] && ram_clock[read_addr] <= now - 3;
+      since_request   = 0;
+      busy_reads++;
+    end else begin
+      read_addr = ADDR_W'($urandom());
+    end
+  endtask
+
+  // A trigger or re-arm goes in a clock with no window read in it or in the
+  // clock before, so no word written near it is held back by a read.
+  task automatic traffic_command(ref logic signal);
+    do traffic_clock(1'b0); while (since_request < 2);
+    signal = 1'b1;
+  endtask
+
+  // Re-arm in a clock in which the chosen source presents a frame, and change
+  // to a stream whose next frame comes one to three clocks later.
+  task automatic rearm_on_frame();
+    do begin
+      traffic_clock(1'b0);
+      #1;
+    end while (!(since_request >= 2 && source_valid_now()));
+    rearm = 1'b1;
+    @(negedge clk);
+    rearm  = 1'b0;
+    source = (source == CAPTURE_DRIVE) ? capture_source_e'($urandom_range(0, 1)) : CAPTURE_DRIVE;
+  endtask
+
+  task automatic close_read();
+    while (read_open) begin
+      traffic_clock(1'b0);
+    end
+    since_request = OFFER_GAP;
+  endtask
+
+  task automatic source_change_round(input int unsigned round);
+    int unsigned lead;
+    int unsigned waited;
+    logic recounted;
+
+    post_count = ADDR_W'($urandom_range(1, 24));
+    if (round % 4 == 0) begin
+      post_count = '0;
+    end else if (round % 4 == 3) begin
+      post_count = ADDR_W'($urandom_range(25, DEPTH - 1));
+    end
+    decim_log2 = 4'($urandom_range(0, 2));
+
+    repeat ($urandom_range(0, 6)) traffic_clock(1'b1);
+    if (round % 2 == 0) begin
+      rearm_on_frame();
+    end else begin
+      traffic_command(rearm);
+    end
+
+    lead = $urandom_range(4, 2 * DEPTH) * (FRAME_CLOCKS << decim_log2);
+    repeat (lead) traffic_clock(1'b1);
+
+    // Re-arm the running buffer on a frame, which then starts a gap.
+    if (round % 3 == 2) begin
+      rearm_on_frame();
+      repeat ($urandom_range(4, DEPTH) * FRAME_CLOCKS) traffic_clock(1'b1);
+    end
+    while (kept.size() == 0) begin
+      traffic_clock(1'b1);
+    end
+
+    if (round % 3 == 1) begin
+      traffic_command(trip_event);
+    end else begin
+      traffic_command(trigger);
+    end
+
+    // A further trigger while counting is ignored. Some rounds end the count
+    // with a re-arm on a frame and trigger again.
+    waited = 0;
+    recounted = 1'b0;
+    while (!(model_frozen && frozen) && waited < 40000) begin
+      if (round % 5 == 3 && !recounted && !model_frozen && waited > 8) begin
+        rearm_on_frame();
+        repeat ($urandom_range(8, 40)) traffic_clock(1'b1);
+        while (kept.size() == 0) begin
+          traffic_clock(1'b1);
+        end
+        traffic_command(trigger);
+        recounted = 1'b1;
+      end else if ($urandom_range(0, 199) == 0) begin
+        traffic_command(trigger);
+      end else begin
+        traffic_clock(1'b1);
+      end
+      waited++;
+    end
+    repeat (12) traffic_clock(1'b1);
+    close_read();
+    check(frozen && model_frozen, $sformatf(
+          "source changes: no freeze after %0d clocks, post count %0d, %0d words after the trigger",
+          waited, count_target, after_trigger));
+    check(after_trigger == count_target, $sformatf(
+          "source changes: %0d words after the trigger, post count %0d", after_trigger, count_target));
+    change_freezes++;
+    check_ring(1'b1);
   endtask
 
   // RUNS
@@ -268,6 +627,9 @@ module tb_ub_capture;
     logic [31:0] data;
     logic [31:0] first_word;
 
+    for (int unsigned gap = 0; gap < OFFER_GAP; gap++) begin
+      skipped_at_gap[gap] = 0;
+    end
     source     = CAPTURE_CAVITY;
     decim_log2 = '0;
     post_count = '0;
@@ -281,7 +643,6 @@ module tb_ub_capture;
     drive_iq   = '0;
 
     #23 rst_n = 1'b1;
-    start_run();
 
     for (int unsigned run = 0; run < NUM_RUNS; run++) begin
       int unsigned lead;
@@ -322,8 +683,6 @@ module tb_ub_capture;
     wait_clear_phase();
     rearm   = 1'b1;
     trigger = 1'b1;
-    start_run();
-    counting = 1'b1;
     @(negedge clk);
     rearm   = 1'b0;
     trigger = 1'b0;
@@ -338,23 +697,21 @@ module tb_ub_capture;
     idle(200);
     check(!frozen, "source 3 advanced a count");
 
-    // Source changes under window reads put frames of two sources a clock or
-    // two apart. The words are not checked here, but the assertions in the
-    // design check that none is lost or meets a read.
-    post_count = '0;
-    decim_log2 = '0;
-    rearm_buffer();
-    for (int n = 0; n < 400; n++) begin
-      idle($urandom_range(0, 3));
-      source      = capture_source_e'($urandom_range(0, 2));
-      drive_phase = $urandom_range(1, 3);
-      read_req    = 1'b1;
-      read_addr   = ADDR_W'($urandom());
-      @(negedge clk);
-      read_req = 1'b0;
-      idle(3);
-      busy_reads++;
+    // Source and drive phase changes under window reads put frames of two
+    // sources one to three clocks apart, and each round ends in a freeze.
+    for (int unsigned round = 0; round < NUM_CHANGE_ROUNDS; round++) begin
+      source_change_round(round);
     end
+    for (int unsigned gap = 1; gap < OFFER_GAP; gap++) begin
+      check(skipped_at_gap[gap] != 0, $sformatf("no frame skipped %0d clocks after another", gap));
+    end
+    check(taken_across_sources != 0, "no frame taken 4 clocks after one of another source");
+    check(skipped_while_counting != 0, "no frame skipped during a count");
+    check(skipped_under_decimation != 0, "no frame skipped under decimation");
+    check(skipped_after_drop != 0, "no frame skipped after a dropped frame");
+    check(taken_after_frozen_frame != 0, "no frame taken soon after a frame met a frozen buffer");
+    check(taken_after_skipped_frame != 0, "no frame taken soon after a skipped frame");
+    check(live_reads_checked != 0, "no read under source changes was checked");
 
     // Reset in mid-traffic: the ring restarts at address 0 and the RAM keeps its words.
     source = CAPTURE_CAVITY;
@@ -363,7 +720,6 @@ module tb_ub_capture;
     first_word = kept[0];
     rst_n = 1'b0;
     #7 rst_n = 1'b1;
-    start_run();
     read_req  = 1'b1;
     read_addr = '0;
     @(posedge clk);
@@ -379,9 +735,18 @@ module tb_ub_capture;
     trigger_and_check(1'b0);
 
     $display("freezes %0d", freezes);
+    $display("freezes under source changes %0d", change_freezes);
     $display("words checked %0d", words_checked);
     $display("reads during writes %0d", busy_reads);
-    if (errors != 0 || freezes < NUM_RUNS) begin
+    $display("reads under source changes checked %0d", live_reads_checked);
+    $display("frames skipped 1, 2, 3 clocks after the last offered %0d %0d %0d",
+             skipped_at_gap[1], skipped_at_gap[2], skipped_at_gap[3]);
+    $display("frames skipped while counting %0d, under decimation %0d, after a dropped frame %0d",
+             skipped_while_counting, skipped_under_decimation, skipped_after_drop);
+    $display("frames dropped at a re-arm or freeze %0d, taken 1 to 3 clocks after a skipped frame %0d, after one that met a frozen buffer %0d",
+             dropped_offers, taken_after_skipped_frame, taken_after_frozen_frame);
+    $display("frames taken 4 clocks after another source %0d", taken_across_sources);
+    if (errors != 0 || freezes < NUM_RUNS || change_freezes < NUM_CHANGE_ROUNDS) begin
       $fatal(1, "capture check failed with %0d errors", errors);
     end
     $display("TEST PASSED");
