@@ -7,12 +7,13 @@ it clock by clock: operations meeting on the same state, limits and budgets,
 errors and mode changes in mid-operation. Every finding came with a failing
 case, and the plan and the specification were changed to remove it. A second
 pass over the revised plan found six more cases (DR-14 to DR-19), handled the
-same way.
+same way. When the reference monitor, capture and tuner were built, their
+rules in the specification were reviewed once more in the same way
+(DR-20 to DR-24).
 
 The table keeps each case, its severity, the fix (or the reason there is none)
-and what covers it today. Where a unit is not built yet we say so, and name the
-section of the interface specification that carries the rule. Target names are
-the make targets of the repository.
+and what covers it today. Target names are the make targets of the
+repository.
 
 Severity is high for a case that breaks a requirement in normal operation
 (lost lock or alignment, a runaway loop, a timing or latency budget that cannot
@@ -45,10 +46,11 @@ Findings
        enabled.
      - ``test-regfile`` commits the control bank in hold with the PLL
        enabled and sees it land, holds the synthesizer bank until hold ends,
-       and defers nothing once the PLL is disabled. The reference monitor is
-       not built yet. Its rule is in the specification, "Monitor and
-       track-and-hold", and the case is listed in the test plan
-       (``dropouts``).
+       and defers nothing once the PLL is disabled. ``test-monitor`` holds
+       off the return while ``MON_HIGH`` is above the reference power and
+       returns once it is corrected. ``test-top-dropout-edge-small`` sets
+       ``MON_HIGH`` above the real reference, corrects it during hold and sees
+       the return, and disables the PLL in hold.
    * - DR-2
      - high
      - A 1/5 channel of a 23.06 MHz base runs at 4.612 MHz. Its mixing image
@@ -138,9 +140,12 @@ Findings
      - ``test-pll`` checks that the integrator freezes in hold and is
        restored at the entry boundary from ``HOLD_HISTORY`` slots back.
        ``test-synth`` checks that hold entry switches to the word saved that
-       many slots before and that nothing moves until return. The reference
-       monitor is not built yet, and the case is listed in the test plan
-       (``dropouts``).
+       many slots before and that nothing moves until return. ``test-pll``
+       also runs reference frames in flight when hold rises or falls and
+       checks that none of them changes the integrator.
+       ``test-top-dropouts-1-small`` to ``-5-small`` run 50 dropouts at
+       1/1, 2/1 and 1/5 and require every channel back within 1 degree of
+       its relation.
    * - DR-8
      - medium
      - A trip and a commit switching I/Q to amplitude/phase mode land in the
@@ -225,9 +230,11 @@ Findings
      - ``test-pll`` checks that the integrator and the word are restored
        from the same saved set, chosen by the synthesizer's rule.
        ``test-synth`` loses the
-       reference during re-lock and checks the word restored. The reference
-       monitor is not built yet, and the case is listed in the test plan
-       (``dropouts``).
+       reference during re-lock and checks the word restored.
+       ``test-top-dropout-spark-small`` and ``-large`` lose the reference a
+       second time while the PLL is still about 120 degrees off and require
+       the held word from the settled loop and every channel, the 1/5 one
+       included, back on its relation.
    * - DR-15
      - high
      - Hold entered just after a ratio change restores steps that were
@@ -236,7 +243,9 @@ Findings
        for all channels, so the sets left hold only steps of the new ratio.
      - ``test-synth`` enters hold after ratio loads and compares every
        sample with the exact model, which keeps only steps of the new
-       ratio.
+       ratio. ``test-top-dropout-ratio-small`` enters hold within three
+       slots of 2/5 and 3/4 loads and checks the new ratio's steps in hold
+       and the exact relation after return.
    * - DR-16
      - medium
      - Shadow writes while a commit is pending can mix new settings into a
@@ -281,6 +290,63 @@ Findings
        phases gives a mean near zero, and the tuner detunes the cavity.
      - Each frame's error (difference minus setpoint) is wrapped before the
        average.
-     - The tuner is not built yet. The rule is in the specification,
-       "Tuner", and the case is part of the pending ``tuner`` test in the
-       test plan.
+     - ``test-top-tuner-half-turn-small`` and ``-large`` hold the phase
+       difference wobbling across 180 degrees with the setpoint there and
+       require no step.
+   * - DR-20
+     - medium
+     - ``MON_LOW`` is set above ``MON_HIGH`` and a steady reference lies
+       between them. Loss is declared, every frame counts towards return,
+       and the next frame declares loss again, so the PLL sits in hold almost
+       all the time, with an interrupt pair every ``MON_DEBOUNCE`` + 1
+       frames.
+     - A loss needs a power below ``MON_LOW`` and not above ``MON_HIGH``.
+       Thresholds set the wrong way round then give no hysteresis, but a
+       steady reference never cycles.
+     - ``test-monitor`` draws inverted thresholds at random.
+       ``test-top-dropout-edge-small`` inverts the thresholds around a locked
+       reference and requires no loss, no hold and an unchanged
+       ``DROPOUT_COUNT``, then recovers a full dropout under them.
+   * - DR-21
+     - medium
+     - A channel trips and its field decays. The tuner keeps averaging the
+       meaningless phase of the empty cavity, and after the re-arm its stale
+       decision steps a tuned cavity away from resonance.
+     - A forward frame seen while tripped or below ``TUNER_MIN_AMP`` clears
+       the averaging window and the decision.
+     - ``test-tuner`` sees no pulse from errors taken during a stop.
+       ``test-top-tuner-stop-small`` and ``-large`` trip and re-arm a tuned
+       cavity and require no step.
+   * - DR-22
+     - note
+     - After a re-arm with nothing written, ``CAPTURE_POINTER`` at the freeze
+       depended on whether the trigger came in the re-arm write or later.
+     - The pointer is the address before the next write, so it reads 4095
+       after a reset or re-arm with nothing written, in either order.
+     - ``test-top-capture-host-small`` and ``-large`` freeze in both orders
+       under source 3.
+   * - DR-23
+     - note
+     - A reference frame reaches the PLL in clock t, the monitor decides on
+       its power at t + 6 and its loop filter update is at t + 7. The budget
+       has no slack, and one more register on the power path would let the
+       frame that declares a loss update the integrator.
+     - Nothing to fix. No register may be added on that path without moving
+       the filter update.
+     - The assertions ``a_power_before_update`` and ``a_loss_frame_frozen``
+       (``ub_ref_pll``) and ``a_absent_on_decision`` (``ub_llrf``) run in
+       every simulation. ``test-pll`` runs the monitor on the PLL's own power
+       and checks the integrator across the loss frame.
+   * - DR-24
+     - high
+     - Found by the dropout tests. The host writes the first word and sets
+       ``CTRL.pll_enable`` in one commit. The reference power stays near zero
+       until the word applies, so hold rises when the control bank lands and
+       defers the synthesizer bank for ever.
+     - Hold acts only once the reference has been present in a clock with
+       the PLL enabled, since the PLL was last enabled. Before that an absent
+       reference only freezes the loop filter.
+     - ``test-monitor`` checks the arming. ``test-top-dropout-reset-small``
+       starts with word, ratios, monitor and PLL enable in one commit, and
+       ``test-top-dropout-edge-small`` re-enables the PLL while the
+       reference is away.

@@ -371,9 +371,10 @@ Monitor and track-and-hold
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The monitor compares the reference power ``(I^2 + Q^2) / 2^4`` (readable as
-``REF_POWER``) with ``MON_LOW`` and ``MON_HIGH``. Loss is declared in the frame
-the power falls below ``MON_LOW``. Return needs ``MON_DEBOUNCE`` consecutive
-frames above ``MON_HIGH``. Hold acts only while the PLL is enabled.
+``REF_POWER``) with ``MON_LOW`` and ``MON_HIGH``. Loss is declared in the first
+frame whose power is below ``MON_LOW`` and not above ``MON_HIGH``. Return needs
+``MON_DEBOUNCE`` consecutive frames above ``MON_HIGH``. Hold acts only while the
+PLL is enabled.
 
 - The monitor decides on each frame's power in the clock in which
   ``REF_POWER`` first shows it. ``PLL_STATE.ref_present``, ``PLL_STATE.hold``,
@@ -382,6 +383,9 @@ frames above ``MON_HIGH``. Hold acts only while the PLL is enabled.
 - Both comparisons are strict. A power equal to ``MON_LOW`` is no loss, and a
   power equal to ``MON_HIGH`` does not count towards return and restarts the
   count.
+- With ``MON_LOW`` set above ``MON_HIGH``, a power between the two is no loss
+  and counts towards return. Such thresholds give no hysteresis, but a steady
+  reference never cycles between loss and return.
 - Frames count towards return only while the reference is absent, and any
   frame not above ``MON_HIGH`` restarts the count. A ``MON_DEBOUNCE`` of 0 acts
   as 1.
@@ -538,11 +542,13 @@ Each channel has a ring of 4,096 words written once per frame, or once every
 (cavity DDC output, forward DDC output or drive). A word is ``{Q[17:2], I[17:2]}``.
 A trip or a ``CAPTURE_CMD`` trigger starts a count of ``CAPTURE_POST_COUNT``
 further writes, after which the buffer freezes, ``CH_STATUS.capture_frozen`` is
-set and ``CAPTURE_POINTER`` holds the address of the last word written. A
-frozen buffer is never written again until ``CAPTURE_CMD`` re-arms it. The host
-reads a buffer through its capture window. Every window read takes exactly 2
-wait states (``pready_o`` low for the first two clocks of the access phase),
-because a capture write and a window read never use the RAM in the same clock.
+set and ``CAPTURE_POINTER`` holds the address before the next write. That is
+the address of the last word written, or 4095 when nothing has been written
+since the reset or the last re-arm. A frozen buffer is never written again
+until ``CAPTURE_CMD`` re-arms it. The host reads a buffer through its capture
+window. Every window read takes exactly 2 wait states (``pready_o`` low for the
+first two clocks of the access phase), because a capture write and a window
+read never use the RAM in the same clock.
 
 - After reset the buffer is writing, the first word goes to address 0 and
   ``CAPTURE_POINTER`` reads 0 until the first freeze.
@@ -565,7 +571,9 @@ because a capture write and a window read never use the RAM in the same clock.
   clocks after the trigger. A count of 0 freezes the buffer at the trigger, and
   a write in the trigger clock is then the last one.
 - A trigger while counting or frozen is ignored. A re-arm and a trigger in the
-  same clock re-arm the buffer and then start a count.
+  same clock re-arm the buffer and then start a count. With a count of 0 the
+  buffer freezes in that clock with ``CAPTURE_POINTER`` at 4095, because a
+  write in the re-arm clock still belongs to the buffer before the re-arm.
 - A word still waiting for the RAM when the buffer freezes or is re-armed is
   dropped, and so is a frame presented in that clock.
 - A re-arm ends a count or a freeze, sends the next word to address 0 and
@@ -591,9 +599,15 @@ is below ``TUNER_MIN_AMP``. ``TUNER_STEPS`` counts steps, up with
 - Windows are consecutive runs of ``2^avg_log2`` forward frames. The first
   starts with the first frame after reset or after ``TUNER_CTRL.enable``
   rises, and each window takes ``avg_log2`` at its first frame.
+- A forward frame that comes while the channel is tripped, or while the latest
+  cavity amplitude is below ``TUNER_MIN_AMP``, clears the window and the
+  decision, and the next window starts with the first frame clear of both. The
+  phase of an empty cavity thus never reaches a decision, and after a trip or
+  a loss of field the tuner waits for a whole new window before it steps.
 - The average is the window sum divided by ``2^avg_log2`` and rounded towards
   minus infinity.
-- The decision made at the end of a window holds until the end of the next.
+- The decision made at the end of a window holds until the end of the next,
+  unless such a frame or ``TUNER_CTRL.enable`` low clears it first.
   While the average is outside the deadband, steps repeat every interval.
 - The interval is counted in clocks from the rising edge of one pulse to the
   next, and from a direction change to the first pulse. A width of 0 acts as
@@ -1044,7 +1058,7 @@ fields are sign-extended on reads. Unused bits read zero and ignore writes.
    * - 0x120
      - ``CAPTURE_POINTER``
      - RO
-     - [11:0] last address written before the freeze
+     - [11:0] address before the next write, taken at the freeze
    * - 0x124
      - ``TUNER_STEPS``
      - RO

@@ -183,16 +183,18 @@ module ub_capture
 
   // TRIGGER AND FREEZE
   // A re-arm is applied before a trigger of the same clock, and a freeze
-  // overrides a re-arm of the same clock.
+  // overrides a re-arm of the same clock. The pointer is the address before
+  // the next write, and a re-arm sends the next write to address 0, so a
+  // freeze in the re-arm clock leaves the pointer at the top of the ring.
   logic  trigger;
   logic  start;
   addr_t remaining_q;
   addr_t remaining_d;
-  addr_t last_written;
+  addr_t next_addr;
   addr_t pointer_q;
 
-  assign trigger      = trigger_i || trip_event_i;
-  assign last_written = write_now ? write_addr_q : write_addr_q - addr_t'(1);
+  assign trigger = trigger_i || trip_event_i;
+  assign next_addr = rearm_taken ? addr_t'(0) : write_now ? write_addr_q + addr_t'(1) : write_addr_q;
 
   always_comb begin
     state_d     = state_q;
@@ -252,7 +254,7 @@ module ub_capture
       state_q     <= state_d;
       remaining_q <= remaining_d;
       if (freeze) begin
-        pointer_q <= last_written;
+        pointer_q <= next_addr - addr_t'(1);
       end
     end
   end
@@ -274,8 +276,10 @@ module ub_capture
   `UB_ASSERT(a_nothing_staged_after_rearm, rearm_taken |=> !staged_q)
   `UB_ASSERT(a_count_in_range, state_q == CAPTURE_COUNT |-> remaining_q != '0)
   `UB_ASSERT(a_freeze_from_live_state, freeze |-> !frozen_q || rearm_i)
+  `UB_ASSERT(a_pointer_before_next_write, frozen_q |-> pointer_q == write_addr_q - addr_t'(1))
   `UB_COVER(c_freeze, freeze)
   `UB_COVER(c_freeze_beats_rearm, freeze && rearm_i && state_q == CAPTURE_COUNT)
+  `UB_COVER(c_freeze_in_rearm_clock, freeze && rearm_taken)
   `UB_COVER(c_write_deferred, staged_q && read_req_i)
 
 endmodule

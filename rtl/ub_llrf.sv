@@ -309,4 +309,9 @@ module ub_llrf
     end
   end
 
+  // ASSERTIONS
+  // The monitor decides in the clock the PLL presents a frame's power. A register between
+  // them would let the frame that declares a loss update the loop filter.
+  `UB_ASSERT(a_absent_on_decision, $rose(ref_absent) |-> $past(ref_power_valid))
+
 endmodule

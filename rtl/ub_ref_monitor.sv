@@ -37,7 +37,9 @@ module ub_ref_monitor
   assign debounce = (ctrl_i.mon_debounce == '0) ? RUN_W'(1) : ctrl_i.mon_debounce;
   // The run counts the frame in hand, so it is compared one short of the debounce.
   assign run_done = run_q >= debounce - RUN_W'(1);
-  assign loss_o   = power_valid_i && present_q && below;
+  // A power above MON_HIGH is never a loss, so thresholds set the wrong way round
+  // lose their hysteresis but cannot cycle between loss and return.
+  assign loss_o   = power_valid_i && present_q && below && !above;
   assign arrive   = power_valid_i && !present_q && above && run_done;
   // The reference that first arrives after reset was never lost, so it is not a return.
   assign return_o = arrive && lost_q;
@@ -89,6 +91,7 @@ module ub_ref_monitor
   // ASSERTIONS
   `UB_ASSERT_KNOWN(a_power_valid_known, power_valid_i)
   `UB_ASSERT(a_events_exclusive, !(loss_o && return_o))
+  `UB_ASSERT(a_no_loss_above_high, loss_o |-> power_i <= ctrl_i.mon_high)
   `UB_ASSERT(a_loss_falls, loss_o |=> !present_o)
   `UB_ASSERT(a_return_rises, return_o |=> present_o)
   `UB_ASSERT(a_return_after_loss, return_o |-> lost_q && (count_q != '0))
@@ -103,6 +106,7 @@ module ub_ref_monitor
   `UB_COVER(c_return, return_o)
   `UB_COVER(c_first_arrival, arrive && !lost_q)
   `UB_COVER(c_absent_unarmed, !present_q && ctrl_i.pll_enable && !armed_q)
+  `UB_COVER(c_inverted_no_loss, power_valid_i && present_q && below && above)
   `UB_COVER(c_debounce_broken, power_valid_i && !present_q && !above && run_q != '0)
 
 endmodule

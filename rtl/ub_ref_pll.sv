@@ -328,4 +328,62 @@ module ub_ref_pll
   `UB_COVER(c_restore_older, restore && restore_index_i != '0)
   `UB_COVER(c_entry_without_history, hold_entry_i && !restore_valid_i)
 
+`ifndef UB_NO_ASSERT
+  // LOSS FRAME
+  // The power path and the filter take every frame in order, so a count at the
+  // end of each names the frame of a power decision and of a filter update.
+  // The monitor declares a loss on a frame's power, and the hold that follows
+  // must freeze that same frame's update, so every power decision has to come
+  // at least a clock before the update of its frame. No register may be added
+  // on the power path without moving the filter update as well.
+  localparam int unsigned TRACK_W = 3;
+
+  logic               update_stage;
+  logic [TRACK_W-1:0] decided_q;  // frames whose power has been shown
+  logic [TRACK_W-1:0] updated_q;  // frames that have reached the filter update
+  logic               decided_last_q;  // power_valid_o in the clock before
+  logic               hold_last_q;
+  logic               loss_seen;  // a loss was declared in the clock before
+  logic               loss_pending_q;
+  logic [TRACK_W-1:0] loss_frame_q;
+  logic [TRACK_W-1:0] loss_frame;
+  logic               loss_update;
+
+  assign update_stage = u_filter.stage_valid_q[u_filter.UPDATE_STAGE];
+  assign loss_seen    = hold_i && !hold_last_q && decided_last_q;
+  assign loss_frame   = loss_seen ? decided_q - 1'b1 : loss_frame_q;
+  assign loss_update  = update_stage && (loss_seen || loss_pending_q) && (updated_q == loss_frame);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decided_q      <= '0;
+      updated_q      <= '0;
+      decided_last_q <= 1'b0;
+      hold_last_q    <= 1'b1;
+      loss_pending_q <= 1'b0;
+      loss_frame_q   <= '0;
+    end else begin
+      decided_last_q <= power_valid_o;
+      hold_last_q    <= hold_i;
+      if (power_valid_o) begin
+        decided_q <= decided_q + 1'b1;
+      end
+      if (update_stage) begin
+        updated_q <= updated_q + 1'b1;
+      end
+      if (loss_update) begin
+        loss_pending_q <= 1'b0;
+      end else if (loss_seen) begin
+        loss_pending_q <= 1'b1;
+        loss_frame_q   <= loss_frame;
+      end
+    end
+  end
+
+  `UB_ASSERT(a_power_before_update, update_stage |-> decided_q != updated_q)
+  `UB_ASSERT(a_loss_frame_frozen, loss_update && ctrl_i.pll_enable && !restore |=>
+             $stable(integ) && $stable(freq_corr_o))
+  `UB_COVER(c_loss_frame_update, loss_update && ctrl_i.pll_enable)
+`endif
+
 endmodule

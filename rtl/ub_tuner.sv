@@ -67,6 +67,16 @@ module ub_tuner
     end
   end
 
+  // STOPPED FRAMES
+  // The phase of a tripped or empty cavity means nothing, so a frame seen while
+  // tripped or below the minimum amplitude restarts the window and clears the
+  // decision. The amplitude check of the frame's own cavity value is ready in
+  // the clock of its error.
+  logic amp_ok_q;
+  logic stopped;
+
+  assign stopped = error_valid_q && (trip_i || !amp_ok_q);
+
   // AVERAGING WINDOW
   // A window takes its length from the active bank at its first frame. The
   // sum is split into a low part, added in the clock after the error, and a
@@ -115,7 +125,7 @@ module ub_tuner
       high_shift_q  <= '0;
     end else begin
       high_valid_q <= 1'b0;
-      if (!enable) begin
+      if (!enable || stopped) begin
         frame_index_q <= '0;
       end else if (error_valid_q) begin
         window_log2_q <= frame_log2;
@@ -179,7 +189,7 @@ module ub_tuner
     if (!rst_ni) begin
       request_q    <= 1'b0;
       request_up_q <= 1'b0;
-    end else if (!enable) begin
+    end else if (!enable || stopped) begin
       request_q <= 1'b0;
     end else if (average_valid_q) begin
       request_q    <= average_magnitude > bank_i.tuner_deadband;
@@ -188,7 +198,6 @@ module ub_tuner
   end
 
   // STOP CONDITIONS
-  logic amp_ok_q;
   logic limit_ahead;
   logic go;
 
@@ -300,8 +309,11 @@ module ub_tuner
   `UB_ASSERT(a_no_step_when_tripped, fire |-> !trip_i)
   `UB_ASSERT(a_count_follows_pulse, counted_q |=> steps_q != $past(steps_q))
   `UB_ASSERT(a_count_halves_apart, fired_q |-> !counted_q)
+  `UB_ASSERT(a_stop_clears_decision, stopped |=> !request_q && frame_index_q == '0)
+  `UB_ASSERT(a_stop_apart_from_average, stopped |-> !average_valid_q && !high_valid_q)
   `UB_COVER(c_turn, turn)
   `UB_COVER(c_step_up, fire && dir_q)
   `UB_COVER(c_step_down, fire && !dir_q)
+  `UB_COVER(c_stop_clears_request, stopped && request_q)
 
 endmodule

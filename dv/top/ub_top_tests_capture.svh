@@ -565,7 +565,8 @@
   // a host trigger and the whole ring checked, with a second trigger while
   // channel 0 counts. Then a refused window write, a trip and a trigger on a
   // frozen buffer, a re-arm with decimation whose words from address 0 on are
-  // checked, and a re-arm and trigger in one write.
+  // checked, a re-arm and trigger in one write, and the pointer of a buffer
+  // frozen with nothing written since its re-arm.
   task automatic test_capture_host();
     int post[6] = '{300, 0, 1234, 4095, 17, 999};
     int decim[6] = '{2, 1, 3, 1, 2, 4};
@@ -800,6 +801,29 @@
         note($sformatf("decimation change copied in clock %0d: gaps of 2 up to frame %0d, then 8", change_clock,
                        frames[switch_index]));
       end
+    end
+
+    // Nothing written since the re-arm: the pointer is the address before
+    // address 0, whether the trigger shares the re-arm's write or follows it.
+    write_chan(0, REG_CAPTURE_CTRL, capture_ctrl(3, 0, 0));
+    capture_commit(32'h1 << COMMIT_CHAN_BIT);
+    capture_read_pointer(0, pointer);
+    check(pointer != CAPTURE_DEPTH - 1, $sformatf("channel 0 pointer %0d before the empty freezes", pointer));
+    for (int together = 1; together >= 0; together--) begin
+      what = together ? "re-arm and trigger in one write" : "re-arm, then a trigger";
+      if (together) begin
+        timed_write(chan_addr(0, REG_CAPTURE_CMD), (32'h1 << CAPTURE_CMD_REARM) | (32'h1 << CAPTURE_CMD_TRIGGER), done);
+      end else begin
+        timed_write(chan_addr(0, REG_CAPTURE_CMD), 32'h1 << CAPTURE_CMD_REARM, done);
+        wait_clocks(100);
+        capture_expect_frozen_state(0, 1'b0, $sformatf("%s: running under source 3", what));
+        timed_write(chan_addr(0, REG_CAPTURE_CMD), 32'h1 << CAPTURE_CMD_TRIGGER, done);
+      end
+      capture_wait_frozen(0, done + 40, seen, exact);
+      capture_read_pointer(0, pointer);
+      note($sformatf("%s with nothing written since: CAPTURE_POINTER %0d", what, pointer));
+      check(pointer == CAPTURE_DEPTH - 1, $sformatf("%s with nothing written since: CAPTURE_POINTER %0d, expected %0d",
+                                                    what, pointer, CAPTURE_DEPTH - 1));
     end
     capture_check_window_reads("every window read");
   endtask

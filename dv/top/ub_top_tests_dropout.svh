@@ -1346,9 +1346,58 @@
                    360.0 * wrap_half(relation_end[0] - relation_start[0])));
   endtask
 
+  // MON_LOW set above MON_HIGH around a locked source. A steady reference
+  // between them must never be lost, so the loop stays locked and out of hold.
+  // A real dropout under the same thresholds is still declared and recovered.
+  task automatic inverted_thresholds();
+    logic [31:0] value;
+    logic [31:0] status;
+    logic [31:0] count_before;
+    logic [31:0] count_after;
+    logic [31:0] power;
+    longint start;
+    int reads;
+    int held;
+    int absent;
+    int unlocked;
+    write_monitor(1.2 * DROP_POWER, 0.5 * DROP_POWER, DROP_DEBOUNCE);
+    commit_ctrl_now("MON_LOW above MON_HIGH");
+    apb.read_ok(global_addr(REG_DROPOUT_COUNT), count_before);
+    apb.write_ok(global_addr(REG_STATUS), 32'h1F);
+    apb.read_ok(global_addr(REG_REF_POWER), power);
+    start = clock_count;
+    reads = 0;
+    held = 0;
+    absent = 0;
+    unlocked = 0;
+    while (clock_count < start + 40 * 4 * (DROP_DEBOUNCE + 1)) begin
+      apb.read_ok(global_addr(REG_PLL_STATE), value);
+      reads++;
+      if (value[PLL_STATE_HOLD]) held++;
+      if (!value[PLL_STATE_REF_PRESENT]) absent++;
+      if (!value[PLL_STATE_LOCKED]) unlocked++;
+    end
+    apb.read_ok(global_addr(REG_DROPOUT_COUNT), count_after);
+    apb.read_ok(global_addr(REG_STATUS), status);
+    note($sformatf("REF_POWER %0d between MON_HIGH %0d and MON_LOW %0d: DROPOUT_COUNT %0d to %0d, of %0d reads %0d in hold, %0d absent, %0d unlocked",
+                   power, longint'(0.5 * DROP_POWER), longint'(1.2 * DROP_POWER), count_before, count_after, reads,
+                   held, absent, unlocked));
+    check(real'(power) > 0.5 * DROP_POWER && real'(power) < 1.2 * DROP_POWER,
+          "REF_POWER lies between the inverted thresholds");
+    check(count_after == count_before, "a steady source between inverted thresholds declares no loss");
+    check(held == 0 && absent == 0, "a steady source between inverted thresholds is never absent or held");
+    check(unlocked == 0, "the PLL stays locked with inverted thresholds");
+    check(!status[STATUS_REF_LOSS] && !status[STATUS_REF_RETURN] && !status[STATUS_PLL_UNLOCK],
+          $sformatf("STATUS %h: no loss, return or unlock with inverted thresholds", status));
+    one_dropout("dropout with MON_LOW above MON_HIGH", 4000, 0.0, 0.0);
+    write_monitor(0.25 * DROP_POWER, 0.5 * DROP_POWER, DROP_DEBOUNCE);
+    commit_ctrl_now("monitor back after inverted thresholds");
+  endtask
+
   task automatic test_dropout_edge();
     void'($urandom(32'd8383));
     dropout_start(real'($urandom_range(300, 0)) - 150.0, 1'b0);
+    inverted_thresholds();
     short_losses();
     monitor_high_case();
     disable_in_hold();

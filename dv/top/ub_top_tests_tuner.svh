@@ -6,7 +6,7 @@
       "tuner-move":      clocks = 20000;
       "tuner-half-turn": clocks = 16000;
       "tuner-limits":    clocks = 20000;
-      "tuner-stop":      clocks = 22000;
+      "tuner-stop":      clocks = 32000;
       "tuner-exact":     clocks = 9000;
       default: return 1'b0;
     endcase
@@ -605,6 +605,59 @@
       what = $sformatf("channel %0d after its stop condition", ch);
       check(tuner_rises_after(ch, resume_clock[ch]) >= 3,
             $sformatf("%s: %0d pulses", what, tuner_rises_after(ch, resume_clock[ch])));
+      tuner_check_counts(ch, what);
+    end
+    tuner_rearm_tuned(banks);
+  endtask
+
+  // RE-ARM OF A TUNED CAVITY
+  // The trip channels get a plant tuned at the motor's position and long
+  // windows. While tripped the cavity empties and its phase means nothing, so
+  // after the re-arm, with the field back at the same tune, no step may come.
+  localparam int TUNER_REARM_AVG_LOG2 = 8;
+  localparam real TUNER_REARM_DEADBAND_DEG = 2.0;
+
+  task automatic tuner_rearm_tuned(input logic [31:0] banks);
+    logic [31:0] value;
+    longint tuned_clock;
+    longint trip_time[NUM_CHANNELS];
+    longint rearm_done[NUM_CHANNELS];
+    real phase;
+    tuned_clock = TUNER_ENABLE_CLOCK + 8800;
+    for (int ch = 0; ch < NUM_CHANNELS; ch += 3) begin
+      tuner_set_base(ch, -cavity[ch].tuner_hz_per_step * real'(motors.position[ch]));
+      tuner_write(ch, 1'b1, TUNER_REARM_AVG_LOG2, 0.0, TUNER_REARM_DEADBAND_DEG, 6, 300, TUNER_MIN_AMP_RUN);
+    end
+    commit_at(banks, tuned_clock);
+    wait_clock(tuned_clock + 5000);
+    for (int ch = 0; ch < NUM_CHANNELS; ch += 3) begin
+      phase = tuner_plant_phase_deg(ch, motors.position[ch]);
+      tuner_expect_phase(ch, 0.0, phase, $sformatf("channel %0d tuned before the trip", ch));
+      check(abs_real(phase) < TUNER_REARM_DEADBAND_DEG && tuner_rises_after(ch, clock_count - 1500) == 0,
+            $sformatf("channel %0d: plant phase %.2f deg and %0d recent pulses before the trip", ch, phase,
+                      tuner_rises_after(ch, clock_count - 1500)));
+      interlocks.open_chain(ch, 100);
+    end
+    wait_clocks(200);
+    for (int ch = 0; ch < NUM_CHANNELS; ch += 3) read_trip_time(ch, trip_time[ch]);
+    wait_clocks(4000);
+    for (int ch = 0; ch < NUM_CHANNELS; ch += 3) begin
+      read_chan(ch, REG_CAV_AMP, value);
+      note($sformatf("channel %0d: CAV_AMP %0d while tripped, TUNER_MIN_AMP %0d", ch, value, TUNER_MIN_AMP_RUN));
+      check(tuner_rises_after(ch, trip_time[ch]) == 0, $sformatf("channel %0d: no pulse while tripped", ch));
+      interlocks.close_chain(ch, 0);
+    end
+    wait_clocks(8);
+    for (int ch = 0; ch < NUM_CHANNELS; ch += 3) rearm(ch, rearm_done[ch]);
+    wait_clocks(5000);
+    for (int ch = 0; ch < NUM_CHANNELS; ch += 3) begin
+      string what;
+      what = $sformatf("channel %0d re-armed at the same tune", ch);
+      read_chan(ch, REG_CAV_AMP, value);
+      note($sformatf("%s: CAV_AMP %0d, %0d pulses since the re-arm, plant phase %.2f deg", what, value,
+                     tuner_rises_after(ch, rearm_done[ch]), tuner_plant_phase_deg(ch, motors.position[ch])));
+      check(value >= TUNER_MIN_AMP_RUN, $sformatf("%s: field back, CAV_AMP %0d", what, value));
+      check(tuner_rises_after(ch, rearm_done[ch]) == 0, $sformatf("%s: a tuned cavity takes no step", what));
       tuner_check_counts(ch, what);
     end
   endtask

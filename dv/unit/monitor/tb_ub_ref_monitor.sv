@@ -37,7 +37,7 @@ module tb_ub_ref_monitor;
   always #6.25 clk = ~clk;
 
   // REFERENCE RULES
-  // The power of a frame below MON_LOW is a loss while present. While absent, a frame
+  // The power of a frame below MON_LOW and not above MON_HIGH is a loss while present. While absent, a frame
   // above MON_HIGH extends the run and any other frame ends it, and a run of
   // max(MON_DEBOUNCE, 1) frames makes it present, which is a return event only after a
   // loss. Both comparisons are strict. Hold is an absence with the PLL enabled, once the
@@ -53,6 +53,7 @@ module tb_ub_ref_monitor;
   int unsigned     equal_low;
   int unsigned     equal_high;
   int unsigned     broken_runs;
+  int unsigned     inverted_kept;  // present frames below MON_LOW and above MON_HIGH
   int unsigned     held_clocks;
   int unsigned     unarmed_absent;
   int unsigned     disabled_absent;
@@ -83,7 +84,8 @@ module tb_ub_ref_monitor;
       model_reset();
     end else if (checking) begin
       debounce      = (ctrl.mon_debounce == 0) ? 1 : int'(ctrl.mon_debounce);
-      expect_loss   = power_valid && model_present && (power < ctrl.mon_low);
+      expect_loss   = power_valid && model_present && (power < ctrl.mon_low) &&
+                      !(power > ctrl.mon_high);
       expect_arrive = power_valid && !model_present && (power > ctrl.mon_high) &&
                       (model_run + 1 >= debounce);
       expect_return = expect_arrive && model_lost;
@@ -113,6 +115,7 @@ module tb_ub_ref_monitor;
 
       if (power_valid) begin
         if (model_present && power == ctrl.mon_low) equal_low++;
+        if (model_present && power < ctrl.mon_low && power > ctrl.mon_high) inverted_kept++;
         if (!model_present && power == ctrl.mon_high) equal_high++;
         if (expect_loss) begin
           model_present = 1'b0;
@@ -243,12 +246,19 @@ module tb_ub_ref_monitor;
     frames(3, 8000);
     expect_state(1'b1, 7, "return once MON_HIGH is corrected");
 
-    // MON_LOW above MON_HIGH: the same frame can be a loss and then count towards return
+    // MON_LOW above MON_HIGH: a power between them is neither loss nor return, so a
+    // steady reference stays present, and a power below both is still a loss
     settings(9000, 5000, 1);
+    frames(40, 8000);
+    expect_state(1'b1, 7, "no loss between MON_HIGH and MON_LOW set the wrong way round");
+    frame(5000);
+    expect_state(1'b0, 8, "loss at MON_HIGH with MON_LOW above it");
+    frames(3, 5000);
+    expect_state(1'b0, 8, "no return at MON_HIGH with MON_LOW above it");
     frame(8000);
-    expect_state(1'b0, 8, "loss with MON_LOW above MON_HIGH");
-    frame(8000);
-    expect_state(1'b1, 8, "return with MON_LOW above MON_HIGH");
+    expect_state(1'b1, 8, "return above MON_HIGH with MON_LOW above it");
+    frames(40, 8000);
+    expect_state(1'b1, 8, "present again and steady between the thresholds");
 
     // the count saturates, from a count placed near the top, which the count assertion
     // would report as a change without a loss
@@ -287,7 +297,7 @@ module tb_ub_ref_monitor;
     int unsigned     choice;
     for (int unsigned f = 0; f < RANDOM_FRAMES; f++) begin
       if ($urandom_range(0, 199) == 0) begin
-        ctrl.mon_low      <= 32'($urandom_range(0, 3000));
+        ctrl.mon_low      <= 32'($urandom_range(0, ($urandom_range(0, 3) == 0) ? 9000 : 3000));
         ctrl.mon_high     <= 32'($urandom_range(2000, 6000));
         ctrl.mon_debounce <= 16'($urandom_range(0, 6));
       end
@@ -311,10 +321,12 @@ module tb_ub_ref_monitor;
     end
     $display("random: %0d frames, %0d losses, %0d returns, %0d broken runs", RANDOM_FRAMES,
              losses, returns, broken_runs);
-    $display("random: power equal to MON_LOW %0d, to MON_HIGH %0d", equal_low, equal_high);
+    $display("random: power equal to MON_LOW %0d, to MON_HIGH %0d, kept between inverted thresholds %0d",
+             equal_low, equal_high, inverted_kept);
     $display("random: hold clocks %0d, absent before arming %0d, absent with the PLL disabled %0d",
              held_clocks, unarmed_absent, disabled_absent);
     if (losses < 100 || returns < 100 || broken_runs < 20 || equal_low < 10 || equal_high < 10 ||
+        inverted_kept < 10 ||
         held_clocks == 0 || unarmed_absent == 0 || disabled_absent == 0) begin
       fail("random traffic missed a case");
     end
@@ -328,6 +340,7 @@ module tb_ub_ref_monitor;
     equal_low       = 0;
     equal_high      = 0;
     broken_runs     = 0;
+    inverted_kept   = 0;
     held_clocks     = 0;
     unarmed_absent  = 0;
     disabled_absent = 0;

@@ -8,4 +8,5 @@
 ../../../rtl/ub_pll_mult.sv
 ../../../rtl/ub_pll_filter.sv
 ../../../rtl/ub_ref_pll.sv
+../../../rtl/ub_ref_monitor.sv
 tb_ub_ref_pll.sv

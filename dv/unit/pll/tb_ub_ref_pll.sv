@@ -85,7 +85,37 @@ module tb_ub_ref_pll;
     .locked_o   (locked),
     .unlock_o   (unlock),
     .detector_o (detector),
-    .ref_power_o(ref_power)
+    .ref_power_o(ref_power),
+    .power_valid_o(power_valid)
+  );
+
+  // REFERENCE MONITOR
+  // In the loss-frame case the monitor drives hold from the PLL's own power
+  // output, as at the top level. Elsewhere the bench drives hold itself.
+  logic        hold_drive;
+  logic        monitor_holds;
+  logic        power_valid;
+  logic        monitor_present;
+  logic        monitor_absent;
+  logic        monitor_hold;
+  logic        monitor_loss;
+  logic        monitor_return;
+  logic [31:0] dropout_count;
+
+  assign hold = monitor_holds ? monitor_absent : hold_drive;
+
+  ub_ref_monitor u_monitor (
+    .clk_i          (clk),
+    .rst_ni         (rst_n),
+    .ctrl_i         (ctrl),
+    .power_i        (ref_power),
+    .power_valid_i  (power_valid),
+    .present_o      (monitor_present),
+    .absent_o       (monitor_absent),
+    .hold_o         (monitor_hold),
+    .loss_o         (monitor_loss),
+    .return_o       (monitor_return),
+    .dropout_count_o(dropout_count)
   );
 
   // The synthesizer owns the hold history, so it runs beside the PLL on the nominal word
@@ -626,7 +656,7 @@ module tb_ub_ref_pll;
     logic [ACC_W-1:0] expected_word;
     // loss in the middle of a slot, with large errors while held
     send_frame(60000, 0);
-    hold <= 1'b1;
+    hold_drive <= 1'b1;
     frozen = freq_corr;
     if (set < 0) begin
       expected_word = freq_applied;
@@ -659,7 +689,7 @@ module tb_ub_ref_pll;
 
     // the monitor releases hold only after good frames
     repeat (2) send_frame(60000, 0);
-    hold <= 1'b0;
+    hold_drive <= 1'b0;
     repeat (3) send_frame(60000, 0);
     if (freq_corr !== ACC_W'(expected)) begin
       fail($sformatf("%s: restored %0d, expected %0d", what, freq_corr, expected));
@@ -741,10 +771,10 @@ module tb_ub_ref_pll;
     wait_boundary();
     ctrl.pll_enable <= 1'b0;
     send_slot(100);
-    hold <= 1'b1;
+    hold_drive <= 1'b1;
     send_slot(100);
     if (freq_corr !== '0) fail("correction while disabled");
-    hold <= 1'b0;
+    hold_drive <= 1'b0;
     wait_boundary();
     ctrl.pll_enable <= 1'b1;
     send_slot(400);
@@ -778,7 +808,7 @@ module tb_ub_ref_pll;
       task_valid <= (flight == 0);
       task_iq.i  <= 18'sd60000;
       task_iq.q  <= 18'sd900;
-      hold       <= (flight >= hold_start) && (flight < hold_start + hold_clocks);
+      hold_drive <= (flight >= hold_start) && (flight < hold_start + hold_clocks);
       @(posedge clk);
     end
     task_valid <= 1'b0;
@@ -808,6 +838,89 @@ module tb_ub_ref_pll;
     wait_boundary();
     ctrl.pll_enable <= 1'b0;
     repeat (4) send_frame(0, 0);
+  endtask
+
+  // LOSS FRAME
+  // The monitor declares a loss on the power of the frame in hand, and the hold
+  // that follows must freeze that same frame's filter update. The loss frame
+  // has a low power and a large detector value, so an update from it would move
+  // the integrator by KI times that value. It arrives early in a slot, so no
+  // hold entry restores the integrator before its update has passed.
+  localparam int LOSS_DETECTOR = 3000;
+  localparam int LOSS_FULL_I = 60000;  // power 2.25e8
+  localparam int LOSS_WEAK_I = 1000;  // power 6.25e5
+
+  longint last_arrival;
+
+  always @(negedge clk) begin
+    if (ref_valid) last_arrival = longint'(timing.timestamp);
+  end
+
+  task automatic test_loss_frame();
+    longint integ_before;
+    longint corr_before;
+    longint arrival;
+    int     moved;
+    bit     held_in_time;
+
+    $display("loss frame");
+    clear_expectations();
+    wait_boundary();
+    ctrl.pll_enable     <= 1'b0;
+    ctrl.pll_kp         <= 16'sd4;
+    ctrl.pll_ki         <= 16'sd300;
+    ctrl.pll_corr_limit <= 32'h7FFF_FFFF;
+    ctrl.hold_qualify   <= 16'd0;
+    ctrl.mon_low        <= 32'd100_000_000;
+    ctrl.mon_high       <= 32'd150_000_000;
+    ctrl.mon_debounce   <= 16'd2;
+    monitor_holds = 1'b1;
+    repeat (4) send_frame(LOSS_FULL_I, 0);
+    if (hold) fail("loss frame: the monitor shows no reference after four full frames");
+    wait_boundary();
+    ctrl.pll_enable <= 1'b1;
+    repeat (8) send_frame(LOSS_FULL_I, 0);
+
+    // the same detector value at full power moves the integrator
+    @(negedge clk);
+    integ_before = u_dut.integ;
+    send_frame(LOSS_FULL_I, LOSS_DETECTOR);
+    repeat (10) @(negedge clk);
+    if (u_dut.integ == integ_before) fail("loss frame: a full-power frame left the integrator alone");
+
+    // the loss frame
+    wait_boundary();
+    @(negedge clk);
+    integ_before = u_dut.integ;
+    corr_before  = freq_corr;
+    send_frame(LOSS_WEAK_I, LOSS_DETECTOR);
+    @(negedge clk);
+    arrival      = last_arrival;
+    moved        = 0;
+    held_in_time = 1'b0;
+    while (!timing.slot_last) begin
+      @(negedge clk);
+      if (u_dut.integ != integ_before || freq_corr != ACC_W'(corr_before)) moved++;
+      if (longint'(timing.timestamp) == arrival + CORR_AGE - 1) held_in_time = hold;
+    end
+    if (dropout_count != 32'd1 || !hold) begin
+      fail($sformatf("loss frame: DROPOUT_COUNT %0d and hold %b after the weak frame", dropout_count, hold));
+    end
+    if (!held_in_time) fail("loss frame: hold not raised by the update clock of the loss frame");
+    if (moved != 0) begin
+      fail($sformatf("loss frame: integrator or correction moved in %0d clocks across the loss frame", moved));
+    end else begin
+      $display("loss frame: integrator %0d kept across the update of the frame that declared the loss",
+               integ_before);
+    end
+
+    // return, then hold back under the bench
+    repeat (4) send_frame(LOSS_FULL_I, 0);
+    if (hold) fail("loss frame: no return after four full frames");
+    wait_boundary();
+    ctrl.pll_enable <= 1'b0;
+    repeat (4) send_frame(0, 0);
+    monitor_holds = 1'b0;
   endtask
 
   // CLOSED LOOP
@@ -1005,7 +1118,8 @@ module tb_ub_ref_pll;
     jump_request   = 1'b0;
     task_valid        <= 1'b0;
     task_iq           <= '0;
-    hold              <= 1'b0;
+    hold_drive        <= 1'b0;
+    monitor_holds     = 1'b0;
     ctrl              <= '0;
     ctrl.hold_history <= 3'd2;
     ctrl.mon_debounce <= 16'd16;
@@ -1022,6 +1136,7 @@ module tb_ub_ref_pll;
     test_filter();
     test_hold();
     test_hold_flight();
+    test_loss_frame();
     test_lock();
     test_reset();
 

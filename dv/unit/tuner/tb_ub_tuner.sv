@@ -205,6 +205,20 @@ module tb_ub_tuner;
     cav_phase_next = base + bank.tuner_setpoint + PHASE_W'(error);
   endtask
 
+  // Changes made here reach the cavity and the forward value of the same frame.
+  task automatic frame_edge();
+    @(posedge clk iff phase == 1);
+  endtask
+
+  // A stop of the given kind (0 trip, 1 amplitude below the minimum) on or off
+  task automatic stop_condition(input int kind, input bit on);
+    if (kind == 0) begin
+      trip = on;
+    end else begin
+      cav_amp_next = on ? AMP_W'(999) : AMP_W'(1000);
+    end
+  endtask
+
   task automatic expect_pulses(input int unsigned earlier, input int unsigned low,
                                input int unsigned high, input string what);
     scenarios++;
@@ -323,6 +337,44 @@ module tb_ub_tuner;
     earlier = pulses;
     frames(100);
     expect_pulses(earlier, 15, 20, "amplitude at the minimum");
+
+    // A frame taken while tripped or below the minimum amplitude clears the window
+    // and the decision. An error formed during the stop must leave no decision
+    // behind, and a decision formed before it must not outlive it.
+    bank.tuner_avg_log2 = 4'd6;
+    for (int kind = 0; kind < 2; kind++) begin
+      string name;
+      name = (kind == 0) ? "trip" : "low amplitude";
+      frame_edge();
+      set_error(0);
+      frames(200);
+      frame_edge();
+      stop_condition(kind, 1'b1);
+      set_error(5000);
+      frames(150);
+      frame_edge();
+      stop_condition(kind, 1'b0);
+      set_error(0);
+      earlier = pulses;
+      frames(150);
+      expect_pulses(earlier, 0, 0, $sformatf("error seen only during a %s", name));
+
+      frame_edge();
+      set_error(5000);
+      frames(200);
+      check(dir, $sformatf("not stepping up before the second %s", name));
+      frame_edge();
+      stop_condition(kind, 1'b1);
+      frames(10);
+      frame_edge();
+      stop_condition(kind, 1'b0);
+      earlier = pulses;
+      frames(60);
+      expect_pulses(earlier, 0, 0, $sformatf("within the first window after a %s", name));
+      frames(20);
+      expect_pulses(earlier, 1, 5, $sformatf("once a whole window follows a %s", name));
+    end
+    bank.tuner_avg_log2 = 4'd1;
 
     // A pulse that has started runs to its full width when a trip comes.
     bank.tuner_pulse_width = 16'd30;
