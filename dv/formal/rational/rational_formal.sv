@@ -5,7 +5,14 @@ module rational_formal
 #(
   parameter int unsigned W            = 4,  // phase width
   parameter int unsigned SLOT_LENGTH  = 8,
-  parameter int unsigned PREP_LENGTH  = 3   // the divisions of a preparation need 21 clocks
+  parameter int unsigned PREP_LENGTH  = 3,     // the divisions of a preparation need 21 clocks
+  parameter bit          QUIET        = 1'b0,  // no hold, PLL correction or history
+  parameter bit          NO_MOVES     = 1'b0,  // no rotator move starts
+  parameter int unsigned FIRST_P      = 0,     // p and q of the first load, 0 leaves them free
+  parameter int unsigned FIRST_Q      = 0,
+  parameter int unsigned LATER_P      = 0,     // p and q of every later load
+  parameter int unsigned LATER_Q      = 0,
+  parameter bit [2:0]    CASES        = 3'b001 // covers: second load, step under a load, word
 ) (
   input logic               clk_i,
   input logic               rst_ni,
@@ -96,7 +103,7 @@ module rational_formal
         synth_shadow_q.rot_interval <= 16'(rot_interval_i);
         synth_shadow_q.rot_start    <= rot_start_i;
       end
-      if (chan_land[0]) begin
+      if (chan_land[0] || refuse) begin
         chan_pending_q <= 1'b0;
         if (!refuse) begin
           chan_active_q <= chan_shadow_q;
@@ -106,6 +113,34 @@ module rational_formal
       end else if (!chan_pending_q && chan_commit_i) begin
         chan_pending_q <= 1'b1;
         chan_shadow_q  <= ratio_i;
+      end
+    end
+  end
+
+  // STIMULUS OF THE DEEP TASKS
+  // The deep tasks leave out what the free task has already covered, so that the solver
+  // reaches a second load or a rotator step under a loaded ratio.
+  if (QUIET) begin : g_quiet
+    always @(*) begin
+      assume (!hold_i);
+      assume (!pll_enable_i);
+      assume (!qualified_i);
+      assume (freq_corr_i == '0);
+    end
+  end
+
+  if (NO_MOVES) begin : g_no_moves
+    always @(*) begin
+      assume (!rot_start_i);
+    end
+  end
+
+  if (FIRST_P != 0) begin : g_fixed_ratios
+    always @(*) begin
+      if (chan_active_q == ratio_t'{p: 5'd1, q: 5'd1, align: 5'd0}) begin
+        assume ((ratio_i.p == 5'(FIRST_P)) && (ratio_i.q == 5'(FIRST_Q)));
+      end else begin
+        assume ((ratio_i.p == 5'(LATER_P)) && (ratio_i.q == 5'(LATER_Q)));
       end
     end
   end
@@ -195,31 +230,57 @@ module rational_formal
   end
 
   // REACH
-  // The cover task shows that the bounded run holds a trace in which a ratio load lands
-  // and the word changes after it.
-  logic loaded_q;
-  logic word_changed_q;
+  // Each cover task shows that its proof holds a trace of the cases chosen in CASES: a ratio
+  // load followed by a new word, a rotator step under a loaded ratio, and a second load. A
+  // step or a load counts once the invariant has been checked for FOLLOW clocks after it
+  // reaches the channel phase.
+  localparam int unsigned FOLLOW = 2;
+
+  logic [1:0]       loads_q;
+  logic             word_changed_q;
   logic [ACC_W-1:0] word_before_q;
+  logic [2:0]       after_step_q;
+  logic [2:0]       after_second_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      loaded_q       <= 1'b0;
+      loads_q        <= '0;
       word_changed_q <= 1'b0;
       word_before_q  <= '0;
+      after_step_q   <= '0;
+      after_second_q <= '0;
     end else begin
       word_before_q <= freq_applied;
-      if (chan_land[0] && !refuse) begin
-        loaded_q <= 1'b1;
+      if (chan_land[0] && !refuse && (loads_q != 2'd3)) begin
+        loads_q <= loads_q + 2'd1;
       end
-      if ((freq_applied != word_before_q) && loaded_q) begin
+      if ((freq_applied != word_before_q) && (loads_q != '0)) begin
         word_changed_q <= 1'b1;
+      end
+      if (synth_bus.cmd.step && (phase.ratio != ratio_t'{p: 5'd1, q: 5'd1, align: 5'd0})) begin
+        after_step_q <= 3'd1;
+      end else if ((after_step_q != '0) && (after_step_q != 3'd7)) begin
+        after_step_q <= after_step_q + 3'd1;
+      end
+      if (chan_land[0] && !refuse && (loads_q == 2'd1)) begin
+        after_second_q <= 3'd1;
+      end else if ((after_second_q != '0) && (after_second_q != 3'd7)) begin
+        after_second_q <= after_second_q + 3'd1;
       end
     end
   end
 
   always @(posedge clk_i) begin
     if (rst_ni) begin
-      cover (word_changed_q);
+      if (CASES[0]) begin
+        cover (word_changed_q);
+      end
+      if (CASES[1]) begin
+        cover (after_step_q == 3'(2 + FOLLOW));
+      end
+      if (CASES[2]) begin
+        cover (after_second_q == 3'(3 + FOLLOW));
+      end
     end
   end
 
