@@ -201,7 +201,10 @@ the channel's carrier gives ``|z| = 4 A`` (apart from the CIC droop and the
 folded image), so a full-scale input gives about 2^17. The host computes the
 taps to correct the CIC droop at the carrier and to place a zero at the folded
 mixing image (the input's carrier at minus twice its frequency, folded into
-the 20 MS/s band). Outputs are rounded, not truncated.
+the 20 MS/s band). Outputs are rounded, not truncated. All three taps of
+``z(m)`` come from the bank active in clock ``4m + 9``, so a bank that lands at
+the slot boundary of slot j is first used, whole, by ``z(4j - 2)``, the third
+DDC output after that boundary.
 
 Detector
 ~~~~~~~~

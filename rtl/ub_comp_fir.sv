@@ -56,17 +56,47 @@ module ub_comp_fir
   // TAP SELECT
   // The input is held for the frame, so only the tap changes. It is picked a clock ahead and
   // registered, which leaves the multipliers a whole clock.
+  // All three taps of an output are sampled in the clock that loads its t2, because the t2
+  // product is formed two frames ahead and later samples could mix two banks. The next output
+  // samples before this one uses its t0, so t0 is held in two registers.
   tap_t tap_q;
+  tap_t t1_q;  // for the output two frames on
+  tap_t t0_q;  // for the output two frames on
+  tap_t t0_next_q;  // for the next output
+  logic sample_taps;
+
+  // Before the first frame valid_i and every step are low together, and the taps are sampled
+  // on each such clock so that the first two outputs also take one set. This relies on frames
+  // following each other without a gap.
+  assign sample_taps = step_q[1] || !(valid_i || |step_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      t1_q      <= '0;
+      t0_q      <= '0;
+      t0_next_q <= '0;
+    end else begin
+      if (sample_taps) begin
+        t1_q <= taps_i[1];
+        t0_q <= taps_i[0];
+      end
+      if (step_q[1]) begin
+        t0_next_q <= t0_q;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tap_q <= '0;
-    end else if (step_q[2]) begin
-      tap_q <= taps_i[0];
-    end else if (valid_i) begin
-      tap_q <= taps_i[1];
-    end else begin
+    end else if (step_q[1]) begin
       tap_q <= taps_i[2];
+    end else if (step_q[2]) begin
+      tap_q <= t0_next_q;
+    end else if (valid_i) begin
+      tap_q <= t1_q;
+    end else begin
+      tap_q <= t0_q;
     end
   end
 
@@ -225,5 +255,13 @@ module ub_comp_fir
   `UB_ASSERT(a_frame_gap, valid_i |-> !$past(valid_i) && !$past(valid_i, 2) && !$past(valid_i, 3))
   `UB_ASSERT(a_valid_delay, (reset_age >= 5'(COMP_DEPTH)) |-> valid_o == $past(valid_i, COMP_DEPTH))
   `UB_ASSERT(a_output_held, !valid_o && $past(rst_ni) |-> $stable(data_o))
+
+`ifndef UB_NO_ASSERT
+  // One tap sample per output, taken with its t2
+  localparam logic [4:0] TAP_AGE = 5'd20;  // past the outputs sampled before the first frame
+
+  `UB_ASSERT(a_t1_with_t2, valid_i && reset_age >= TAP_AGE |=> tap_q == $past(taps_i[1], 3))
+  `UB_ASSERT(a_t0_with_t2, step_q[2] && reset_age >= TAP_AGE |=> tap_q == $past(taps_i[0], 6))
+`endif
 
 endmodule

@@ -108,6 +108,50 @@ def ddc_float(y, theta_turns, taps):
     return z
 
 
+# TAP BANKS
+
+FRAME_CLOCKS = 4
+SLOT_CLOCKS = 16
+# Output z(m) takes all three taps from the bank active in clock 4m + 9.
+TAP_SAMPLE_CLOCK = 9
+
+
+def tap_sample_clock(m):
+    return FRAME_CLOCKS * m + TAP_SAMPLE_CLOCK
+
+
+def first_output_of_bank(slot):
+    """First output that uses a bank landing at the slot boundary of slot j."""
+    return -(-(SLOT_CLOCKS * slot - TAP_SAMPLE_CLOCK) // FRAME_CLOCKS)
+
+
+def cic_frames(y, theta_turns):
+    """c(m) of every frame whose 22 samples lie in y, NaN before."""
+    v = np.asarray(y, dtype=float) * np.exp(-2j * np.pi * np.asarray(theta_turns, dtype=float))
+    h = cic_impulse()
+    c = np.full(len(v) // DECIMATION, np.nan + 0j)
+    for m in range(len(c)):
+        last = DECIMATION * m + 7
+        if last - 21 >= 0:
+            c[m] = np.dot(h, v[last - np.arange(22)])
+    return c
+
+
+def ddc_float_banked(y, theta_turns, taps_by_clock):
+    """DDC output with the taps of each output from the bank active in its sample clock.
+
+    y and theta start at sample 0 of clock 0, and taps_by_clock[c] holds the integer taps
+    active in clock c. Clocks past the end of the list keep the last taps.
+    """
+    c = cic_frames(y, theta_turns)
+    z = np.full(len(c), np.nan + 0j)
+    for m in range(2, len(c)):
+        clock = min(tap_sample_clock(m), len(taps_by_clock) - 1)
+        t = _taps_complex([tuple(tap) for tap in taps_by_clock[clock]])
+        z[m] = 8.0 * (t[0] * c[m] + t[1] * c[m - 1] + t[2] * c[m - 2])
+    return z
+
+
 def cordic_gain():
     k = 1.0
     for i in range(14):

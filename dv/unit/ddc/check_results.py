@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import itertools
 import json
 import sys
 from pathlib import Path
@@ -315,6 +316,62 @@ def check_saturation(checks, log, segments, y, theta):
                   f"{phase_worst:.5f} deg")
 
 
+def check_tap_switch(checks, log, segments, y, theta, taps_by_clock):
+    # Each bank that lands at a slot boundary must reach the outputs whole, from the output the
+    # model names on. The model is also set against every other old and new mix of the taps in
+    # the two outputs around each boundary, so a mix would stand out by more than the bound.
+    runs = [seg for seg in segments if seg["kind"] == "tap switch"]
+    if not runs or not runs[0]["first_set"]:
+        checks.record("tap banks landing at slot boundaries", False, "no tap switch segments")
+        return
+    start = runs[0]["start"]
+    end = runs[-1]["end"]
+    frames = np.arange(-(-(start + 15) // 4), (end - 18) // 4 + 1)
+    frames = frames[4 * frames + DDC_VALID_CLOCK < len(log["clock"])]
+    z = ddc.ddc_float_banked(y, theta, taps_by_clock)
+    c = ddc.cic_frames(y, theta)
+    expected = sat18(z[frames])
+    measured = dut_z(log, frames)
+    error = np.maximum(np.abs(measured.real - expected.real), np.abs(measured.imag - expected.imag))
+    for k in np.flatnonzero(error > Z_BOUND)[:5]:
+        print(f"    frame {frames[k]}: DDC {measured[k]}, model {expected[k]}")
+
+    switches = 0
+    offsets = set()
+    separation = np.inf
+    aligned = True
+    for seg in runs[1:]:
+        clock = seg["start"]
+        aligned &= clock % 16 == 0
+        first = ddc.first_output_of_bank(clock // 16)
+        if first - 1 not in frames or first not in frames:
+            continue
+        switches += 1
+        offsets.add(first - 4 * (clock // 16))
+        old = np.array([complex(*t) for t in taps_by_clock[clock - 1]]) / ddc.TAP_ONE
+        new = np.array([complex(*t) for t in taps_by_clock[clock]]) / ddc.TAP_ONE
+        model = {m: sat18(z[m]) for m in (first - 1, first)}
+
+        def gap(m, choice):
+            t = [(old, new)[choice[k]][k] for k in range(3)]
+            other = sat18(8.0 * (t[0] * c[m] + t[1] * c[m - 1] + t[2] * c[m - 2]))
+            return max(abs(other.real - model[m].real), abs(other.imag - model[m].imag))
+
+        mixes = list(itertools.product((0, 1), repeat=3))
+        for before, after in itertools.product(mixes, repeat=2):
+            if before == (0, 0, 0) and after == (1, 1, 1):
+                continue
+            separation = min(separation, max(gap(first - 1, before), gap(first, after)))
+    ok = (aligned and switches == len(runs) - 1 and switches > 0 and error.max() <= Z_BOUND
+          and separation > 10 * Z_BOUND)
+    checks.record("tap banks landing at slot boundaries", ok,
+                  f"{switches} banks, {len(frames)} outputs, worst component error "
+                  f"{error.max():.2f} LSB (bound {Z_BOUND}), first used by "
+                  f"{', '.join(f'z(4j - {-o})' for o in sorted(offsets))} for slot j; any "
+                  f"other mix of old and new taps in the two outputs at a boundary lies "
+                  f"{separation:.0f} LSB or more from the model")
+
+
 def check_direct(checks, log, stim):
     clocks = len(stim["direct_i"])
     out = np.arange(clocks) + CORDIC_LATENCY
@@ -351,6 +408,7 @@ def main():
     check_image_rejection(checks, log, segments, y, stim["theta"])
     check_response(checks, log, segments, y, stim["theta"])
     check_saturation(checks, log, segments, y, stim["theta"])
+    check_tap_switch(checks, log, segments, y, stim["theta"], stim["taps"])
     check_direct(checks, log, stim)
     if not checks.summary():
         sys.exit(1)

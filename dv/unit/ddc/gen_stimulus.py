@@ -150,6 +150,29 @@ def saturation_segments(stim, rng, frames):
         stim.add("saturation", quantize(signal), theta, taps, trim=(0, gain))
 
 
+def tap_switch_segments(stim, rng):
+    # One carrier runs on while tap banks land at slot boundaries, held for one to three slots.
+    # Every set differs from the one before in t0, so an output with mixed taps stands out.
+    pad = -stim.clocks % 16
+    if pad:
+        stim.add("idle", np.zeros(2 * pad, dtype=np.int64), np.zeros(2 * pad), UNITY_TAPS)
+    carrier = CARRIERS["23.06 MHz"]
+    offset_hz = 180e3
+    amplitude = FULL_SCALE * 10 ** (-3 / 20)
+    phase = rng.uniform(0, 1)
+    nulling = ddc.image_null_taps(carrier)
+    sets = [nulling, [0.6j * t for t in nulling], [1.0, 0.0, 0.0], [-0.5, 0.45 + 0.3j, 0.2j]]
+    for _ in range(6):
+        sets.append([complex(*rng.uniform(-0.45, 0.45, 2)) for _ in range(3)])
+    slots = [3, 1, 2, 1, 1, 2, 1, 3, 1, 3]
+    for number, (taps, length) in enumerate(zip(sets, slots)):
+        n = stim.clocks * 2 + np.arange(32 * length)
+        theta = np.mod(carrier * n / FS, 1.0)
+        signal = amplitude * np.cos(2 * np.pi * ((carrier + offset_hz) * n / FS + phase))
+        stim.add("tap switch", quantize(signal + rng.normal(0, 1.0, len(n))), theta,
+                 ddc.taps_to_int(taps), set_number=number, first_set=number == 0)
+
+
 def direct_inputs(rng, clocks):
     """Detector inputs for every clock: strong vectors, weak vectors and corners."""
     corners = [(0, 0), (-131072, 0), (0, -131072), (131071, 0), (0, 131071), (-131072, -131072),
@@ -229,6 +252,7 @@ def main():
     response_segments(stim, frames=12, tones=tones)
     overrange_segments(stim, rng, frames=16)
     saturation_segments(stim, rng, frames=40)
+    tap_switch_segments(stim, np.random.default_rng([args.seed, 1]))
     stim.add("idle", np.zeros(64, dtype=np.int64), np.zeros(64), UNITY_TAPS)
 
     direct_i, direct_q = direct_inputs(rng, stim.clocks)
