@@ -665,8 +665,10 @@ pending has no further effect.
 Access rules
 ~~~~~~~~~~~~
 
-Registers answer with zero wait states. Capture windows answer with 2. These
-transfers return ``pslverr_o``, change nothing and read as zero:
+Registers answer with zero wait states. Capture windows answer with 2. As
+APB4 requires, the address, direction, strobes and write data must stay stable
+from the setup phase to the completion. These transfers return ``pslverr_o``,
+change nothing and read as zero:
 
 - an address that is not in the map, including channels, inputs and capture
   windows beyond the build's counts and gaps between registers;
@@ -674,7 +676,10 @@ transfers return ``pslverr_o``, change nothing and read as zero:
 - a write whose ``pstrb_i`` is not all four lanes;
 - a shadow write to a bank whose commit is pending, outside its copy clock;
 - a ``COMMIT`` write that names a bank the build lacks or a channel whose
-  shadow ratio is invalid.
+  shadow ratio is invalid;
+- an access phase without a setup phase of its own since the release of
+  reset or the last completed transfer, which completes at once, also in a
+  capture window.
 
 Bits 8 + k of ``COMMIT`` for k from ``NUM_CHANNELS`` to 5 name an absent
 bank. Bits 2 to 7 and 14 to 31 are ignored in both builds. A refused ``COMMIT`` write requests

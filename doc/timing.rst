@@ -35,22 +35,29 @@ to 3.1 ns, with several hundred failing endpoints in each build. The synthesis
 script therefore aims at 80% of the period and lengthens register-to-register
 paths by a tenth (the setting is in ``tools/synth.tcl``). A smaller aim gave
 the same netlist, and a derate alone or a looser aim left the large build
-further behind. Together with the changes below, the setting costs 1.3% of
-area in the small build and 1.2% in the large one.
+further behind. Together with the changes to the ratio NCO, the divider, the
+upconverter and the lookup, the setting costs 1.3% of area in the small build
+and 1.2% in the large one.
 
-The aim also shortens the budget of the register file's combinational paths
-from ``paddr_i`` and ``pwdata_i`` to ``prdata_o``, which have a port delay at
-both ends. They cannot reach the aimed budget, and in both builds they are
-the latest paths of the estimate.
+The aim also shortens the budget of the paths from a register to an output
+port. The register file's read path from its registered address to
+``prdata_o`` cannot reach the aimed budget, and it is the latest path of the
+large build's estimate, but it meets the clock. Of the register file's
+inputs, only the access strobes (``psel_i``, ``penable_i``) and ``rst_ni``
+still pass from port to port, each through a few gates into ``pready_o``,
+``pslverr_o`` and ``prdata_o``.
 
 Results
 -------
 
 Area is the cell area in um². Slacks are in ns. "Before" is the design
-without the changes of the next section and without the synthesis setting,
-"after" is the design with both. Each whole-build row comes from
-``make synth-ub_llrf_small`` or ``make synth-ub_llrf_large``, which took
-about 1 and 2 minutes on eight threads of a loaded machine.
+without any of the changes of the next section and without the synthesis
+setting. "Setting" adds the setting and the changes to the ratio NCO, the
+divider, the upconverter and the lookup. "After" adds the changes to the
+controller, the register file and the compensator, and the units added to the
+design between the two runs. Each whole-build row comes from
+``make synth-ub_llrf_small`` or ``make synth-ub_llrf_large``, which took about
+half a minute and one to two minutes on eight threads of a loaded machine.
 
 .. list-table::
    :header-rows: 1
@@ -69,7 +76,7 @@ about 1 and 2 minutes on eight threads of a loaded machine.
      - -2.780
      - -637.3
      - ``u_nco.rem_even_q[0]`` to ``u_nco.theta_even_q[47]`` in channel 2
-   * - ``ub_llrf_small`` after
+   * - ``ub_llrf_small`` setting
      - 367,652
      - 6,714,991
      - 1.07
@@ -77,6 +84,14 @@ about 1 and 2 minutes on eight threads of a loaded machine.
      - -0.7
      - ``u_cav_ddc.u_comp.tap_q[31]`` to ``u_sin_im.partial_q[2][25]`` in
        channel 1
+   * - ``ub_llrf_small`` after
+     - 374,967
+     - 6,821,830
+     - 2.33
+     - 0.669
+     - 0.0
+     - ``drive_turn_q`` to ``u_polar_to_iq.u_sincos.lookup_q[62]`` in
+       channel 2
    * - ``ub_llrf_large`` before
      - 667,513
      - 12,502,275
@@ -84,16 +99,26 @@ about 1 and 2 minutes on eight threads of a loaded machine.
      - -3.114
      - -2,179.5
      - ``u_nco.rem_even_q[0]`` to ``u_nco.theta_even_q[47]`` in channel 0
-   * - ``ub_llrf_large`` after
+   * - ``ub_llrf_large`` setting
      - 680,060
      - 12,647,816
      - -0.55
      - -0.625
      - -12.9
      - ``u_ctrl.phase_q[1]`` to ``u_ctrl_iq.raw_q[41]`` in channel 0
+   * - ``ub_llrf_large`` after
+     - 696,142
+     - 12,887,211
+     - 1.76
+     - 0.293
+     - 0.0
+     - ``u_ramp.ramp_q[18]`` to ``u_polar_to_iq.u_sincos.lookup_q[62]`` in
+       channel 4
 
 The units that the changes touched, each synthesized as its own top with the
-setting (``make synth-unit-<top>``, under 15 s each):
+setting (``make synth-unit-<top>``, under 15 s each). The first four rows were
+taken before the changes to the controller, the register file and the
+compensator, the last three after them.
 
 .. list-table::
    :header-rows: 1
@@ -123,6 +148,25 @@ setting (``make synth-unit-<top>``, under 15 s each):
      - 2.54
      - 2.954
      - ``lookup_q`` to ``partial_q``
+   * - ``ub_chan_ctrl``
+     - 14,302
+     - 2.51
+     - 2.492
+     - ``u_gain.g_lane[0].value_q`` to ``u_gain.g_lane[0].partial_low_q``
+   * - ``ub_regfile_large``
+     - 39,212
+     - 2.52
+     - 2.450
+     - ``rst_ni`` to ``capture_read_o``, port to port
+   * - ``ub_ddc``
+     - 18,984
+     - 2.58
+     - 2.158
+     - ``u_cic_cos.first_q`` to ``u_cic_cos.first_x3_q``
+
+Before its changes ``ub_regfile_large`` took 40,971 cells and 754,784 um², with
+an estimate slack of 2.11 ns and a netlist slack of 1.744 ns on the path from
+``paddr_i`` to ``prdata_o``. It now takes 735,617 um².
 
 The other units were not synthesized again on their own, so their earlier
 per-unit figures are not repeated here.
@@ -155,34 +199,60 @@ divider schedule or a latency:
 - The polar to I/Q conversion scales the amplitude in three 6-bit slices,
   because the mode select in front of it takes a quarter of that clock in the
   large build.
+- The I/Q loop registers the integrator that the next add takes, chosen by the
+  next frame phase from the next state of both integrators, so a write, a
+  trip or a load in the clock before is already in it. The add into ``raw_q``
+  then starts from two registers, as it does for ``term_q``.
+- The amplitude/phase loop registers the phase increment off the shared gain
+  product and adds it one clock later, in phase 1. The phase integrator is
+  next read in phase 3, and a trip or a load in phase 0 or 1 still wins.
+- The register file registers the address, the direction, the strobe check
+  and the ``COMMIT`` data check in the APB setup phase, which APB4 holds
+  through the access phase. The decode, the error and the read select then
+  start from registers, while the data read are still those of the access
+  clock. ``TIMESTAMP_LO``, the sticky status, the high-word latches, the
+  window reads and ``pslverr_o`` therefore read as before, with zero wait
+  states for registers.
+- ``pwdata_i`` reached ``prdata_o`` only through the read enable, which took
+  the write error behind a select on ``pwrite_i``. A read now fails on its
+  address alone and the ``COMMIT`` check comes from a register, so that path
+  is gone. An access phase without its own setup phase completes at once
+  with ``pslverr_o``, as the specification now states.
+- The compensator slices the DDC input, which is held for the frame, and
+  multiplies it by the tap, which changes every clock. The tap then meets
+  25-bit partial products instead of 28-bit ones, and the sum after them
+  takes four instead of three. Two slices still lose bits below the sum, so
+  the rounding is unchanged in kind, and ``make test-ddc`` passes with the
+  same bounds. This costs 0.8% to 0.9% of area in each build.
+- The controller chooses the input of the polar to I/Q conversion by a
+  register of the frame phase in which an amplitude/phase drive can arrive,
+  instead of by that drive's valid. The valid fans out to the loop and the
+  drive output, and in the large build its buffers left the lookup clock
+  behind the select 0.14 ns short. Nothing is converted in the other clocks
+  of that phase.
 
 Failing paths
 -------------
 
-No path of the small build misses the estimate. In the large build the
-estimate misses by 0.55 ns on the register file's combinational path from
-``pwdata_i`` to ``prdata_o``, and the netlist misses in both builds:
+No path fails in either build, by the estimate or by the netlist. The closest
+ones are:
 
-- The compensation FIR of the DDCs (``u_comp``) misses by up to 0.13 ns in
-  the small build and 0.57 ns in the large one, from ``tap_q`` to the
-  partial products ``partial_q`` of the sine and cosine branches. These are
-  all 5 failing endpoints of the small build and 56 of the 72 of the large
-  one. The tap goes straight into the coefficient multiply, so slicing that
-  multiply as in the upconverter would shorten it.
-- In the large build the I/Q loop misses by up to 0.63 ns from the
-  controller's frame phase ``phase_q`` to ``raw_q``, where the phase chooses
-  the integrator in front of a wide add. Choosing the integrator a clock
-  ahead, as ``subtract_q`` does for ``term_q``, takes the choice off the
-  add. The amplitude/phase loop misses by up to 0.13 ns into
-  ``phase_integrator_q`` from the shared gain product.
-- The read path from ``paddr_i`` and ``pwdata_i`` to ``prdata_o`` runs from
-  port to port, with a quarter of the period of port delay at each end. It
-  cannot reach the aimed budget of the setting, so synthesis gives up part
-  of the aim in the whole large build. The latest register path of its
-  estimate is then the boundary increment of the ratio NCO, from the bus
-  command ``cmd_q`` to ``odd_inc_q`` (10.3 ns), which still meets the clock.
-  A register on the read data, or a smaller port budget agreed with the bus,
-  would give the read path room.
+- The lookup of the polar to I/Q conversion, from the selected drive or
+  setpoint to ``u_sincos.lookup_q``, with 0.669 ns in the small build and
+  0.293 ns in the large one. Its slack moved by about 0.5 ns in the large
+  build when only the register file changed, so it is the first path to
+  watch.
+- In the large build the estimate's latest path is the register file's read
+  path from ``address_q`` to ``prdata_o``. It meets the clock with 1.76 ns to
+  spare but misses the aimed budget by up to 0.74 ns, so synthesis gives up
+  part of the aim there. Selecting the read data in the setup clock and
+  registering them would close that gap, but every value that the
+  specification ties to the access clock would then need a rule of its own.
+- In the small build the estimate's latest path runs from the data output of
+  a capture RAM macro to ``u_capture.read_data_q``. It meets the clock with
+  2.33 ns to spare and misses the aimed budget by 0.17 ns.
+- The compensator's partial products, which failed before, are no longer
+  among the ten latest netlist paths of either build.
 
 Channel controller area
 -----------------------

@@ -27,6 +27,7 @@ module ub_chan_ctrl
   // The setpoint conversion uses this frame phase, which the drive conversion
   // of the amplitude/phase loop never does
   localparam logic [1:0] SETPOINT_PHASE = 2'd3;
+  localparam logic [1:0] AP_DRIVE_PHASE = 2'd1;
 
   logic iq_active;
   logic ap_active;
@@ -76,9 +77,22 @@ module ub_chan_ctrl
   iq_t    convert_iq;
   logic   convert_done;
 
+  // The input is chosen by a register of the frame phase in which an A/P drive
+  // can arrive, not by the drive's valid, whose fan-out made the lookup clock
+  // behind it too long. In the other clocks of that phase nothing is converted.
+  logic drive_turn_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drive_turn_q <= 1'b0;
+    end else begin
+      drive_turn_q <= (timing_i.frame_phase + 2'd1 == AP_DRIVE_PHASE);
+    end
+  end
+
   assign setpoint_request = (timing_i.frame_phase == SETPOINT_PHASE);
   assign convert_valid    = ap_drive_valid || setpoint_request;
-  assign convert_polar    = ap_drive_valid ? ap_drive : ramp;
+  assign convert_polar    = drive_turn_q ? ap_drive : ramp;
 
   ub_polar_to_iq u_polar_to_iq (
     .clk_i  (clk_i),
@@ -275,6 +289,8 @@ module ub_chan_ctrl
   `UB_ASSERT(a_phase_copy, phase_q == timing_i.frame_phase)
   `UB_ASSERT(a_mode_on_commit, bank_i.mode != $past(bank_i.mode) |-> commit_i)
   `UB_ASSERT(a_one_conversion, !(ap_drive_valid && setpoint_request))
+  `UB_ASSERT(a_drive_turn, ap_drive_valid |-> drive_turn_q)
+  `UB_ASSERT(a_setpoint_turn, setpoint_request |-> !drive_turn_q)
   `UB_ASSERT(
     a_conversion_tracked,
     convert_done == (convert_drive_q[POLAR_TO_IQ_LATENCY-1] || convert_setpoint_q[POLAR_TO_IQ_LATENCY-1]))

@@ -120,67 +120,70 @@ module ub_comp_fir
   end
 
   // COMPLEX MULTIPLY
+  // The tap changes every clock while the input is held for the frame, so the input is the sliced
+  // operand and the tap meets 25-bit partial products instead of 28-bit ones. Two slices still lose
+  // bits below the sum, so the rounding constant above holds.
   sum_t cos_re;  // with addend_q.re
   sum_t sin_im;
   sum_t cos_im;  // with addend_q.im
   sum_t sin_re;
 
   ub_rx_mult #(
-    .A_W    (DEC_W),
-    .B_W    (TAP_W),
+    .A_W    (TAP_W),
+    .B_W    (DEC_W),
     .SLICE_W(6),
     .DROP_W (DROP_W),
     .SUM_W  (SUM_W)
   ) u_cos_re (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
-    .a_i      (data_i.cos),
-    .b_i      (tap_q.re),
+    .a_i      (tap_q.re),
+    .b_i      (data_i.cos),
     .addend_i (addend_q.re),
     .product_o(cos_re)
   );
 
   ub_rx_mult #(
-    .A_W    (DEC_W),
-    .B_W    (TAP_W),
+    .A_W    (TAP_W),
+    .B_W    (DEC_W),
     .SLICE_W(6),
     .DROP_W (DROP_W),
     .SUM_W  (SUM_W)
   ) u_sin_im (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
-    .a_i      (data_i.sin),
-    .b_i      (tap_q.im),
+    .a_i      (tap_q.im),
+    .b_i      (data_i.sin),
     .addend_i ('0),
     .product_o(sin_im)
   );
 
   ub_rx_mult #(
-    .A_W    (DEC_W),
-    .B_W    (TAP_W),
+    .A_W    (TAP_W),
+    .B_W    (DEC_W),
     .SLICE_W(6),
     .DROP_W (DROP_W),
     .SUM_W  (SUM_W)
   ) u_cos_im (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
-    .a_i      (data_i.cos),
-    .b_i      (tap_q.im),
+    .a_i      (tap_q.im),
+    .b_i      (data_i.cos),
     .addend_i (addend_q.im),
     .product_o(cos_im)
   );
 
   ub_rx_mult #(
-    .A_W    (DEC_W),
-    .B_W    (TAP_W),
+    .A_W    (TAP_W),
+    .B_W    (DEC_W),
     .SLICE_W(6),
     .DROP_W (DROP_W),
     .SUM_W  (SUM_W)
   ) u_sin_re (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
-    .a_i      (data_i.sin),
-    .b_i      (tap_q.re),
+    .a_i      (tap_q.re),
+    .b_i      (data_i.sin),
     .addend_i ('0),
     .product_o(sin_re)
   );

@@ -180,8 +180,23 @@ module ub_ctrl_ap
     end
   end
 
-  // Trip wins over the bumpless load, and the load over an update. The phase
-  // integrator takes its increment straight from lane B.
+  // The phase increment is registered off the shared product and added a
+  // clock later, in phase 1, so the product does not drive the wrapping add.
+  // The integrator is next read in phase 3.
+  logic [PHASE_INT_W-1:0] phase_increment_q;
+  logic                   phase_write_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_increment_q <= '0;
+      phase_write_q     <= 1'b0;
+    end else begin
+      phase_increment_q <= PHASE_INT_W'(product_b_i);
+      phase_write_q     <= run_q[PHASE_WRITE] && active_i && !trip_i;
+    end
+  end
+
+  // Trip wins over the bumpless load, and the load over an update
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       amp_integrator_q   <= $signed(INT_W'(HALF));
@@ -196,8 +211,8 @@ module ub_ctrl_ap
       if (run_q[AMP_WRITE]) begin
         amp_integrator_q <= amp_next;
       end
-      if (run_q[PHASE_WRITE]) begin
-        phase_integrator_q <= phase_integrator_q + PHASE_INT_W'(product_b_i);
+      if (phase_write_q) begin
+        phase_integrator_q <= phase_integrator_q + phase_increment_q;
       end
     end
   end
@@ -216,5 +231,6 @@ module ub_ctrl_ap
   `UB_ASSERT(a_write_phases,
              (!run_q[PHASE_WRITE] || phase_i == 2'd0) && (!run_q[AMP_WRITE] || phase_i == 2'd2))
   `UB_ASSERT(a_valid_latency, valid_o |-> $past(cav_polar_valid_i, LATENCY))
+  `UB_ASSERT(a_phase_write_phase, phase_write_q |-> phase_i == 2'd1)
 
 endmodule

@@ -111,21 +111,34 @@ module ub_ctrl_iq
   end
 
   // INTEGRATOR ADD
-  // The term holds the proportional part of I in phase 0 and of Q in phase 2
-  logic signed [INT_W-1:0] integrator_q   [2];
-  logic signed [INT_W-1:0] raw_integrator;
+  // The term holds the proportional part of I in phase 0 and of Q in phase 2.
+  // The integrator of the coming phase is chosen from the next state of both,
+  // so the add starts from registers and sees a write of the clock before.
+  logic signed [INT_W-1:0] integrator_q      [2];
+  logic signed [INT_W-1:0] integrator_d      [2];
+  logic                    next_q_part;
+  logic signed [INT_W-1:0] raw_integrator_q;
   logic signed [INT_W-1:0] held_integrator_q;
   logic signed [RAW_W-1:0] raw_q;
 
-  assign raw_integrator = phase_i[1] ? integrator_q[1] : integrator_q[0];
+  // bit 1 of the next phase
+  assign next_q_part = phase_i[1] ^ phase_i[0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      raw_integrator_q <= $signed(INT_W'(HALF));
+    end else begin
+      raw_integrator_q <= next_q_part ? integrator_d[1] : integrator_d[0];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       raw_q             <= '0;
       held_integrator_q <= '0;
     end else begin
-      raw_q             <= (RAW_W'(term_q) <<< (FRAC_W - KP_FRAC_W)) + RAW_W'(raw_integrator);
-      held_integrator_q <= raw_integrator;
+      raw_q             <= (RAW_W'(term_q) <<< (FRAC_W - KP_FRAC_W)) + RAW_W'(raw_integrator_q);
+      held_integrator_q <= raw_integrator_q;
     end
   end
 
@@ -247,15 +260,22 @@ module ub_ctrl_iq
 
     assign integrator_load = (part == 0) ? $signed({load_i.i, HALF}) : $signed({load_i.q, HALF});
 
+    always_comb begin
+      integrator_d[part] = integrator_q[part];
+      if (trip_i) begin
+        integrator_d[part] = $signed(INT_W'(HALF));
+      end else if (!active_i) begin
+        integrator_d[part] = integrator_load;
+      end else if (write[part]) begin
+        integrator_d[part] = integrator_next;
+      end
+    end
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         integrator_q[part] <= $signed(INT_W'(HALF));
-      end else if (trip_i) begin
-        integrator_q[part] <= $signed(INT_W'(HALF));
-      end else if (!active_i) begin
-        integrator_q[part] <= integrator_load;
-      end else if (write[part]) begin
-        integrator_q[part] <= integrator_next;
+      end else begin
+        integrator_q[part] <= integrator_d[part];
       end
     end
   end
@@ -274,5 +294,7 @@ module ub_ctrl_iq
   `UB_ASSERT(a_one_write, !(write[0] && write[1]))
   `UB_ASSERT(a_write_phases, (!write[0] || phase_i == 2'd3) && (!write[1] || phase_i == 2'd1))
   `UB_ASSERT(a_valid_latency, valid_o |-> $past(cav_iq_valid_i, LATENCY))
+  `UB_ASSERT(a_phase_steps, $past(rst_ni) |-> phase_i == $past(phase_i) + 2'd1)
+  `UB_ASSERT(a_raw_integrator, raw_integrator_q == (phase_i[1] ? integrator_q[1] : integrator_q[0]))
 
 endmodule

@@ -61,12 +61,16 @@ module ub_regfile
                                       | (NUM_CHANNELS << BUILD_CHANNELS_LSB);
 
   // ACCESS PHASE
+  logic                            setup;
+  logic                            armed_q;
+  logic [              17:2]       address_q;  // paddr of the setup phase
+  logic                            write_q;
   logic                            access;
   logic                            complete;
   logic                            write_ok;
   logic                            read_ok;
   logic                            error;
-  logic                            full_strobe;
+  logic                            full_strobe_q;
   logic [        WAIT_W-1:0]       wait_q;
   logic [        WAIT_W-1:0]       wait_d;
 
@@ -113,6 +117,7 @@ module ub_regfile
   // COMMIT
   logic                            commit_write;
   logic                            commit_error;
+  logic                            commit_error_q;
   logic [              31:0]       pending_word;
   logic                            ctrl_request;
   logic                            synth_request;
@@ -137,19 +142,46 @@ module ub_regfile
   // UNUSED INPUTS
   // The protection bits and address byte lanes are ignored, and hold is read by assertions only.
   logic                            unused_inputs;
-  assign unused_inputs    = ^{pprot_i, paddr_i[1:0], hold_i};
+  assign unused_inputs = ^{pprot_i, paddr_i[1:0], hold_i};
+
+  // SETUP PHASE
+  // The address, direction, strobes and the COMMIT data check are registered in
+  // the setup phase, which APB4 holds through the access phase. The decode, the
+  // read select and the error then start from registers, while the data read
+  // stay those of the access clock. No write completes between the two phases,
+  // so the shadow ratios behind the COMMIT check cannot change. An access phase
+  // without its own setup phase, such as one cut by reset, completes at once
+  // with an error.
+  assign setup = psel_i & ~penable_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      armed_q        <= 1'b0;
+      address_q      <= '0;
+      write_q        <= 1'b0;
+      full_strobe_q  <= 1'b0;
+      commit_error_q <= 1'b0;
+    end else if (setup) begin
+      armed_q        <= 1'b1;
+      address_q      <= paddr_i[17:2];
+      write_q        <= pwrite_i;
+      full_strobe_q  <= &pstrb_i;
+      commit_error_q <= commit_error;
+    end else if (pready_o) begin
+      armed_q <= 1'b0;
+    end
+  end
 
   // ACCESS PHASE
   assign access           = psel_i & penable_i;
-  assign full_strobe      = &pstrb_i;
 
-  assign global_sel       = paddr_i[17:12] == GLOBAL_BASE[17:12];
-  assign ctrl_sel         = paddr_i[17:12] == CTRL_BANK_BASE[17:12];
-  assign synth_sel        = paddr_i[17:12] == SYNTH_BANK_BASE[17:12];
-  assign chan_space       = paddr_i[17:14] == CHAN_BASE[17:14];
-  assign window_space     = paddr_i[17] == CAPTURE_BASE[17];
-  assign chan_index       = paddr_i[13:10];
-  assign window_index     = paddr_i[16:14];
+  assign global_sel       = address_q[17:12] == GLOBAL_BASE[17:12];
+  assign ctrl_sel         = address_q[17:12] == CTRL_BANK_BASE[17:12];
+  assign synth_sel        = address_q[17:12] == SYNTH_BANK_BASE[17:12];
+  assign chan_space       = address_q[17:14] == CHAN_BASE[17:14];
+  assign window_space     = address_q[17] == CAPTURE_BASE[17];
+  assign chan_index       = address_q[13:10];
+  assign window_index     = address_q[16:14];
 
   assign chan_sel_valid   = chan_space & (32'(chan_index) < NUM_CHANNELS);
   assign window_sel_valid = window_space & (32'(window_index) < NUM_CHANNELS);
@@ -163,7 +195,7 @@ module ub_regfile
   always_comb begin
     wait_d   = '0;
     complete = access;
-    if (access && window_sel_valid) begin
+    if (access && armed_q && window_sel_valid) begin
       complete = wait_q == LAST_WAIT;
       wait_d   = complete ? '0 : wait_q + WAIT_W'(1);
     end
@@ -207,17 +239,21 @@ module ub_regfile
     end
   end
 
-  assign commit_write = global_sel & (paddr_i[11:2] == REG_COMMIT[11:2]);
+  assign commit_write = global_sel & (address_q[11:2] == REG_COMMIT[11:2]);
 
+  // A read fails on the address alone, so the write checks stay off the read data
   always_comb begin
     error = ~hit;
-    if (pwrite_i) begin
-      error = ~hit | read_only | ~full_strobe | ~writable | (commit_write & commit_error);
+    if (write_q) begin
+      error = ~hit | read_only | ~full_strobe_q | ~writable | (commit_write & commit_error_q);
+    end
+    if (!armed_q) begin
+      error = 1'b1;
     end
   end
 
-  assign write_ok  = rst_ni & access & complete & pwrite_i & ~error;
-  assign read_ok   = rst_ni & access & complete & ~pwrite_i & ~error;
+  assign write_ok  = rst_ni & access & complete & write_q & ~error;
+  assign read_ok   = rst_ni & access & complete & ~write_q & armed_q & hit;
 
   assign pready_o  = rst_ni & access & complete;
   assign pslverr_o = pready_o & error;
@@ -225,9 +261,10 @@ module ub_regfile
 
   // CAPTURE READ REQUEST
   for (genvar k = 0; k < NUM_CHANNELS; k++) begin : g_capture
-    assign capture_request[k]     = rst_ni & access & ~pwrite_i & window_sel[k] & (wait_q == '0);
-    assign capture_read_o[k].req  = capture_request[k];
-    assign capture_read_o[k].addr = paddr_i[CAPTURE_ADDR_W+1:2];
+    assign capture_request[k]     = rst_ni & access & armed_q & ~write_q & window_sel[k]
+                                  & (wait_q == '0);
+    assign capture_read_o[k].req = capture_request[k];
+    assign capture_read_o[k].addr = address_q[CAPTURE_ADDR_W+1:2];
   end
 
   // COMMIT REQUESTS
@@ -260,7 +297,7 @@ module ub_regfile
     global_rdata     = '0;
     global_hit       = 1'b1;
     global_read_only = 1'b1;
-    unique case (paddr_i[11:2])
+    unique case (address_q[11:2])
       REG_ID[11:2]: begin
         global_rdata = ID_VALUE;
       end
@@ -339,7 +376,7 @@ module ub_regfile
     timestamp_hi_d   = timestamp_hi_q;
     freq_hi_d        = freq_hi_q;
     if (write_ok && global_sel) begin
-      unique case (paddr_i[11:2])
+      unique case (address_q[11:2])
         REG_STATUS[11:2]: begin
           status_clear = pwdata_i[STATUS_W-1:0];
         end
@@ -357,10 +394,10 @@ module ub_regfile
       endcase
     end
     if (read_ok && global_sel) begin
-      if (paddr_i[11:2] == REG_TIMESTAMP_LO[11:2]) begin
+      if (address_q[11:2] == REG_TIMESTAMP_LO[11:2]) begin
         timestamp_hi_d = timing_i.timestamp[63:32];
       end
-      if (paddr_i[11:2] == REG_PLL_FREQ_LO[11:2]) begin
+      if (address_q[11:2] == REG_PLL_FREQ_LO[11:2]) begin
         freq_hi_d = pll_status_i.freq_applied[ACC_W-1:32];
       end
     end
@@ -402,7 +439,7 @@ module ub_regfile
   ) u_ctrl (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
-    .word_i    (paddr_i[11:2]),
+    .word_i    (address_q[11:2]),
     .write_i   (write_ok & ctrl_sel),
     .wdata_i   (pwdata_i),
     .rdata_o   (ctrl_rdata),
@@ -419,7 +456,7 @@ module ub_regfile
   ub_regfile_bank_synth u_synth (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
-    .word_i    (paddr_i[11:2]),
+    .word_i    (address_q[11:2]),
     .write_i   (write_ok & synth_sel),
     .wdata_i   (pwdata_i),
     .rdata_o   (synth_rdata),
@@ -438,7 +475,7 @@ module ub_regfile
     ub_regfile_bank_chan u_chan (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .word_i       (paddr_i[9:2]),
+      .word_i       (address_q[9:2]),
       .write_i      (write_ok & chan_sel[k]),
       .read_i       (read_ok & chan_sel[k]),
       .wdata_i      (pwdata_i),
@@ -478,13 +515,21 @@ module ub_regfile
   `UB_ASSERT(a_ctrl_active_at_boundary, !$past(timing_i.slot_last) |-> $stable(ctrl_active_o))
   `UB_ASSERT(a_chan_active_at_boundary, !$past(timing_i.slot_last) |-> $stable(chan_active_o))
   `UB_ASSERT(a_synth_at_land, $changed(synth_active_o) |-> $past(synth_land_i | synth_commit_o))
-  `UB_ASSERT(a_window_two_waits, pready_o && window_sel_valid |-> $past(access) && $past(access, 2))
+  `UB_ASSERT(a_window_two_waits, pready_o && armed_q && window_sel_valid |-> $past(access) && $past
+                                 (access, 2))
+  `UB_ASSERT(a_address_held,
+             access && armed_q |-> paddr_i[17:2] == address_q && pwrite_i == write_q)
+  `UB_ASSERT(
+    a_checks_held,
+    access && armed_q && write_q |-> &pstrb_i == full_strobe_q && commit_error == commit_error_q)
+  `UB_ASSERT(a_unarmed_refused, access && !armed_q |-> pready_o && pslverr_o && !write_ok)
+  `UB_ASSERT(a_read_error_zero, pready_o && pslverr_o && !write_q |-> prdata_o == '0)
   `UB_ASSERT(a_register_zero_wait, access && !window_sel_valid |-> pready_o)
   `UB_ASSERT(a_one_capture_request, $onehot0(capture_request))
   `UB_ASSERT(a_error_only_on_ready, pslverr_o |-> pready_o)
   `UB_ASSERT_KNOWN(a_ready_known, pready_o)
   `UB_ASSERT(a_ignored_inputs_known, psel_i |-> !$isunknown(unused_inputs))
   `UB_COVER(c_window_read, read_ok && window_sel_valid)
-  `UB_COVER(c_commit_error, pready_o && commit_write && pwrite_i && commit_error)
+  `UB_COVER(c_commit_error, pready_o && commit_write && write_q && commit_error_q)
 
 endmodule
