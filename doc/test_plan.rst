@@ -22,11 +22,11 @@ in ``top_expect.json``).
 
 Because the latency of the design is only bounded by the specification, the
 model runs the hold cases at every I/Q latency from 16 to 32 clocks and every
-A/P latency from 36 to 64 clocks. The hold tests take the row of the latency
-that the latency test of the same build measured
-(``build/top/<build>/latency.txt``) and allow 10% about it. Without that file
-the bound spans the whole range with 10% added on each side, and the log says
-so. The ramp case runs at three latency pairs (24/44, 28/54 and 32/64).
+A/P latency from 36 to 64 clocks. Each hold test runs after the latency test
+of the same build, takes the row of the latency it measured
+(``build/top/<build>/latency.txt``) and allows 10% about it. A missing or
+unreadable figure, or one outside the model's range, fails the hold test. The
+ramp case runs at three latency pairs (24/44, 28/54 and 32/64).
 
 ``make test-model`` runs the model's own checks (``dv/model/test_model.py``):
 

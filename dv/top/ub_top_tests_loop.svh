@@ -171,6 +171,8 @@
     longint switch_clock;
     real proportional;
     int latency;
+    string mode_name;
+    string latency_arg;
 
     plant_on = 1'b1;
     stats_channel = 0;
@@ -185,29 +187,34 @@
       detune_clock[ch] = LOOP_DETUNE_CLOCK;
       detune_hz[ch] = LOOP_DETUNE_HZ;
     end
-    // With the latency measured by the latency test the bound is 10% about the
-    // model at that latency, and otherwise 10% outside the model's whole range.
-    rms_low = ap_mode ? HOLD_AP_RMS_LOW : HOLD_IQ_RMS_LOW;
-    rms_high = ap_mode ? HOLD_AP_RMS_HIGH : HOLD_IQ_RMS_HIGH;
-    peak_low = ap_mode ? HOLD_AP_PEAK_LOW : HOLD_IQ_PEAK_LOW;
-    peak_high = ap_mode ? HOLD_AP_PEAK_HIGH : HOLD_IQ_PEAK_HIGH;
-    if (!ap_mode && $value$plusargs("latency_iq=%d", latency) &&
-        latency >= HOLD_IQ_TABLE_FIRST && latency <= HOLD_IQ_TABLE_LAST) begin
-      rms_low = 0.9 * HOLD_IQ_RMS_TABLE[latency - HOLD_IQ_TABLE_FIRST];
-      rms_high = 1.1 * HOLD_IQ_RMS_TABLE[latency - HOLD_IQ_TABLE_FIRST];
-      peak_low = 0.9 * HOLD_IQ_PEAK_TABLE[latency - HOLD_IQ_TABLE_FIRST];
-      peak_high = 1.1 * HOLD_IQ_PEAK_TABLE[latency - HOLD_IQ_TABLE_FIRST];
-      note($sformatf("bounds from the model at an I/Q latency of %0d clocks", latency));
-    end else if (ap_mode && $value$plusargs("latency_ap=%d", latency) &&
-                 latency >= HOLD_AP_TABLE_FIRST && latency <= HOLD_AP_TABLE_LAST) begin
+    // The bound is 10% about the model at the latency that the latency test measured
+    mode_name = ap_mode ? "A/P" : "I/Q";
+    latency_arg = ap_mode ? "latency_ap" : "latency_iq";
+    if (!$value$plusargs({latency_arg, "=%d"}, latency)) begin
+      $fatal(1, "no measured %s latency given (+%s), run the latency test of this build first",
+             mode_name, latency_arg);
+    end
+    if (ap_mode) begin
+      if (latency < HOLD_AP_TABLE_FIRST || latency > HOLD_AP_TABLE_LAST) begin
+        $fatal(1, "A/P latency %0d lies outside the model's table of %0d to %0d clocks", latency,
+               HOLD_AP_TABLE_FIRST, HOLD_AP_TABLE_LAST);
+      end
       rms_low = 0.9 * HOLD_AP_RMS_TABLE[latency - HOLD_AP_TABLE_FIRST];
       rms_high = 1.1 * HOLD_AP_RMS_TABLE[latency - HOLD_AP_TABLE_FIRST];
       peak_low = 0.9 * HOLD_AP_PEAK_TABLE[latency - HOLD_AP_TABLE_FIRST];
       peak_high = 1.1 * HOLD_AP_PEAK_TABLE[latency - HOLD_AP_TABLE_FIRST];
-      note($sformatf("bounds from the model at an A/P latency of %0d clocks", latency));
     end else begin
-      note("no measured latency given, bounds span the model's latency range");
+      if (latency < HOLD_IQ_TABLE_FIRST || latency > HOLD_IQ_TABLE_LAST) begin
+        $fatal(1, "I/Q latency %0d lies outside the model's table of %0d to %0d clocks", latency,
+               HOLD_IQ_TABLE_FIRST, HOLD_IQ_TABLE_LAST);
+      end
+      rms_low = 0.9 * HOLD_IQ_RMS_TABLE[latency - HOLD_IQ_TABLE_FIRST];
+      rms_high = 1.1 * HOLD_IQ_RMS_TABLE[latency - HOLD_IQ_TABLE_FIRST];
+      peak_low = 0.9 * HOLD_IQ_PEAK_TABLE[latency - HOLD_IQ_TABLE_FIRST];
+      peak_high = 1.1 * HOLD_IQ_PEAK_TABLE[latency - HOLD_IQ_TABLE_FIRST];
     end
+    note($sformatf("bounds from the model at the measured %s latency of %0d clocks", mode_name,
+                   latency));
     ref_amp = ap_mode ? HOLD_AP_REF_AMP : HOLD_IQ_REF_AMP;
     switch_clock = HOLD_AP_SWITCH_CLOCK;
 
