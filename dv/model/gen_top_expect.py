@@ -84,7 +84,7 @@ def main():
         np.savetxt(out / f"{name}_trace.txt",
                    np.column_stack([4 * np.arange(len(env)) + 3, np.abs(env), np.angle(env, deg=True)]),
                    fmt=["%d", "%.3f", "%.4f"], header="clock envelope_amplitude envelope_phase_deg")
-        # The bench compares within 10% of the model, taken over the latency range.
+        # The bench compares within 10% of the model row at the latency it measured.
         prefix = name.upper()
         lines += [
             f"localparam logic [47:0] {prefix}_FREQ_WORD = 48'd{case['freq_word']};",
@@ -98,10 +98,6 @@ def main():
             f"localparam int {prefix}_AP_KI_PHASE = {case['ap_ki'][1]};",
             f"localparam int {prefix}_SP_AMP = {case['sp_amp']};",
             f"localparam int {prefix}_SP_PHASE = {case['sp_phase']};",
-            f"localparam real {prefix}_RMS_LOW = {0.9 * min(rms):.6f};",
-            f"localparam real {prefix}_RMS_HIGH = {1.1 * max(rms):.6f};",
-            f"localparam real {prefix}_PEAK_LOW = {0.9 * min(peak):.6f};",
-            f"localparam real {prefix}_PEAK_HIGH = {1.1 * max(peak):.6f};",
             f"localparam int {prefix}_SWITCH_CLOCK = {case.get('switch_clock', 0)};",
             f"localparam int {prefix}_TABLE_FIRST = {latencies[0]};",
             f"localparam int {prefix}_TABLE_LAST = {latencies[-1]};",
