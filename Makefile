@@ -49,13 +49,13 @@ MODEL_TARGETS := test-model
 
 ci:
 	@status=0; \
-	for step in check-tools lint elab test mutants; do \
+	for step in check-tools lint elab test formal mutants; do \
 	  $(MAKE) -k --no-print-directory $$step || status=1; \
 	done; \
 	exit $$status
 
 help:
-	@echo "ci      lint, elab and test"
+	@echo "ci      lint, elab, test, formal and mutants"
 	@echo "lint    Verilator and slang on $(BUILDS)"
 	@echo "elab    synthesis reads every build and refuses latches, loops and bad drivers"
 	@echo "test    unit and top-level tests: $(words $(UNIT_TESTS) $(TOP_TESTS)) targets"
@@ -65,7 +65,7 @@ help:
 
 check-tools:
 	@missing=0; \
-	for tool in $(VERILATOR) $(SLANG) $(PYTHON) $(UB_CI_TOOLS); do \
+	for tool in $(VERILATOR) $(SLANG) $(PYTHON) sby yosys $(UB_CI_TOOLS); do \
 	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; missing=1; }; \
 	done; \
 	exit $$missing
