@@ -582,6 +582,8 @@ read never use the RAM in the same clock.
 - A re-arm ends a count or a freeze, sends the next word to address 0 and
   restarts the decimation. The stored words and ``CAPTURE_POINTER`` keep their
   values until they are overwritten or the next freeze.
+- A word never written since power-up has no defined value, and neither reset
+  nor re-arm clears the buffer.
 - ``CH_STATUS.capture_frozen`` and ``CH_STATE.capture frozen`` are set at the
   freeze edge, and the ``CH_STATE`` bit falls at the re-arm edge.
 

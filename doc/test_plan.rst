@@ -92,8 +92,8 @@ Top-level tests
 Every top-level test has one target per build, ``test-top-<name>-<build>``,
 with ``<build>`` ``small`` or ``large``. The bench is ``dv/top/ub_top_tb.sv``
 and the tests are in ``dv/top/ub_top_tests.svh`` and the files it includes.
-The budget is the watchdog limit in clocks. A small-build run of the longest
-test takes about 2 s in the simulator.
+The budget is the watchdog limit in clocks. The longest runs, the dropout
+groups and the large-build capture tests, take up to 14 s in the simulator.
 
 .. list-table::
    :header-rows: 1
@@ -308,35 +308,166 @@ a bench check requires ``dac_data_o``, ``trip_o``, the tuner outputs and
 The bench records ``trip_o`` and ``irq_o`` at every edge next to the DAC words,
 and its plant can scale each channel's forward sample and add a carrier to it.
 
-Pending at the top level
-------------------------
+Dropout tests
+-------------
 
-These tests wait for units that are not yet at the top level. Their registers
-exist, so ``apb`` already covers their reset values and access rules.
+The dropout tests run on the ``pll-lock`` set-up with ``MON_LOW`` and
+``MON_HIGH`` at a quarter and a half of the reference's ``REF_POWER``,
+``MON_DEBOUNCE`` 16, ``HOLD_QUALIFY`` 64 and ``HOLD_HISTORY`` 2. The start-up
+commits the word and the ratios first and then enables the PLL and the
+monitor. Before each loss the bench records every channel's relation, the DAC
+phase against p/q of the source's unwrapped phase through the transmit lag. It
+brings the source back at a chosen phase from the hold phase of ``P``,
+measured at the 1/1 DAC, and up to 300 Hz off.
+
+- Every loss must show hold within 96 clocks, with ``ref_loss``,
+  ``pll_unlock``, ``irq_o`` and ``DROPOUT_COUNT`` one higher.
+- Hold must not fall before ``MON_DEBOUNCE`` frames after the return and must
+  fall within 96 clocks after them, with ``ref_return``.
+- ``P`` must move the shorter way round. Within 0.2 degree of half a turn
+  either way is accepted.
+- Every channel must return within 1 degree of its relation plus p/q of the
+  movement of ``P`` within 400 us, and stay there for 2,048 clocks. So a 1/5
+  channel may move by a fifth of the wrapped jump, never by a fifth of a turn.
+  The PLL must lock within 400 us.
+- The held word is bounded by ``PLL_KP * PLL_LOCK_THRESHOLD * 2^8`` plus
+  100 Hz.
+
+Each log ends with a ``DROPOUT RESULT`` line with the slowest re-lock, the
+worst residual and its make target.
 
 .. list-table::
    :header-rows: 1
 
-   * - test
-     - needs
+   * - name
      - checks
-   * - ``dropouts``
-     - reference monitor and hold
-     - 50 dropouts of up to 500 us on the small build, each re-lock within 1
-       degree of the relation before it within 400 us, none at 180 degrees,
-       split across seeds, and a trip during a dropout. It includes a second
-       loss during a re-lock at 1/5 after a 180-degree return (DR-14) and a
-       loss in the slot after a ratio change (DR-15), both checking that the
-       1/5 channel keeps its alignment
-   * - ``capture``
-     - capture buffers
-     - post-trigger count, freeze, pointer, two wait states on window reads
-   * - ``tuner``
-     - tuner controller
-     - deadband, step and direction timing, limit switches, ``TUNER_STEPS``,
-       and a resonant phase difference near 180 degrees with noise that
-       alternates between +179.9 and -179.9 degrees, where the tuner must stay
-       still (DR-19)
+     - budget
+   * - ``dropouts-1`` to ``dropouts-5`` (small)
+     - 10 dropouts each from 5 to 500 us, on seeds 1 to 5. Returns exactly
+       180 degrees away, within a degree, at +300 Hz and -300 Hz, then random
+     - 800,000
+   * - ``dropout-half``
+     - half-turn, within-a-degree and 179-degree returns. The large build runs
+       1/5 at alignments 2 and 4
+     - 180,000
+   * - ``dropout-spark``
+     - a second 400 us loss while ``P`` is still about 120 degrees off. The
+       held word must come from the settled loop and every channel must keep
+       its relation (DR-14)
+     - 90,000
+   * - ``dropout-ratio`` (small)
+     - hold within three slots of a 2/5 and a 3/4 load: the new steps run in
+       hold and the exact relation holds through the re-lock (DR-15). A 4/5
+       load met by hold stays pending and lands after return
+     - 100,000
+   * - ``dropout-ramp`` (small)
+     - a dropout in an amplitude ramp, 90% reached within the model's time
+       plus 10 frames
+     - 25,000
+   * - ``dropout-trip`` (small)
+     - interlock, collapse and forward trips in hold: DAC zero from the start
+       edge plus 3, cause and time latched, re-arm after return, field back
+       within 2%
+     - 50,000
+   * - ``dropout-commit`` (small)
+     - the control bank lands at once, synthesizer and ratio commits stay
+       pending with shadow writes refused, the word stays frozen, and both
+       land within 9 slots after hold falls
+     - 70,000
+   * - ``dropout-edge`` (small)
+     - four two-clock gaps, two with a debounce of 0. ``MON_HIGH`` above the
+       real reference, corrected in hold (DR-1). The PLL disabled in hold and
+       re-enabled while the reference is away (DR-24). Thresholds set the
+       wrong way round around a locked reference (DR-20). A reference that
+       never returns
+     - 80,000
+   * - ``dropout-reset`` (small)
+     - reset in hold under APB traffic, an access completing in clock 1, reset
+       values, a start with word, ratios, monitor and PLL enable in one commit
+       (DR-24), and a full dropout
+     - 110,000
+   * - ``dropout-rotator`` (small)
+     - a rotator move paused in hold and finished after return, channels at
+       p/q of the whole move
+     - 50,000
+
+A loss and a return within one slot is not visible at the ports as a missing
+hold entry. ``dropout-edge`` checks the flags, the count, a short hold and
+unmoved channels, and requires at least one of its gaps to fall within one
+slot. The ramp case covers the amplitude ramp only.
+
+Capture and tuner tests
+-----------------------
+
+The capture tests force every ADC input on a zero frequency word. Each input
+plays a periodic sequence of 5,003 frames from the model
+(``dv/model/capture_vectors.py``), which also gives the DDC output of every
+frame. A proportional gain of -1 makes the drive equal the cavity output. A
+buffer check matches the word at ``CAPTURE_POINTER`` against the frames that
+the trigger clock and the post count allow, requires every valid word across
+the wrap to agree with the model within 3 DDC LSB before bits 1:0 are dropped,
+requires one write lag per source for every capture of a run, the freeze one
+clock after the last write and address 0 holding the first frame after a
+re-arm. Every window read must take exactly 2 wait states.
+
+The tuner tests run the hold-test loops with the motor detuning each cavity by
+-1,500 Hz per step. A port monitor checks the pulse width, the rising-edge
+interval, that the direction leads the first pulse by exactly one interval and
+changes only between pulses, and that ``TUNER_STEPS`` equals the counted
+pulses. The motor model fails the test on a step into a closed switch.
+
+.. list-table::
+   :header-rows: 1
+
+   * - name
+     - checks
+     - budget
+   * - ``capture-trip``
+     - trips on interlock, collapse and forward power with post counts 0 to
+       4,095. Every window is read whole after 4,000 clocks of back-to-back
+       window reads while capture runs. A further trip and a trigger leave a
+       frozen buffer unchanged, and a freeze with a re-arm in the same clock
+       stays frozen
+     - 40,000 + 17,000 per channel
+   * - ``capture-host``
+     - host triggers on each source. A trigger, a new post count or a trip
+       while counting is ignored. A refused window write, re-arms with
+       decimation 2^1 to 2^4, re-arm and trigger in one write, source 3,
+       post-0 freezes at every clock phase each followed by a re-arm, a
+       decimation change while running, and ``CAPTURE_POINTER`` at 4095 after
+       a freeze with nothing written in either command order (DR-22)
+     - 50,000 + 17,000 per channel
+   * - ``capture-reset``
+     - a reset in a window read, then a window read set up in clock 0
+       completes in clock 3
+     - 16,000
+   * - ``tuner-move``
+     - each channel settles inside the deadband and stays still for 3,000
+       clocks
+     - 20,000
+   * - ``tuner-half-turn``
+     - a phase difference wobbling across 180 degrees with the setpoint there:
+       no step (DR-19)
+     - 16,000
+   * - ``tuner-limits``
+     - each switch blocks its own direction only
+     - 20,000
+   * - ``tuner-stop``
+     - a trip, a low amplitude and a disable stop stepping, which then
+       resumes. A tuned cavity tripped and re-armed takes no step (DR-21)
+     - 32,000
+   * - ``tuner-exact``
+     - stepping at 3.4 degrees and none at 2.7 degrees inside a 3-degree
+       deadband, the wrap at 355 degrees, ``TUNER_MIN_AMP`` at +/-2%, and a new
+       ``TUNER_PULSE`` from the next pulse
+     - 9,000
+
+A constant error in the post count cannot be seen, because the specification
+leaves each source's latency free. The tests avoid reading words never written
+since power-up, which read as unknown. The skipped frame on a source or loop
+mode change is covered by ``test-capture`` only. The wrap of ``TUNER_STEPS``,
+an error exactly at ``TUNER_DEADBAND`` and the rounding of the average are not
+tested.
 
 Unit tests
 ----------
@@ -353,11 +484,17 @@ Unit tests
    * - ``test-ddc``
      - front end, DDC and detector
      - stimulus from the model, results compared with it, CORDIC angle table
-       checked against its generator
+       checked against its generator. Nine tap banks land at slot boundaries
+       and every output is checked against the rule that one bank serves an
+       output whole
    * - ``test-ctrl``
      - channel controller, polar to I/Q and upconverter
-     - segments of stimulus from a script, dumped drives checked against the
-       model
+     - segments of stimulus from a script, dumped drives and integrators
+       checked against the model. It re-arms in each frame phase, four times
+       with zero ramp steps and once after a three-clock trip. After each
+       re-arm a ramp step begun before it does not move, the first full step
+       equals a step from zero, and the selected mode's integrators stay
+       exactly zero until the first frame measured after the re-arm
    * - ``test-ctrl-phase-wrap``
      - channel controller
      - repeated phase moves in amplitude/phase mode with the limits at half
@@ -373,7 +510,9 @@ Unit tests
    * - ``test-pll``
      - reference PLL
      - detector sweep, loop filter, hold, lock and closed loop against vectors
-       from the model
+       from the model, reference frames in flight when hold rises or falls,
+       and the monitor run on the PLL's own power with the integrator checked
+       across the loss frame (DR-23)
    * - ``test-regfile``
      - register file
      - both channel counts
@@ -384,21 +523,82 @@ Unit tests
    * - ``test-header``
      - software register header
      - header against the register map
+   * - ``test-monitor``
+     - reference monitor
+     - loss, debounce, thresholds equal to the power and set the wrong way
+       round, arming, PLL disable, count saturation, reset in traffic and
+       20,000 random frames against rules in the bench
+   * - ``test-capture``
+     - capture buffer and RAM wrapper
+     - runs on every source with decimation, triggers, trips and re-arms under
+       window reads, source changes with frames 1 to 3 clocks apart, freeze
+       timing and pointer, every stored word read back against a model of the
+       capture rules
+   * - ``test-tuner``
+     - tuner
+     - averaging, deadband, pulse width and interval, direction lead,
+       limits, stops and the step count against rules in the bench
+   * - ``test-ram``, ``test-ram-macro``
+     - RAM wrapper
+     - the behavioral model and the SRAM macros' models against one bench
 
-Formal proofs run as ``formal-commit`` (atomic bank commit),
-``formal-rational`` (rational phase invariant at reduced widths) and
-``formal-trip`` (trip latency and hold until re-arm).
+Formal proofs
+-------------
+
+``make formal`` runs five SymbiYosys proofs at reduced sizes. Each property is
+also written as concurrent SVA in the RTL and runs in every simulation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - property
+     - depth
+   * - ``formal-commit``
+     - atomic bank commit
+     - unbounded
+   * - ``formal-trip``
+     - trip to DAC zero within 4 clocks, held until re-arm
+     - unbounded
+   * - ``formal-capture``
+     - a frozen buffer is never written until re-armed, at 3 address bits
+     - unbounded
+   * - ``formal-hold``
+     - no PLL or NCO state change while the reference is absent, with frames
+       in flight, and no landing in hold
+     - unbounded, except the constant advance of the accumulators in hold,
+       bounded at 64 clocks
+   * - ``formal-rational``
+     - rational phase invariant at a 4-bit phase
+     - 48 clocks free, 49 clocks for a rotator step under a 3/5 ratio, 67
+       clocks for a second load (3/5, then 7/6) without hold, PLL or moves
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds deliberate one-line faults, drawn by
+``dv/mutants/draw.sh`` with a fixed key across the units, about half in
+control logic, each with the test that must catch it. ``make mutants`` plants
+each one in a copy of the tree under ``build/mutants`` and runs its test. Of
+the 34 rows, 30 are killed, 2 are proved equivalent with eqy (M15, M22) and 2
+are waived with the reason in the table (M05, M24). Rows whose line has gone
+were removed (M17, M19), and the monitor, capture and tuner added two rows
+each. M43 survived the first capture bench and is killed since the bench
+models the frame guard.
 
 Running
 -------
 
-``make test`` runs every unit and top-level target and summarizes them. The
-36 top-level runs take about a minute on the simulator, and the model needs
-about 40 s on 8 cores (twice that on 2) to write the expected values the first
-time. A single test runs as, for example,
-``make test-top-hold-iq-small``, with the seed in ``TOP_SEED`` (default 1).
-The bench also builds in Verilator for coverage with
+``make test`` runs every unit and top-level target and summarizes them: 83
+targets, about 2 minutes on 8 cores. The dropout tests take 5 to 14 s each,
+the capture tests 3 to 14 s and the tuner tests 2 to 5 s. A single test runs
+as, for example, ``make test-top-hold-iq-small``, with the seed in
+``TOP_SEED`` (default 1). ``make formal`` takes about 6 minutes on 8 cores
+and ``make mutants`` about 4.
+
+``make coverage`` builds the small-build bench and the unit benches in
+Verilator with line coverage, runs them and reports line and branch figures
+for ``rtl/``. It is outside CI, because the Verilator build of the bench takes
+25 minutes or more. The bench also builds in Verilator with
 ``make top-verilator-small`` or ``make top-verilator-large``. The binary takes
-``+test=<name>`` and stops with a non-zero exit at the first error. With a
-raised ``+verilator+error+limit`` it reports every failure but exits with zero,
-so such a run is judged by its log.
+``+test=<name>`` and stops with a non-zero exit at the first error.
