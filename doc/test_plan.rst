@@ -515,7 +515,9 @@ Unit tests
        across the loss frame (DR-23)
    * - ``test-regfile``
      - register file
-     - both channel counts
+     - both channel counts, with an access phase without its own setup phase
+       after a completed transfer, after a refused one and after release, on
+       every kind of register and on capture windows
    * - ``test-sincos``
      - ``ub_sincos``
      - every 20-bit phase against the rounded result, table checked against

@@ -78,6 +78,59 @@ interface ub_apb_if (
     if (err) errors_seen++;
   endtask
 
+  // ACCESS PHASE WITHOUT A SETUP PHASE
+  // Called at the rising edge that completes a transfer, or in reset before the release,
+  // these non-blocking assignments win over the transfer's return to idle, so the clock
+  // that follows is an access phase with no setup phase of its own.
+  task automatic drive_access(input bit write, input logic [17:0] addr, input logic [31:0] data,
+                              input logic [3:0] strb);
+    psel <= 1'b1;
+    penable <= 1'b1;
+    pwrite <= write;
+    paddr <= addr;
+    pwdata <= write ? data : 32'($urandom);
+    pstrb <= write ? strb : 4'h0;
+    pprot <= 3'($urandom);
+  endtask
+
+  task automatic finish_access(input logic [17:0] addr, output logic [31:0] rdata, output bit err);
+    int unsigned waited;
+    waited = 0;
+    @(negedge clk_i);
+    forever begin
+      #1;
+      if (!rst_ni) begin
+        rdata = 'x;
+        err = 1'b1;
+        psel <= 1'b0;
+        penable <= 1'b0;
+        return;
+      end
+      if (pready) break;
+      waited++;
+      if (waited > max_wait_states) begin
+        $error("APB: no pready after %0d clocks at %h", waited, addr);
+        break;
+      end
+      @(negedge clk_i);
+    end
+    rdata = prdata;
+    err = pslverr;
+    last_wait_states = waited;
+    @(posedge clk_i);
+    psel <= 1'b0;
+    penable <= 1'b0;
+    transfers++;
+    if (err) errors_seen++;
+  endtask
+
+  task automatic access_without_setup(input bit write, input logic [17:0] addr,
+                                      input logic [31:0] data, input logic [3:0] strb,
+                                      output logic [31:0] rdata, output bit err);
+    drive_access(write, addr, data, strb);
+    finish_access(addr, rdata, err);
+  endtask
+
   task automatic write(input logic [17:0] addr, input logic [31:0] data, output bit err);
     logic [31:0] unused;
     transfer(1'b1, addr, data, 4'hF, unused, err);

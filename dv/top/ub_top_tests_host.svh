@@ -18,6 +18,17 @@
     if (!write) check(value === 32'h0, $sformatf("%s at %h: error read gave %h", what, addr, value));
   endtask
 
+  // Called at the edge that completes a transfer
+  task automatic expect_no_setup(input bit write, input logic [17:0] addr, input string what);
+    logic [31:0] value;
+    bit err;
+    apb.access_without_setup(write, addr, 32'hFFFF_FFFF, 4'hF, value, err);
+    check(err && apb.last_wait_states == 0,
+          $sformatf("%s at %h: err %0d after %0d wait states, expected pslverr at once", what, addr,
+                    err, apb.last_wait_states));
+    if (!write) check(value === 32'h0, $sformatf("%s at %h: read gave %h", what, addr, value));
+  endtask
+
   task automatic test_apb();
     logic [31:0] value;
     logic [31:0] shadow;
@@ -177,6 +188,42 @@
     #1;
     rst_n = 1'b1;
     expect_read(global_addr(REG_ID), ID_VALUE, "ID in the first access after a second reset");
+
+    // ACCESS PHASE WITHOUT A SETUP PHASE
+    // Each access phase follows a completed transfer or the release with no setup phase.
+    apb.write_ok(global_addr(REG_IRQ_ENABLE), 32'h3);
+    expect_no_setup(1'b1, global_addr(REG_IRQ_ENABLE), "write after a completed write");
+    expect_no_setup(1'b0, global_addr(REG_ID), "read after a refused access phase");
+    expect_read(global_addr(REG_IRQ_ENABLE), 32'h3, "IRQ_ENABLE after a write without setup");
+    expect_no_setup(1'b0, global_addr(REG_ID), "read after a completed read");
+    apb.write_ok(chan_addr(0, REG_SP_AMP), 32'h123);
+    expect_no_setup(1'b1, chan_addr(0, REG_SP_AMP), "shadow write after a completed write");
+    expect_read(chan_addr(0, REG_SP_AMP), 32'h123, "SP_AMP after a write without setup");
+    apb.read_ok(CAPTURE_BASE, value);
+    expect_no_setup(1'b0, CAPTURE_BASE + 18'h4, "window read after a window read");
+    expect_no_setup(1'b1, CAPTURE_BASE, "window write after a refused access phase");
+
+    // straight after the release, once as a write and once as a read
+    rst_n = 1'b0;
+    repeat (2) @(posedge clk);
+    apb.drive_access(1'b1, global_addr(REG_IRQ_ENABLE), 32'h1F, 4'hF);
+    #1;
+    rst_n = 1'b1;
+    apb.finish_access(global_addr(REG_IRQ_ENABLE), value, err);
+    check(err && apb.last_wait_states == 0,
+          $sformatf("write in the first clock after the release: err %0d after %0d wait states",
+                    err, apb.last_wait_states));
+    expect_read(global_addr(REG_IRQ_ENABLE), 32'h0, "IRQ_ENABLE after a write without setup at release");
+    rst_n = 1'b0;
+    repeat (2) @(posedge clk);
+    apb.drive_access(1'b0, global_addr(REG_ID), 32'h0, 4'h0);
+    #1;
+    rst_n = 1'b1;
+    apb.finish_access(global_addr(REG_ID), value, err);
+    check(err && apb.last_wait_states == 0 && value === 32'h0,
+          $sformatf("read in the first clock after the release: err %0d, %h after %0d wait states",
+                    err, value, apb.last_wait_states));
+    expect_read(global_addr(REG_ID), ID_VALUE, "ID after a read without setup at release");
   endtask
 
   // RANDOM REGISTER TRAFFIC

@@ -132,6 +132,8 @@ module tb_ub_regfile;
   logic         [          31:0] trip_time_hi_m                     [NUM_CHANNELS];
   chan_cmd_t                     cmd_expect                         [NUM_CHANNELS];
   int                            window_wait;
+  bit                            setup_seen;  // setup phase since the release or the last completion
+  bit                            since_release;  // no transfer completed since the release
   bit                            model_dirty;
   ctrl_bank_t                    ctrl_expect;
   synth_bank_t                   synth_active_expect;
@@ -171,6 +173,9 @@ module tb_ub_regfile;
   int                            n_ro_write;
   int                            n_irq_rise;
   int                            n_deferred;
+  int                            n_no_setup;
+  int                            n_no_setup_window;
+  int                            n_no_setup_release;
 
   // CLOCK AND WATCHDOG
   initial begin
@@ -489,6 +494,8 @@ module tb_ub_regfile;
       cmd_expect[k] = '0;
     end
     window_wait = 0;
+    setup_seen = 1'b0;
+    since_release = 1'b1;
     model_dirty = 1'b1;
   endfunction
 
@@ -598,6 +605,8 @@ module tb_ub_regfile;
 
   task automatic check_and_step();
     bit                      access;
+    bit                      no_setup;
+    bit                      complete;
     bit                      copy         [   NUM_BANKS];
     bit                      refuse       [NUM_CHANNELS];
     bit                      boundary;
@@ -697,6 +706,8 @@ module tb_ub_regfile;
 
     // transfer
     access = psel && penable;
+    no_setup = access && !setup_seen;
+    complete = 1'b0;
     write_ok = 1'b0;
     status_clear = '0;
     ovr_clear = '0;
@@ -706,7 +717,7 @@ module tb_ub_regfile;
     k = paddr[16:14];
     for (int j = 0; j < NUM_CHANNELS; j++) begin
       bit want;
-      want = access && window && !pwrite && k == j && window_wait == 0;
+      want = access && !no_setup && window && !pwrite && k == j && window_wait == 0;
       if (capture_read[j].req !== want)
         fail($sformatf("capture request %0d is %b", j, capture_read[j].req));
       if (want && capture_read[j].addr !== paddr[13:2]) fail("capture request address");
@@ -715,12 +726,26 @@ module tb_ub_regfile;
     if (!access) begin
       if (pready !== 1'b0 || pslverr !== 1'b0) fail("response outside an access phase");
       window_wait = 0;
+    end else if (no_setup) begin
+      complete = 1'b1;
+      window_wait = 0;
+      n_no_setup++;
+      if (window) n_no_setup_window++;
+      if (since_release) n_no_setup_release++;
+      if (pready !== 1'b1 || pslverr !== 1'b1) begin
+        fail($sformatf("%s %h without a setup phase: pready %b, pslverr %b, expected 1 1",
+                       pwrite ? "write" : "read", paddr, pready, pslverr));
+      end
+      if (!pwrite && prdata !== '0) begin
+        fail($sformatf("read %h without a setup phase: %h, expected zero", paddr, prdata));
+      end
     end else if (window) begin
       if (window_wait < 2) begin
         if (pready !== 1'b0) fail($sformatf("window ready after %0d wait states", window_wait));
         window_wait++;
       end else begin
         window_wait = 0;
+        complete = 1'b1;
         if (pready !== 1'b1) fail("window not ready after 2 wait states");
         if (pwrite) begin
           if (pslverr !== 1'b1) fail("window write without error");
@@ -735,6 +760,7 @@ module tb_ub_regfile;
       end
     end else begin
       if (pready !== 1'b1) fail("register access not ready at once");
+      complete = 1'b1;
       word  = paddr >> 2;
       found = map_index.exists(word);
       err   = 1'b0;
@@ -799,6 +825,13 @@ module tb_ub_regfile;
     end
 
     // NEXT STATE
+    if (complete) begin
+      setup_seen = 1'b0;
+      since_release = 1'b0;
+    end else if (psel && !penable) begin
+      setup_seen = 1'b1;
+    end
+
     // copies see the shadow from before a write of this clock
     if (copy[0] || copy[1] || rot_start_clear) model_dirty = 1'b1;
     if (rot_start_clear) begin
@@ -993,6 +1026,31 @@ module tb_ub_regfile;
     pprot = $urandom;
     next_clock();
     penable = 1'b1;
+    forever begin
+      @(negedge clk);
+      rdata = prdata;
+      err   = pslverr;
+      if (pready === 1'b1 || !rst_n) break;
+      next_clock();
+    end
+    next_clock();
+    psel = 1'b0;
+    penable = 1'b0;
+    paddr = $urandom;
+    pwrite = $urandom;
+  endtask
+
+  // Access phase in the first clock, with no setup phase before it. Called straight after
+  // another task it follows that transfer's completion, and psel stays high.
+  task automatic apb_no_setup(input bit write, input logic [17:0] addr, input logic [31:0] data,
+                              input logic [3:0] strb, output logic [31:0] rdata, output bit err);
+    psel = 1'b1;
+    penable = 1'b1;
+    pwrite = write;
+    paddr = addr;
+    pwdata = write ? data : $urandom;
+    pstrb = write ? strb : 4'h0;
+    pprot = $urandom;
     forever begin
       @(negedge clk);
       rdata = prdata;
@@ -1384,6 +1442,79 @@ module tb_ub_regfile;
     read_expect(18'h0_0000, 32'h5542_4C52);
   endtask
 
+  task automatic test_no_setup();
+    logic [17:0] targets[$];
+    logic [31:0] data;
+    logic [31:0] value;
+    bit err;
+    int k;
+    int start_count;
+    quiet = 1'b0;
+    start_count = n_no_setup;
+    k = $urandom_range(0, NUM_CHANNELS - 1);
+    targets = '{
+        18'h0_0000,
+        18'h0_0008,
+        18'h0_0010,
+        18'h0_0014,
+        18'h0_0020,
+        18'h0_0024,
+        18'h0_1014,
+        18'h0_2000,
+        18'(chan_base(k) + 'h004),
+        18'(chan_base(k) + 'h100),
+        18'(chan_base(k) + 'h118),
+        18'(chan_base(k) + 'h11C),
+        18'h2_0000 + 18'(k * 'h4000) + 18'($urandom_range(0, 4095) * 4),
+        18'h2_0000 + 18'(NUM_CHANNELS * 'h4000),
+        18'h0_000C
+    };
+    write(18'h0_1014, 32'h1234_5678);
+    write(18'(chan_base(k) + 'h004), 32'h0_0005);
+
+    // after a register write, a register read or a window read, then after the refused one
+    foreach (targets[i]) begin
+      for (int w = 0; w < 2; w++) begin
+        value = targets[i] == 18'h0_0008 ? 32'h3 : 32'hFFFF_FFFF;
+        case ((2 * i + w) % 3)
+          0: write(18'h0_0014, 32'(i));
+          1: read(18'h0_0000, data);
+          default: read(18'h2_0000 + 18'(k * 'h4000), data);
+        endcase
+        apb_no_setup(w[0], targets[i], value, 4'hF, data, err);
+        apb_no_setup(!w[0], targets[(i+1)%targets.size()], value, 4'hF, data, err);
+        apb(1'b0, targets[i], '0, 4'h0, data, err);
+      end
+    end
+    read_expect(18'h0_1014, 32'h1234_5678);
+    read_expect(18'(chan_base(k) + 'h004), 32'h0_0005);
+
+    // in the first clock after the release, with an access or a setup phase in reset
+    foreach (targets[i]) begin
+      for (int w = 0; w < 2; w++) begin
+        value = targets[i] == 18'h0_0008 ? 32'h3 : 32'hFFFF_FFFF;
+        rst_n = 1'b0;
+        psel = 1'b0;
+        penable = 1'b0;
+        idle(1);
+        psel = 1'b1;
+        penable = w[0];
+        pwrite = w[0];
+        paddr = targets[i];
+        pwdata = value;
+        pstrb = 4'hF;
+        idle(1);
+        rst_n = 1'b1;
+        apb_no_setup(w[0], targets[i], value, 4'hF, data, err);
+        apb(1'b0, targets[i], '0, 4'h0, data, err);
+      end
+    end
+    read_expect(18'h0_0014, 32'h0);
+    if (n_no_setup - start_count != 6 * targets.size())
+      fail($sformatf("%0d access phases without setup, expected %0d", n_no_setup - start_count,
+                     6 * targets.size()));
+  endtask
+
   function automatic logic [31:0] random_data(int addr);
     logic [31:0] v;
     v = $urandom;
@@ -1430,6 +1561,7 @@ module tb_ub_regfile;
       end else begin
         apb(chance(50), addr, random_data(32'(addr) & ~3), strb, data, err);
       end
+      if (chance(3)) apb_no_setup(chance(50), addr, random_data(32'(addr) & ~3), strb, data, err);
       if (chance(30)) idle($urandom_range(0, 20));
     end
     random_hold = 1'b0;
@@ -1491,6 +1623,7 @@ module tb_ub_regfile;
     test_latches();
     test_actions();
     test_reset_mid_transfer();
+    test_no_setup();
     test_random(RANDOM_TRANSFERS);
 
     // the run must have reached every case it claims to check
@@ -1505,10 +1638,14 @@ module tb_ub_regfile;
     if (n_w1c_event == 0) fail("no clear meeting an event");
     if (n_unmapped == 0 || n_partial == 0 || n_ro_write == 0) fail("error responses not reached");
     if (n_deferred == 0) fail("no deferred synthesizer commit");
+    if (n_no_setup_window == 0 || n_no_setup_release == 0)
+      fail("no access phase without setup in a window or after the release");
     $display("copies %0d %0d, refused writes %0d, writes in copy clock %0d, refused loads %0d",
              n_copy[0], n_copy[1], n_refused_write, n_write_in_copy, n_refuse);
     $display("commit errors %0d, window reads %0d, clears meeting events %0d, unmapped %0d",
              n_commit_error, n_window_read, n_w1c_event, n_unmapped);
+    $display("access phases without setup %0d, in windows %0d, after the release %0d", n_no_setup,
+             n_no_setup_window, n_no_setup_release);
     $display("clocks %0d, errors %0d", cyc, errors);
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
