@@ -35,7 +35,6 @@ interface ub_apb_if (
   // the completing rising edge, so the completer never races the requester.
   task automatic transfer(input bit write, input logic [17:0] addr, input logic [31:0] data,
                           input logic [3:0] strb, output logic [31:0] rdata, output bit err);
-    int unsigned waited;
     @(negedge clk_i);
     psel <= 1'b1;
     penable <= 1'b0;
@@ -46,6 +45,15 @@ interface ub_apb_if (
     pprot <= 3'($urandom);
     @(negedge clk_i);
     penable <= 1'b1;
+    complete_access(addr, rdata, err);
+    if (rst_ni && addr < ub_reg_pkg::CAPTURE_BASE && last_wait_states != 0) begin
+      $error("APB: register access at %h took %0d wait states", addr, last_wait_states);
+    end
+  endtask
+
+  // Waits from the first clock of an access phase for its completion and ends the transfer
+  task automatic complete_access(input logic [17:0] addr, output logic [31:0] rdata, output bit err);
+    int unsigned waited;
     waited = 0;
     forever begin
       #1;
@@ -68,9 +76,6 @@ interface ub_apb_if (
     rdata = prdata;
     err = pslverr;
     last_wait_states = waited;
-    if (addr < ub_reg_pkg::CAPTURE_BASE && waited != 0) begin
-      $error("APB: register access at %h took %0d wait states", addr, waited);
-    end
     @(posedge clk_i);
     psel <= 1'b0;
     penable <= 1'b0;
@@ -94,34 +99,8 @@ interface ub_apb_if (
   endtask
 
   task automatic finish_access(input logic [17:0] addr, output logic [31:0] rdata, output bit err);
-    int unsigned waited;
-    waited = 0;
     @(negedge clk_i);
-    forever begin
-      #1;
-      if (!rst_ni) begin
-        rdata = 'x;
-        err = 1'b1;
-        psel <= 1'b0;
-        penable <= 1'b0;
-        return;
-      end
-      if (pready) break;
-      waited++;
-      if (waited > max_wait_states) begin
-        $error("APB: no pready after %0d clocks at %h", waited, addr);
-        break;
-      end
-      @(negedge clk_i);
-    end
-    rdata = prdata;
-    err = pslverr;
-    last_wait_states = waited;
-    @(posedge clk_i);
-    psel <= 1'b0;
-    penable <= 1'b0;
-    transfers++;
-    if (err) errors_seen++;
+    complete_access(addr, rdata, err);
   endtask
 
   task automatic access_without_setup(input bit write, input logic [17:0] addr,
