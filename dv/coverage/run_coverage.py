@@ -107,8 +107,18 @@ def run_top(binary, build, tests, jobs):
             failures.append(failure)
     measured = latency_file.read_text().split() if latency_file.exists() else []
 
+    # The capture tests read their vectors from the model, which no make prerequisite writes here
+    vectors = runs / "capture_vectors.txt"
+    runs.mkdir(parents=True, exist_ok=True)
+    vectors_made = not any(test.startswith("capture-") for test in tests) or run_logged(
+        [PYTHON, "dv/model/capture_vectors.py", str(vectors)], build / "capture_vectors.log") == 0
+
     def one(test):
         args = [f"+test={test}"]
+        if test.startswith("capture-"):
+            if not vectors_made:
+                return f"top {test}: no capture vectors, see {build / 'capture_vectors.log'}"
+            args.append(f"+capture_vectors={vectors}")
         if test in HOLD_TESTS:
             if len(measured) < 2:
                 return f"top {test}: no measured latency, so the test cannot run"

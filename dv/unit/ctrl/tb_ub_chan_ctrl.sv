@@ -369,10 +369,12 @@ module tb_ub_chan_ctrl;
       carrier.s1 = random_trig();
 
       // Settle and log what the design shows in this clock
+      // Signed struct fields are cast to int for display. Verilator 5.052 hands such a field
+      // to $display with the fields above it still attached, and prints a wrong number.
       #1;
       if (cav_iq_valid) begin
-        $fdisplay(dump_fd, "Z %0d %0d %0d %0d %0d %0d", clock, cav_iq.i, cav_iq.q,
-                  u_dut.setpoint_iq_q.i, u_dut.setpoint_iq_q.q, bank.mode);
+        $fdisplay(dump_fd, "Z %0d %0d %0d %0d %0d %0d", clock, int'(cav_iq.i), int'(cav_iq.q),
+                  int'(u_dut.setpoint_iq_q.i), int'(u_dut.setpoint_iq_q.q), bank.mode);
       end
       if (cav_polar_valid) begin
         $fdisplay(dump_fd, "P %0d %0d %0d %0d %0d %0d", clock, cav_polar.amp, cav_polar.phase,
@@ -382,7 +384,8 @@ module tb_ub_chan_ctrl;
         $fdisplay(dump_fd, "Q %0d %0d %0d", clock, drive_polar.amp, drive_polar.phase);
       end
       if (drive_valid) begin
-        $fdisplay(dump_fd, "D %0d %0d %0d %0d", clock, drive.mode, drive.iq.i, drive.iq.q);
+        $fdisplay(dump_fd, "D %0d %0d %0d %0d", clock, drive.mode, int'(drive.iq.i),
+                  int'(drive.iq.q));
       end
       if (u_dut.ap_drive_valid) begin
         $fdisplay(dump_fd, "A %0d %0d %0d", clock, u_dut.ap_drive.amp, u_dut.ap_drive.phase);
@@ -419,7 +422,8 @@ module tb_ub_chan_ctrl;
         dac_zero_checked++;
         if (dac != '0) begin
           failures++;
-          $error("clock %0d: DAC %0d %0d is not zero after a tripped clock", clock, dac.s0, dac.s1);
+          $error("clock %0d: DAC %0d %0d is not zero after a tripped clock", clock, int'(dac.s0),
+                 int'(dac.s1));
         end
       end else if (clock >= 4) begin
         sample_t expect0;
@@ -430,8 +434,8 @@ module tb_ub_chan_ctrl;
         if (dac.s0 !== expect0 || dac.s1 !== expect1) begin
           failures++;
           if (failures < 10) begin
-            $error("clock %0d: DAC %0d %0d, expected %0d %0d", clock, dac.s0, dac.s1, expect0,
-                   expect1);
+            $error("clock %0d: DAC %0d %0d, expected %0d %0d", clock, int'(dac.s0), int'(dac.s1),
+                   expect0, expect1);
           end
         end
       end
