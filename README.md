@@ -109,7 +109,8 @@ and top-level tests), `formal` (the SymbiYosys proofs) and `mutants` (the
 one-line faults of `dv/mutants/mutants.tsv`, each planted in a copy and run
 against its test). `make synth` synthesizes both builds at the slow corner.
 CI runs `bash .ci/run`, which installs NumPy and SciPy and calls the test
-command above. The team's tools, their versions and which one runs each step
+command above. From a fresh clone with an empty HOME it took 494 s on eight
+cores. The team's tools, their versions and which one runs each step
 are described in [tools/README.rst](tools/README.rst).
 
 ## Known issues
@@ -144,6 +145,15 @@ are described in [tools/README.rst](tools/README.rst).
   since power-up read as unknown in simulation, and the tests do not read them.
 - The tuner tests do not cover the wrap of `TUNER_STEPS`, a phase error exactly
   at `TUNER_DEADBAND`, or the rounding of the average.
+- Line and branch coverage is not in CI, and `make coverage` did not finish
+  on the current tree: its C++ compile of the largest generated file of the
+  bench ran for over an hour. With that one file compiled at -O0 instead, the
+  target's own run, merge and report scripts measured 99.1% of lines
+  (1,167/1,178) and 98.4% of branches (905/920) on the small build. Three
+  capture tests and the controller bench failed in that run for reasons fixed
+  since (missing capture vectors, a Verilator print of signed struct fields);
+  with the two fixes a rerun gave 99.7% and 99.2%. The large build is not
+  covered.
 - The register file relies on the requester holding address, direction,
   strobes and write data stable from the setup phase to completion, as APB4
   requires. Assertions check it in simulation.
