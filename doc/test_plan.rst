@@ -600,7 +600,11 @@ and ``make mutants`` about 4.
 
 ``make coverage`` builds the small-build bench and the unit benches in
 Verilator with line coverage, runs them and reports line and branch figures
-for ``rtl/``. It is outside CI, because the Verilator build of the bench takes
-25 minutes or more. The bench also builds in Verilator with
+for ``rtl/``. It took 1,135 s on eight cores, most of it the bench's build, so
+it runs outside CI. It reported 99.7% of lines and 99.2% of branches. The
+points not reached are ``ub_capture.sv`` lines 214 to 217 with the branch at
+214, the else branches at ``ub_fault_mgr.sv`` 79 and 104,
+``ub_ref_monitor.sv`` 71 and 80 and ``ub_ref_pll.sv`` 187, and the if branch
+at ``ub_ref_pll.sv`` 376. The bench also builds in Verilator with
 ``make top-verilator-small`` or ``make top-verilator-large``. The binary takes
 ``+test=<name>`` and stops with a non-zero exit at the first error.

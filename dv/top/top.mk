@@ -66,6 +66,9 @@ COVERAGE_BUILD := $(BUILD)/coverage
 COVERAGE_TOP := $(COVERAGE_BUILD)/verilator-small/ub_top_tb
 COVERAGE_TESTS ?= $(TOP_NAMES) $(TOP_NAMES_SMALL)
 COVERAGE_TARGET := 90
+# The bench's generated C++ is large, so it is split into many files and compiled without
+# optimisation on every core. Optimisation does not change what is counted.
+COVERAGE_JOBS ?= $(shell nproc)
 VERILATOR_COVERAGE ?= verilator_coverage
 COVERAGE_SOURCES := $(wildcard rtl/*.sv rtl/*.f rtl/include/*.svh dv/tb/*.sv dv/tb/*.svh \
   $(TOP_DIR)/*.sv $(TOP_DIR)/*.svh $(TOP_DIR)/*.f)
@@ -74,8 +77,9 @@ COVERAGE_SOURCES := $(wildcard rtl/*.sv rtl/*.f rtl/include/*.svh dv/tb/*.sv dv/
 $(COVERAGE_TOP): $(TOP_EXPECT) $(COVERAGE_SOURCES)
 	@mkdir -p $(@D)
 	@echo "verilator ub_top_tb with coverage -> $(@D)/build.log"
-	@$(VERILATOR) --binary --timing --assert -O2 -j 2 --timescale 1ns/1ps \
+	@$(VERILATOR) --binary --timing --assert -O2 -j $(COVERAGE_JOBS) --timescale 1ns/1ps \
 	  -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD --coverage-line \
+	  --output-split-cfuncs 2000 -MAKEFLAGS OPT_FAST=-O0 \
 	  --Mdir $(@D) --top-module ub_top_tb -F $(TOP_DIR)/top_small.f -o ub_top_tb \
 	  > $(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; echo "FAIL: coverage build"; exit 1; }
 

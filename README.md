@@ -98,6 +98,7 @@ Each figure names the make target that measured it.
 | worst setup slack at the slow corner, netlist, small / large build | `make synth-ub_llrf_small`, `make synth-ub_llrf_large` | 0 ns | +0.669 / +0.293 ns |
 | worst setup slack at the slow corner, layout estimate, small / large build | same | 0 ns | +2.33 / +1.76 ns |
 | channel controller cells, before and after sharing the multiplies | `make synth-unit-ub_chan_ctrl` | | 29,960 to 14,148 |
+| line and branch coverage of `rtl/`, small build | `make coverage` | 90 % | 99.7 % lines, 99.2 % branches |
 
 ## Running
 
@@ -145,15 +146,11 @@ are described in [tools/README.rst](tools/README.rst).
   since power-up read as unknown in simulation, and the tests do not read them.
 - The tuner tests do not cover the wrap of `TUNER_STEPS`, a phase error exactly
   at `TUNER_DEADBAND`, or the rounding of the average.
-- Line and branch coverage is not in CI, and `make coverage` did not finish
-  on the current tree: its C++ compile of the largest generated file of the
-  bench ran for over an hour. With that one file compiled at -O0 instead, the
-  target's own run, merge and report scripts measured 99.1% of lines
-  (1,167/1,178) and 98.4% of branches (905/920) on the small build. Three
-  capture tests and the controller bench failed in that run for reasons fixed
-  since (missing capture vectors, a Verilator print of signed struct fields);
-  with the two fixes a rerun gave 99.7% and 99.2%. The large build is not
-  covered.
+- Line and branch coverage is not in CI, because `make coverage` took 1,135 s
+  on eight cores, most of it the Verilator build of the bench. It reported
+  99.7% of lines (1,174/1,178) and 99.2% of branches (913/920) of `rtl/` on
+  the small build against the 90% target, with three files excluded for the
+  reasons in `dv/coverage/exclusions.txt`. The large build is not covered.
 - The register file relies on the requester holding address, direction,
   strobes and write data stable from the setup phase to completion, as APB4
   requires. Assertions check it in simulation.
