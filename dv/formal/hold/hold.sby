@@ -18,8 +18,8 @@ bmc: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-prove: read_slang -DUB_NO_ASSERT -DFORMAL -I include -G NCO_ADVANCE=0 ub_pkg.sv ub_synth_pkg.sv sincos_blackbox.sv pll_mult_blackbox.sv ub_divider.sv ub_phase_rotator.sv ub_ratio_nco.sv ub_rational_synth.sv ub_pll_filter.sv ub_ref_pll.sv ub_ref_monitor.sv hold_formal.sv --top hold_formal
-~prove: read_slang -DUB_NO_ASSERT -DFORMAL -I include ub_pkg.sv ub_synth_pkg.sv sincos_blackbox.sv pll_mult_blackbox.sv ub_divider.sv ub_phase_rotator.sv ub_ratio_nco.sv ub_rational_synth.sv ub_pll_filter.sv ub_ref_pll.sv ub_ref_monitor.sv hold_formal.sv --top hold_formal
+prove: read_slang -DUB_NO_ASSERT -DFORMAL -I include -G NCO_ADVANCE=0 ub_pkg.sv ub_synth_pkg.sv sincos_blackbox.sv pll_mult_blackbox.sv ub_divider.sv ub_phase_rotator.sv ub_ratio_nco.sv ub_rational_synth.sv ub_pll_filter.sv ub_ref_pll.sv ub_ref_monitor.sv formal_slot_timer.sv hold_formal.sv --top hold_formal
+~prove: read_slang -DUB_NO_ASSERT -DFORMAL -I include ub_pkg.sv ub_synth_pkg.sv sincos_blackbox.sv pll_mult_blackbox.sv ub_divider.sv ub_phase_rotator.sv ub_ratio_nco.sv ub_rational_synth.sv ub_pll_filter.sv ub_ref_pll.sv ub_ref_monitor.sv formal_slot_timer.sv hold_formal.sv --top hold_formal
 prep -top hold_formal
 setundef -undriven -anyseq
 
@@ -34,6 +34,7 @@ ub_rational_synth.sv ../../../rtl/ub_rational_synth.sv
 ub_pll_filter.sv ../../../rtl/ub_pll_filter.sv
 ub_ref_pll.sv ../../../rtl/ub_ref_pll.sv
 ub_ref_monitor.sv ../../../rtl/ub_ref_monitor.sv
+formal_slot_timer.sv ../common/formal_slot_timer.sv
 sincos_blackbox.sv ../rational/sincos_blackbox.sv
 pll_mult_blackbox.sv
 hold_formal.sv

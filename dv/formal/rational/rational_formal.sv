@@ -45,27 +45,15 @@ module rational_formal
   end
 
   // SHORT SLOT TIMER
-  logic [3:0] slot_count_q;
-  logic [1:0] frame_count_q;
-  timing_t    timing;
+  timing_t timing;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_count_q  <= '0;
-      frame_count_q <= '0;
-    end else begin
-      slot_count_q  <= (slot_count_q == 4'(SLOT_LENGTH - 1)) ? '0 : slot_count_q + 4'd1;
-      frame_count_q <= frame_count_q + 2'd1;
-    end
-  end
-
-  always_comb begin
-    timing             = '0;
-    timing.slot_phase  = slot_count_q;
-    timing.slot_last   = (slot_count_q == 4'(SLOT_LENGTH - 1));
-    timing.frame_phase = frame_count_q;
-    timing.frame_last  = (frame_count_q == 2'd3);
-  end
+  formal_slot_timer #(
+    .SLOT_LENGTH(SLOT_LENGTH)
+  ) u_timer (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .timing_o(timing)
+  );
 
   // REGISTER FILE: shadows change only while not pending
   ctrl_bank_t  ctrl;
