@@ -1026,6 +1026,11 @@ module tb_ub_regfile;
     pprot = $urandom;
     next_clock();
     penable = 1'b1;
+    complete_access(rdata, err);
+  endtask
+
+  // Waits from the first clock of an access phase for its completion and returns to idle
+  task automatic complete_access(output logic [31:0] rdata, output bit err);
     forever begin
       @(negedge clk);
       rdata = prdata;
@@ -1051,18 +1056,7 @@ module tb_ub_regfile;
     pwdata = write ? data : $urandom;
     pstrb = write ? strb : 4'h0;
     pprot = $urandom;
-    forever begin
-      @(negedge clk);
-      rdata = prdata;
-      err   = pslverr;
-      if (pready === 1'b1 || !rst_n) break;
-      next_clock();
-    end
-    next_clock();
-    psel = 1'b0;
-    penable = 1'b0;
-    paddr = $urandom;
-    pwrite = $urandom;
+    complete_access(rdata, err);
   endtask
 
   task automatic write(input logic [17:0] addr, input logic [31:0] data,
