@@ -23,6 +23,7 @@ SRAM_LEFS := $(foreach macro,$(SRAM_MACROS),$(KIT)/sg13g2_sram/lef/$(macro).lef)
 export PDK_ROOT
 
 include tools/tools.mk
+include $(wildcard tools/layout.mk tools/equivalence.mk)
 
 # SHIPPED BUILDS
 # Each build has its top and file list of the same name in LIST_DIR.
@@ -41,27 +42,28 @@ include $(sort $(wildcard dv/unit/*/unit.mk))
 include $(wildcard dv/top/top.mk)
 include $(sort $(wildcard dv/formal/*/formal.mk))
 include $(wildcard dv/mutants/mutants.mk)
+include $(wildcard dv/gate/gate.mk)
 
 # The reference model checks itself against its own closed-form cases.
 MODEL_TARGETS := test-model
 
-.PHONY: ci lint elab test formal synth model pnr check-tools clean help
+.PHONY: ci lint elab test formal synth model check-tools clean help
 
 ci:
 	@status=0; \
-	for step in check-tools lint elab test formal mutants; do \
+	for step in check-tools lint elab test formal mutants coverage; do \
 	  $(MAKE) -k --no-print-directory $$step || status=1; \
 	done; \
 	exit $$status
 
 help:
-	@echo "ci      lint, elab, test, formal and mutants"
+	@echo "ci      lint, elab, test, formal, mutants and coverage"
 	@echo "lint    Verilator and slang on $(BUILDS)"
 	@echo "elab    synthesis reads every build and refuses latches, loops and bad drivers"
 	@echo "test    unit and top-level tests: $(words $(UNIT_TESTS) $(TOP_TESTS)) targets"
 	@echo "formal  proofs: $(words $(FORMAL_TARGETS)) targets"
 	@echo "synth   slow-corner synthesis of every build into $(BUILD)/syn"
-	@echo "pnr     layout of one unit"
+	@echo "pnr     layout of every unit at both corners, outside CI"
 
 check-tools:
 	@missing=0; \
@@ -166,9 +168,8 @@ $(SYNTH): synth-%: $(LIST_DIR)/%.f $(SDC)
 	$(call ub_synth,$(LIST_DIR)/$*.f,$*,$(BUILD)/syn/$*,$(SDC))
 
 # LAYOUT
-pnr:
-	@echo "pnr: the layout flow is not set up yet for any unit; failing"
-	@exit 1
+# Outside CI. Each unit is laid out on its own from syn/config.mk and the SDC.
+include $(wildcard syn/layout.mk)
 
 clean:
 	rm -rf $(BUILD)
