@@ -9,7 +9,8 @@ case, and the plan and the specification were changed to remove it. A second
 pass over the revised plan found six more cases (DR-14 to DR-19), handled the
 same way. When the reference monitor, capture and tuner were built, their
 rules in the specification were reviewed once more in the same way
-(DR-20 to DR-24).
+(DR-20 to DR-24), and so were the capture source latencies and the loadable
+step count (DR-25 to DR-27).
 
 The table keeps each case, its severity, the fix (or the reason there is none)
 and what covers it today. Target names are the make targets of the
@@ -350,3 +351,39 @@ Findings
        starts with word, ratios, monitor and PLL enable in one commit, and
        ``test-top-dropout-edge-small`` re-enables the PLL while the
        reference is away.
+   * - DR-25
+     - medium
+     - The specification left the latency of each capture source free. A test
+       could not name the word written for the trigger frame, so a post count
+       one word long or short in every case passed the capture tests.
+     - The specification gives the write edge of each source (17 clocks after
+       the frame's last ADC edge for the cavity and forward DDC outputs, 26
+       for the drive in I/Q mode and 46 in amplitude/phase mode) and counts
+       the words written at edges after the trigger clock. The figures were
+       confirmed by a simulation probe outside the suite on both builds, with
+       host and trip triggers at decimations 0 and 2.
+     - No test in the suite checks the counted words against these latencies
+       yet. It is listed as a known issue.
+   * - DR-26
+     - medium
+     - ``TUNER_STEPS`` could not be set, so the host could not align it with
+       the motor at a reference mark. A load that replaced the count outright
+       would lose a step counted at the load edge.
+     - A write loads the count at its completion edge. A step counted at that
+       edge is added to the written value. Partial strobes are refused as for
+       every register.
+     - ``test-tuner`` loads in the counting clock, the clock before and the
+       clock after, up and down, and wraps from 0x7FFFFFFF up and from
+       0x80000000 down. ``test-regfile`` checks the load strobe, its value and
+       refused partial writes. ``test-top-apb-small`` and ``-large`` load and
+       read back through the bus. The assertions ``a_load_plus_step`` and
+       ``a_count_on_step`` (``ub_tuner``) run in every simulation.
+   * - DR-27
+     - medium
+     - The capture source is the drive and the channel trips. A trip stops the
+       drive stream, so the post count does not advance while the channel
+       stays tripped. ``capture_frozen`` never rises, and after the re-arm the
+       new drives fill the rest of the count and overwrite the oldest words.
+     - Not fixed. The specification states when the drive stream stops and
+       restarts, and a post count of 0 freezes the drive record at the trip.
+     - Seen in the simulation probe of DR-25. No test in the suite covers it.

@@ -556,7 +556,8 @@ read never use the RAM in the same clock.
 - After reset the buffer is writing, the first word goes to address 0 and
   ``CAPTURE_POINTER`` reads 0 until the first freeze.
 - A frame's word is written in the clock after the source presents it, or one
-  clock later when a window read holds the RAM in that clock.
+  clock later when a window read holds the RAM in that clock. The source
+  latencies below give both clocks.
 - With decimation the first frame after reset or re-arm is written, and then
   every ``2^CAPTURE_DECIM_LOG2``-th frame. A new ``CAPTURE_DECIM_LOG2`` sets
   the gap that follows the next written frame.
@@ -587,6 +588,79 @@ read never use the RAM in the same clock.
 - ``CH_STATUS.capture_frozen`` and ``CH_STATE.capture frozen`` are set at the
   freeze edge, and the ``CH_STATE`` bit falls at the re-arm edge.
 
+Source latency
+~~~~~~~~~~~~~~
+
+Each source has a fixed latency, the same for every channel and in both
+builds. It is counted from edge ``4m + 3``, which registers the last ADC sample
+of frame m, to the edge that writes the word of frame m when no window read
+holds the RAM in the write clock. The source presents the frame in the clock
+before that edge. The drive of frame m is the drive formed from the cavity DDC
+output of frame m, so its latency depends on the loop mode.
+
+.. list-table::
+   :header-rows: 1
+
+   * - source
+     - loop mode
+     - presented in clock
+     - written at edge
+     - latency
+   * - cavity DDC output
+     - either
+     - ``4m + 19``
+     - ``4m + 20``
+     - 17 clocks
+   * - forward DDC output
+     - either
+     - ``4m + 19``
+     - ``4m + 20``
+     - 17 clocks
+   * - drive
+     - I/Q
+     - ``4m + 28``
+     - ``4m + 29``
+     - 26 clocks
+   * - drive
+     - amplitude/phase
+     - ``4m + 48``
+     - ``4m + 49``
+     - 46 clocks
+
+Counted words
+~~~~~~~~~~~~~
+
+A trigger acts in its trigger clock T. For a ``CAPTURE_CMD`` trigger, T is the
+clock after the write completes. For a trip, T is the clock that ends with the
+latch edge, which is the value of ``TRIP_TIME``. The words counted are those
+written at edge T + 1 or later, at the edge of the actual write. With latency d
+of the source, the first counted word is that of the first written frame m
+with ``4m + 3 + d > T``, when no window read delays it. We call the last frame
+written at or before edge T the trigger frame.
+
+The buffer freezes at the edge that writes the ``CAPTURE_POST_COUNT``-th
+counted word, and ``CAPTURE_POINTER`` holds its address. The trigger frame's
+word is then at ``CAPTURE_POINTER - CAPTURE_POST_COUNT`` (modulo 4096), and
+exactly ``CAPTURE_POST_COUNT`` words follow it. As an example, with the
+cavity source, no decimation and a ``CAPTURE_CMD`` write that completes in
+clock 602, T is 603. Frame 145, written at edge 600, is the trigger frame, and
+a post count of 5 counts frames 146 to 150 and freezes at edge 620. With
+decimation the same rule applies to the frames that are written.
+
+A trip stops the drive stream, while the cavity and forward streams go on:
+
+- With L the latch edge, drives presented up to clock L + 2 in I/Q mode, or
+  up to clock L + 9 in amplitude/phase mode, are still offered, as zero from
+  clock L + 1 on. No further drive is presented while the channel is tripped.
+- After a re-arm that acts in clock R, the first drive is that of the first
+  frame m whose cavity DDC output (clock ``4m + 19``, I/Q mode) or cavity
+  detector output (clock ``4m + 34``, amplitude/phase mode) comes after clock R.
+- A count started by a trip under the drive source counts the drives still
+  offered after T and then waits for the re-arm. Unless those reach
+  ``CAPTURE_POST_COUNT``, the buffer freezes only after the re-arm, with the
+  rest of the count taken from the first drives after it. A post count of 0
+  freezes the drive record at the trip.
+
 Tuner
 -----
 
@@ -599,7 +673,8 @@ issues step pulses of ``TUNER_PULSE`` width and interval (clocks), with
 before the first step in a new direction. It does not step towards a limit
 switch that is low, while the channel is tripped, or while the cavity amplitude
 is below ``TUNER_MIN_AMP``. ``TUNER_STEPS`` counts steps, up with
-``tuner_dir_o`` high and down with it low.
+``tuner_dir_o`` high and down with it low, and the host can load it, for
+example to set the motor position at a reference mark.
 
 - Windows are consecutive runs of ``2^avg_log2`` forward frames. The first
   starts with the first frame after reset or after ``TUNER_CTRL.enable``
@@ -623,8 +698,18 @@ is below ``TUNER_MIN_AMP``. ``TUNER_STEPS`` counts steps, up with
 - A stop condition blocks new pulses and direction changes, and a pulse
   already started runs to its full width. A request towards a low limit switch
   changes neither. The amplitude test uses the latest cavity frame.
-- ``TUNER_STEPS`` is a signed 32-bit count that wraps. It takes each step two
-  clocks after the rising edge of its pulse.
+- ``TUNER_STEPS`` is a signed 32-bit count that wraps, so a step up from
+  0x7FFFFFFF gives 0x80000000 and a step down from 0x80000000 gives
+  0x7FFFFFFF. A step whose pulse rises at edge r is counted at edge r + 2.
+- A write to ``TUNER_STEPS`` loads the count at the edge that ends the clock in
+  which the write completes. When a step is counted at that same edge, the
+  count becomes the written value plus one for a step up, or minus one for a
+  step down, so no step is lost. A step counted at an earlier edge is replaced
+  by the written value, and a step counted at a later edge moves the count on
+  from it.
+- A write to ``TUNER_STEPS`` with fewer than four byte strobes is refused like
+  any other, and the count does not change. The count resets to zero, and a
+  load is taken whether the tuner is enabled, stopped or tripped.
 - ``TUNER_CTRL.enable`` low clears the window and the decision, so no new
   pulse starts. The direction and ``TUNER_STEPS`` keep their values.
 - After reset ``tuner_dir_o`` is low and counts as the set direction, so a
@@ -1071,8 +1156,8 @@ fields are sign-extended on reads. Unused bits read zero and ignore writes.
      - [11:0] address before the next write, taken at the freeze
    * - 0x124
      - ``TUNER_STEPS``
-     - RO
-     - signed step count
+     - RW
+     - signed step count, a write loads it
    * - 0x128, 0x12C
      - ``CAV_AMP``, ``CAV_PHASE``
      - RO
@@ -1120,6 +1205,9 @@ Where requests meet
        in that clock wins
    * - tuner stop condition during a step pulse
      - the pulse runs to its full width, no new pulse starts
+   * - ``TUNER_STEPS`` write completing in the clock whose ending edge counts a
+       step
+     - the count becomes the written value plus that step
    * - ``ROT_START`` landing during a move
      - refused, ``rot_refused`` set, the move continues, the rest of the bank
        lands

@@ -24,6 +24,8 @@ module ub_channel
     output logic          [31:0] capture_rdata_o,
     output logic                 capture_frozen_event_o,
     input  logic          [ 1:0] tuner_limit_ni,          // synchronized, 0 lower, 1 upper
+    input  logic                 tuner_load_i,
+    input  logic signed   [31:0] tuner_load_value_i,
     output logic                 tuner_step_o,
     output logic                 tuner_dir_o,
     output logic                 trip_o,
@@ -256,19 +258,21 @@ module ub_channel
   logic signed [31:0] tuner_steps;
 
   ub_tuner u_tuner (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .bank_i     (bank_i),
-      .cav_polar_i(polar),
-      .cav_valid_i(cav_polar_valid),
-      .fwd_phase_i(polar.phase),
-      .fwd_valid_i(fwd_polar_valid),
-      .trip_i     (trip),
-      .limit_ni   (tuner_limit_ni),
-      .step_o     (tuner_step_o),
-      .dir_o      (tuner_dir_o),
-      .moving_o   (tuner_moving),
-      .steps_o    (tuner_steps)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .bank_i      (bank_i),
+      .cav_polar_i (polar),
+      .cav_valid_i (cav_polar_valid),
+      .fwd_phase_i (polar.phase),
+      .fwd_valid_i (fwd_polar_valid),
+      .trip_i      (trip),
+      .limit_ni    (tuner_limit_ni),
+      .load_i      (tuner_load_i),
+      .load_value_i(tuner_load_value_i),
+      .step_o      (tuner_step_o),
+      .dir_o       (tuner_dir_o),
+      .moving_o    (tuner_moving),
+      .steps_o     (tuner_steps)
   );
 
   // READBACK

@@ -45,6 +45,8 @@ module ub_regfile
   input  chan_status_t  [NUM_CHANNELS-1:0]       chan_status_i,
   input  chan_events_t  [NUM_CHANNELS-1:0]       chan_events_i,
   output chan_cmd_t     [NUM_CHANNELS-1:0]       chan_cmd_o,
+  output logic          [NUM_CHANNELS-1:0]       tuner_load_o,
+  output logic signed   [            31:0]       tuner_load_value_o,
   // capture windows
   output capture_read_t [NUM_CHANNELS-1:0]       capture_read_o,
   input  logic          [NUM_CHANNELS-1:0][31:0] capture_rdata_i
@@ -496,9 +498,12 @@ module ub_regfile
       .status_i     (chan_status_i[k]),
       .events_i     (chan_events_i[k]),
       .cmd_o        (chan_cmd_o[k]),
+      .tuner_load_o (tuner_load_o[k]),
       .irq_o        (chan_irq[k])
     );
   end
+
+  assign tuner_load_value_o = pwdata_i;
 
   // ASSERTIONS
   `UB_STATIC_ASSERT(s_channels_fit, NUM_CHANNELS >= 1 && NUM_CHANNELS <= MAX_CHANNELS)
@@ -526,6 +531,7 @@ module ub_regfile
   `UB_ASSERT(a_read_error_zero, pready_o && pslverr_o && !write_q |-> prdata_o == '0)
   `UB_ASSERT(a_register_zero_wait, access && !window_sel_valid |-> pready_o)
   `UB_ASSERT(a_one_capture_request, $onehot0(capture_request))
+  `UB_ASSERT(a_tuner_load_on_write, |tuner_load_o |-> write_ok && $onehot(tuner_load_o))
   `UB_ASSERT(a_error_only_on_ready, pslverr_o |-> pready_o)
   `UB_ASSERT_KNOWN(a_ready_known, pready_o)
   `UB_ASSERT(a_ignored_inputs_known, psel_i |-> !$isunknown(unused_inputs))

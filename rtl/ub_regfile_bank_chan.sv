@@ -26,6 +26,7 @@ module ub_regfile_bank_chan
   input  chan_status_t        status_i,
   input  chan_events_t        events_i,
   output chan_cmd_t           cmd_o,
+  output logic                tuner_load_o,   // full-word write to TUNER_STEPS
   output logic                irq_o
 );
 
@@ -258,7 +259,8 @@ module ub_regfile_bank_chan
         local_rdata[CAPTURE_ADDR_W-1:0] = status_i.capture_pointer;
       end
       REG_TUNER_STEPS[9:2]: begin
-        local_rdata = status_i.tuner_steps;
+        local_rdata     = status_i.tuner_steps;
+        local_read_only = 1'b0;
       end
       REG_CAV_AMP[9:2]: begin
         local_rdata = 32'(status_i.cavity.amp);
@@ -373,6 +375,10 @@ module ub_regfile_bank_chan
   end
 
   assign cmd_o = cmd_q;
+
+  // The step count sits in the tuner, which takes the written word at the completion edge
+  assign tuner_load_o = write_i && (word_i == REG_TUNER_STEPS[9:2]);
+
   // Next-state values, so the registered OR follows the visible status bits
   assign irq_o = |(status_d & irq_enable_d);
 
@@ -382,6 +388,7 @@ module ub_regfile_bank_chan
   `UB_ASSERT(a_refuse_only_for_load, refuse_i |-> load_req_o)
   `UB_ASSERT(a_land_or_refuse, !(land_i && refuse_i))
   `UB_ASSERT(a_active_ratio_valid, (active.ratio.p != '0) && (active.ratio.q != '0))
+  `UB_ASSERT(a_tuner_load_local, tuner_load_o |-> local_space && !read_only_o)
   `UB_COVER(c_ratio_load, land_i)
   `UB_COVER(c_ratio_refused, refuse_i)
 

@@ -10,7 +10,9 @@ module ub_tuner
     input  logic        [PHASE_W-1:0] fwd_phase_i,
     input  logic                      fwd_valid_i,
     input  logic                      trip_i,
-    input  logic        [        1:0] limit_ni,     // synchronized, 0 lower, 1 upper
+    input  logic        [        1:0] limit_ni,      // synchronized, 0 lower, 1 upper
+    input  logic                      load_i,
+    input  logic signed [       31:0] load_value_i,
     output logic                      step_o,
     output logic                      dir_o,
     output logic                      moving_o,
@@ -24,8 +26,6 @@ module ub_tuner
   localparam int unsigned SUM_W = PHASE_W + MAX_LOG2;
   localparam int unsigned PULSE_W = 16;
   localparam int unsigned PERIOD_W = PULSE_W + 1;
-  localparam int unsigned COUNT_LOW_W = 16;
-  localparam int unsigned COUNT_HIGH_W = 32 - COUNT_LOW_W;
   localparam int unsigned LOWER = 0;
   localparam int unsigned UPPER = 1;
 
@@ -216,63 +216,33 @@ module ub_tuner
   // Pulses run to their full width once started. The interval is counted
   // from one pulse start to the next, and from a direction change to the
   // first pulse, and is stretched to keep at least one low clock between pulses.
-  logic        [     PULSE_W-1:0] width;
-  period_t                        period;
-  period_t                        wait_q;
-  logic        [     PULSE_W-1:0] pulse_left_q;
-  logic                           ready;
-  logic                           turn;
-  logic                           fire;
-  logic                           step_q;
-  logic                           dir_q;
-  logic signed [            31:0] steps_q;
-  logic                           fired_q;
-  logic        [   COUNT_LOW_W:0] count_low_next;
-  logic        [ COUNT_LOW_W-1:0] count_low_q;
-  logic                           count_carry_q;
-  logic                           count_up_q;
-  logic                           counted_q;
-  logic        [COUNT_HIGH_W-1:0] count_high_next;
+  logic    [PULSE_W-1:0] width;
+  period_t               period;
+  period_t               wait_q;
+  logic    [PULSE_W-1:0] pulse_left_q;
+  logic                  ready;
+  logic                  turn;
+  logic                  fire;
+  logic                  step_q;
+  logic                  dir_q;
+  logic                  fired_q;
 
   assign width = (bank_i.tuner_pulse_width == '0) ? PULSE_W'(1) : bank_i.tuner_pulse_width;
   assign period = (PERIOD_W'(bank_i.tuner_interval) > PERIOD_W'(width))
                 ? PERIOD_W'(bank_i.tuner_interval) : PERIOD_W'(width) + PERIOD_W'(1);
-  // A step down adds all ones to the low half, so there a carry means no borrow.
-  localparam logic [COUNT_LOW_W:0] COUNT_UP = (COUNT_LOW_W + 1)'(1);
-  localparam logic [COUNT_LOW_W:0] COUNT_DOWN = {1'b0, {COUNT_LOW_W{1'b1}}};
-
-  assign count_high_next = steps_q[31:COUNT_LOW_W]
-      + (count_up_q ? COUNT_HIGH_W'(count_carry_q) : (count_carry_q ? '0 : '1));
   assign ready = wait_q == '0;
   assign turn = go && ready && (request_up_q != dir_q);
   assign fire = go && ready && (request_up_q == dir_q);
-  assign count_low_next = {1'b0, steps_q[COUNT_LOW_W-1:0]} + (dir_q ? COUNT_UP : COUNT_DOWN);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wait_q        <= '0;
-      pulse_left_q  <= '0;
-      step_q        <= 1'b0;
-      dir_q         <= 1'b0;
-      steps_q       <= '0;
-      fired_q       <= 1'b0;
-      count_low_q   <= '0;
-      count_carry_q <= 1'b0;
-      count_up_q    <= 1'b0;
-      counted_q     <= 1'b0;
+      wait_q       <= '0;
+      pulse_left_q <= '0;
+      step_q       <= 1'b0;
+      dir_q        <= 1'b0;
+      fired_q      <= 1'b0;
     end else begin
-      // The count moves in two halves, two clocks after the pulse starts. The
-      // next pulse starts two clocks after this one at the earliest.
-      fired_q   <= fire;
-      counted_q <= fired_q;
-      if (fired_q) begin
-        count_low_q   <= count_low_next[COUNT_LOW_W-1:0];
-        count_carry_q <= count_low_next[COUNT_LOW_W];
-        count_up_q    <= dir_q;
-      end
-      if (counted_q) begin
-        steps_q <= {count_high_next, count_low_q};
-      end
+      fired_q <= fire;
 
       if (turn || fire) begin
         wait_q <= period - PERIOD_W'(1);
@@ -295,6 +265,30 @@ module ub_tuner
     end
   end
 
+  // STEP COUNT
+  // A step is counted two clocks after its pulse starts, before the direction
+  // can turn. A host load in the same clock takes the written value plus that
+  // step, so no step is lost.
+  logic signed [31:0] steps_q;
+  logic signed [31:0] count_base;
+  logic signed [31:0] count_delta;
+  logic               counted_q;
+
+  assign count_base  = load_i ? load_value_i : steps_q;
+  assign count_delta = !counted_q ? 32'sd0 : (dir_q ? 32'sd1 : -32'sd1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      counted_q <= 1'b0;
+      steps_q   <= '0;
+    end else begin
+      counted_q <= fired_q;
+      if (load_i || counted_q) begin
+        steps_q <= count_base + count_delta;
+      end
+    end
+  end
+
   assign step_o   = step_q;
   assign dir_o    = dir_q;
   assign moving_o = go || step_q;
@@ -307,13 +301,19 @@ module ub_tuner
   `UB_ASSERT(a_turn_between_pulses, turn |-> !step_q)
   `UB_ASSERT(a_no_step_towards_limit, fire |-> (dir_q ? limit_ni[UPPER] : limit_ni[LOWER]))
   `UB_ASSERT(a_no_step_when_tripped, fire |-> !trip_i)
-  `UB_ASSERT(a_count_follows_pulse, counted_q |=> steps_q != $past(steps_q))
-  `UB_ASSERT(a_count_halves_apart, fired_q |-> !counted_q)
+  `UB_ASSERT_KNOWN(a_load_known, load_i)
+  `UB_ASSERT(a_count_on_step, counted_q && !load_i |=> steps_q == $past(steps_q + count_delta))
+  `UB_ASSERT(a_count_direction, counted_q |-> dir_q == $past(dir_q, 2))
+  `UB_ASSERT(a_counts_apart, fired_q |-> !counted_q)
+  `UB_ASSERT(a_load_plus_step, load_i |=> steps_q == $past(load_value_i + count_delta))
+  `UB_ASSERT(a_count_held, !load_i && !counted_q |=> $stable(steps_q))
   `UB_ASSERT(a_stop_clears_decision, stopped |=> !request_q && frame_index_q == '0)
   `UB_ASSERT(a_stop_apart_from_average, stopped |-> !average_valid_q && !high_valid_q)
   `UB_COVER(c_turn, turn)
   `UB_COVER(c_step_up, fire && dir_q)
   `UB_COVER(c_step_down, fire && !dir_q)
   `UB_COVER(c_stop_clears_request, stopped && request_q)
+  `UB_COVER(c_load_meets_step_up, load_i && counted_q && dir_q)
+  `UB_COVER(c_load_meets_step_down, load_i && counted_q && !dir_q)
 
 endmodule

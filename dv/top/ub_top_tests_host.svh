@@ -110,6 +110,14 @@
     expect_read(chan_addr(0, REG_REARM), 32'h0, "REARM reads zero");
     expect_read(chan_addr(0, REG_CAPTURE_CMD), 32'h0, "CAPTURE_CMD reads zero");
 
+    // The tuners are disabled, so only the host moves TUNER_STEPS here.
+    expect_read(chan_addr(NUM_CHANNELS - 1, REG_TUNER_STEPS), 32'h0, "TUNER_STEPS reset");
+    apb.write_ok(chan_addr(NUM_CHANNELS - 1, REG_TUNER_STEPS), 32'h8000_0001);
+    expect_read(chan_addr(NUM_CHANNELS - 1, REG_TUNER_STEPS), 32'h8000_0001, "TUNER_STEPS loaded");
+    expect_error(1'b1, chan_addr(NUM_CHANNELS - 1, REG_TUNER_STEPS), 4'h7, "TUNER_STEPS partial strobes");
+    expect_read(chan_addr(NUM_CHANNELS - 1, REG_TUNER_STEPS), 32'h8000_0001, "TUNER_STEPS after a refused load");
+    expect_read(chan_addr(0, REG_TUNER_STEPS), 32'h0, "TUNER_STEPS of another channel");
+
     // INVALID COMMITS
     apb.write_ok(chan_addr(1, REG_RATIO), ratio_word(0, 1, 0));
     expect_error(1'b1, global_addr(REG_COMMIT), 4'hF, "commit with p = 0");

@@ -13,6 +13,7 @@ module tb_ub_regfile;
   typedef enum int {
     KIND_CONST,  // fixed read-only value
     KIND_RO,     // read-only value from a unit input
+    KIND_LOAD,   // value from a unit input, a write loads the unit
     KIND_HI,     // latched high word
     KIND_RW,
     KIND_W1C,
@@ -71,50 +72,54 @@ module tb_ub_regfile;
   chan_status_t  [NUM_CHANNELS-1:0]       chan_status;
   chan_events_t  [NUM_CHANNELS-1:0]       chan_events;
   chan_cmd_t     [NUM_CHANNELS-1:0]       chan_cmd;
+  logic          [NUM_CHANNELS-1:0]       tuner_load;
+  logic signed   [            31:0]       tuner_load_value;
   capture_read_t [NUM_CHANNELS-1:0]       capture_read;
   logic          [NUM_CHANNELS-1:0][31:0] capture_rdata;
 
   ub_regfile #(
     .NUM_CHANNELS(NUM_CHANNELS)
   ) dut (
-    .clk_i          (clk),
-    .rst_ni         (rst_n),
-    .psel_i         (psel),
-    .penable_i      (penable),
-    .pwrite_i       (pwrite),
-    .paddr_i        (paddr),
-    .pwdata_i       (pwdata),
-    .pstrb_i        (pstrb),
-    .pprot_i        (pprot),
-    .prdata_o       (prdata),
-    .pready_o       (pready),
-    .pslverr_o      (pslverr),
-    .irq_o          (irq),
-    .timing_i       (timing),
-    .ctrl_active_o  (ctrl_active),
-    .ctrl_commit_o  (ctrl_commit),
-    .synth_active_o (synth_active),
-    .synth_shadow_o (synth_shadow),
-    .synth_pending_o(synth_pending),
-    .synth_commit_o (synth_commit),
-    .synth_land_i   (synth_land),
-    .chan_active_o  (chan_active),
-    .chan_shadow_o  (chan_shadow),
-    .chan_commit_o  (chan_commit),
-    .chan_load_req_o(chan_load_req),
-    .chan_land_i    (chan_land),
-    .chan_refuse_i  (chan_refuse),
-    .hold_i         (hold),
-    .pll_status_i   (pll_status),
-    .pll_events_i   (pll_events),
-    .rot_status_i   (rot_status),
-    .dropout_count_i(dropout_count),
-    .overrange_i    (overrange),
-    .chan_status_i  (chan_status),
-    .chan_events_i  (chan_events),
-    .chan_cmd_o     (chan_cmd),
-    .capture_read_o (capture_read),
-    .capture_rdata_i(capture_rdata)
+    .clk_i             (clk),
+    .rst_ni            (rst_n),
+    .psel_i            (psel),
+    .penable_i         (penable),
+    .pwrite_i          (pwrite),
+    .paddr_i           (paddr),
+    .pwdata_i          (pwdata),
+    .pstrb_i           (pstrb),
+    .pprot_i           (pprot),
+    .prdata_o          (prdata),
+    .pready_o          (pready),
+    .pslverr_o         (pslverr),
+    .irq_o             (irq),
+    .timing_i          (timing),
+    .ctrl_active_o     (ctrl_active),
+    .ctrl_commit_o     (ctrl_commit),
+    .synth_active_o    (synth_active),
+    .synth_shadow_o    (synth_shadow),
+    .synth_pending_o   (synth_pending),
+    .synth_commit_o    (synth_commit),
+    .synth_land_i      (synth_land),
+    .chan_active_o     (chan_active),
+    .chan_shadow_o     (chan_shadow),
+    .chan_commit_o     (chan_commit),
+    .chan_load_req_o   (chan_load_req),
+    .chan_land_i       (chan_land),
+    .chan_refuse_i     (chan_refuse),
+    .hold_i            (hold),
+    .pll_status_i      (pll_status),
+    .pll_events_i      (pll_events),
+    .rot_status_i      (rot_status),
+    .dropout_count_i   (dropout_count),
+    .overrange_i       (overrange),
+    .chan_status_i     (chan_status),
+    .chan_events_i     (chan_events),
+    .chan_cmd_o        (chan_cmd),
+    .tuner_load_o      (tuner_load),
+    .tuner_load_value_o(tuner_load_value),
+    .capture_read_o    (capture_read),
+    .capture_rdata_i   (capture_rdata)
   );
 
   // MODEL STATE
@@ -171,6 +176,7 @@ module tb_ub_regfile;
   int                            n_unmapped;
   int                            n_partial;
   int                            n_ro_write;
+  int                            n_tuner_load;
   int                            n_irq_rise;
   int                            n_deferred;
   int                            n_no_setup;
@@ -301,7 +307,7 @@ module tb_ub_regfile;
       add(c + 'h118, "REARM", KIND_ACT, 0, 32'h1, -1, -1);
       add(c + 'h11C, "CAPTURE_CMD", KIND_ACT, 0, 32'h3, -1, -1);
       add(c + 'h120, "CAPTURE_POINTER", KIND_RO, 0, 32'hFFF, -1, -1);
-      add(c + 'h124, "TUNER_STEPS", KIND_RO, 0, '1, -1, -1);
+      add(c + 'h124, "TUNER_STEPS", KIND_LOAD, 0, '1, -1, -1);
       add(c + 'h128, "CAV_AMP", KIND_RO, 0, 32'h3_FFFF, -1, -1);
       add(c + 'h12C, "CAV_PHASE", KIND_RO, 0, 32'h3_FFFF, -1, -1);
       add(c + 'h130, "FWD_AMP", KIND_RO, 0, 32'h3_FFFF, -1, -1);
@@ -568,7 +574,7 @@ module tb_ub_regfile;
     k = (e.addr - 'h4000) / 'h400;
     case (e.kind)
       KIND_CONST: return e.reset;
-      KIND_RO: return input_value(e.addr);
+      KIND_RO, KIND_LOAD: return input_value(e.addr);
       KIND_HI: begin
         if (e.addr == 'h024) return timestamp_hi_m;
         if (e.addr == 'h038) return {16'd0, freq_hi_m};
@@ -624,6 +630,7 @@ module tb_ub_regfile;
     logic   [NUM_INPUTS-1:0] ovr_clear;
     logic   [           4:0] chan_clear   [NUM_CHANNELS];
     bit                      irq_expect;
+    bit                      load_expect  [NUM_CHANNELS];
 
     if (!rst_n) begin
       model_reset();
@@ -638,6 +645,7 @@ module tb_ub_regfile;
       for (int j = 0; j < NUM_CHANNELS; j++) begin
         if (chan_active[j] !== chan_active_expect[j]) fail("channel bank not at reset");
         if (capture_read[j].req !== 1'b0) fail("capture request in reset");
+        if (tuner_load[j] !== 1'b0) fail("tuner load in reset");
       end
       ctrl_active_prev  = ctrl_active;
       synth_active_prev = synth_active;
@@ -712,7 +720,10 @@ module tb_ub_regfile;
     status_clear = '0;
     ovr_clear = '0;
     for (int b = 0; b < NUM_BANKS; b++) request[b] = 1'b0;
-    for (int j = 0; j < NUM_CHANNELS; j++) chan_clear[j] = '0;
+    for (int j = 0; j < NUM_CHANNELS; j++) begin
+      chan_clear[j]  = '0;
+      load_expect[j] = 1'b0;
+    end
     window = paddr[17] && (paddr[16:14] < NUM_CHANNELS);
     k = paddr[16:14];
     for (int j = 0; j < NUM_CHANNELS; j++) begin
@@ -813,6 +824,13 @@ module tb_ub_regfile;
              ));
       end
       write_ok = pwrite && !err;
+      if (write_ok && e.kind == KIND_LOAD) begin
+        load_expect[(e.addr-'h4000)/'h400] = 1'b1;
+        n_tuner_load++;
+        if (tuner_load_value !== pwdata) begin
+          fail($sformatf("tuner load value %h, written %h", tuner_load_value, pwdata));
+        end
+      end
 
       // side effects of a completed read
       if (!pwrite && !err) begin
@@ -821,6 +839,13 @@ module tb_ub_regfile;
         for (int j = 0; j < NUM_CHANNELS; j++) begin
           if (e.addr == chan_base(j) + 'h110) trip_time_hi_m[j] = chan_status[j].trip_time[63:32];
         end
+      end
+    end
+
+    // the count loads at the edge that ends the completion clock
+    for (int j = 0; j < NUM_CHANNELS; j++) begin
+      if (tuner_load[j] !== load_expect[j]) begin
+        fail($sformatf("tuner_load[%0d] is %b, model %b", j, tuner_load[j], load_expect[j]));
       end
     end
 
@@ -1133,7 +1158,7 @@ module tb_ub_regfile;
             if (data !== extend(pattern, map_q[i]))
               fail($sformatf("%s kept %h", map_name[map_q[i].addr>>2], data));
           end
-          KIND_W1C, KIND_ACT: begin
+          KIND_W1C, KIND_ACT, KIND_LOAD: begin
             if (data !== '0) fail($sformatf("%s reads %h", map_name[map_q[i].addr>>2], data));
           end
           default: ;
@@ -1631,6 +1656,7 @@ module tb_ub_regfile;
     if (n_window_read == 0) fail("no window read");
     if (n_w1c_event == 0) fail("no clear meeting an event");
     if (n_unmapped == 0 || n_partial == 0 || n_ro_write == 0) fail("error responses not reached");
+    if (n_tuner_load < NUM_CHANNELS) fail("TUNER_STEPS not loaded on every channel");
     if (n_deferred == 0) fail("no deferred synthesizer commit");
     if (n_no_setup_window == 0 || n_no_setup_release == 0)
       fail("no access phase without setup in a window or after the release");
@@ -1640,6 +1666,7 @@ module tb_ub_regfile;
              n_commit_error, n_window_read, n_w1c_event, n_unmapped);
     $display("access phases without setup %0d, in windows %0d, after the release %0d", n_no_setup,
              n_no_setup_window, n_no_setup_release);
+    $display("TUNER_STEPS loads %0d", n_tuner_load);
     $display("clocks %0d, errors %0d", cyc, errors);
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");

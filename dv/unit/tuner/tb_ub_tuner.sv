@@ -1,4 +1,4 @@
-// Tuner steps against the phase error, deadband, pulse timing and stop conditions
+// Tuner steps against the phase error, deadband, pulse timing, stop conditions and count loads
 module tb_ub_tuner;
   import ub_pkg::*;
 
@@ -13,6 +13,8 @@ module tb_ub_tuner;
   logic                      fwd_valid;
   logic                      trip;
   logic        [        1:0] limit_n;
+  logic                      load;
+  logic signed [       31:0] load_value;
   logic                      step;
   logic                      dir;
   logic                      moving;
@@ -21,19 +23,21 @@ module tb_ub_tuner;
   always #5 clk = ~clk;
 
   ub_tuner u_dut (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .bank_i     (bank),
-      .cav_polar_i(cav_polar),
-      .cav_valid_i(cav_valid),
-      .fwd_phase_i(fwd_phase),
-      .fwd_valid_i(fwd_valid),
-      .trip_i     (trip),
-      .limit_ni   (limit_n),
-      .step_o     (step),
-      .dir_o      (dir),
-      .moving_o   (moving),
-      .steps_o    (steps)
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .bank_i      (bank),
+      .cav_polar_i (cav_polar),
+      .cav_valid_i (cav_valid),
+      .fwd_phase_i (fwd_phase),
+      .fwd_valid_i (fwd_valid),
+      .trip_i      (trip),
+      .limit_ni    (limit_n),
+      .load_i      (load),
+      .load_value_i(load_value),
+      .step_o      (step),
+      .dir_o       (dir),
+      .moving_o    (moving),
+      .steps_o     (steps)
   );
 
   int unsigned clocks = 0;
@@ -95,10 +99,10 @@ module tb_ub_tuner;
   int unsigned        last_period = 0;  // interval in force at the last pulse or turn
   logic               step_q = 1'b0;
   logic               dir_q = 1'b0;
+  // TUNER_STEPS takes each step at the second edge after the rising one, and a
+  // load at an edge takes the loaded value plus the step due there.
   logic signed [31:0] expected_steps = 0;
-  // TUNER_STEPS follows the rising edge by two clocks
-  logic signed [31:0] counted_steps = 0;
-  logic signed [31:0] counting_steps = 0;
+  int                 step_due[longint];  // +1 or -1 by the edge that counts it
 
   function automatic int unsigned eff_width();
     return (bank.tuner_pulse_width == 0) ? 1 : bank.tuner_pulse_width;
@@ -115,8 +119,7 @@ module tb_ub_tuner;
     last_turn      = -1;
     width_run      = 0;
     expected_steps = 0;
-    counted_steps  = 0;
-    counting_steps = 0;
+    step_due.delete();
   end
 
   always @(posedge clk) begin
@@ -128,10 +131,19 @@ module tb_ub_tuner;
       last_turn      = -1;
       width_run      = 0;
       expected_steps = 0;
-      counted_steps  = 0;
-      counting_steps = 0;
+      step_due.delete();
       check(!step && !dir && steps == 0, "outputs during reset");
     end else begin
+      // load and step due at the edge just passed, the load still as driven before it
+      if (load) begin
+        expected_steps = load_value;
+      end
+      if (step_due.exists(clocks)) begin
+        expected_steps += step_due[clocks];
+        step_due.delete(clocks);
+      end
+      check(steps == expected_steps, $sformatf("TUNER_STEPS %0d, expected %0d", steps, expected_steps));
+
       if (dir != dir_q) begin
         check(!step, "direction changed during a pulse");
         if (last_rise >= 0) begin
@@ -155,10 +167,10 @@ module tb_ub_tuner;
         pulses++;
         if (dir) begin
           pulses_up++;
-          expected_steps++;
+          step_due[clocks+2] = 1;
         end else begin
           pulses_down++;
-          expected_steps--;
+          step_due[clocks+2] = -1;
         end
         if (last_rise >= 0) begin
           check(clocks - last_rise >= last_period, $sformatf(
@@ -183,10 +195,6 @@ module tb_ub_tuner;
         check(width_run == pulse_width, $sformatf(
               "pulse width %0d, expected %0d", width_run, pulse_width));
       end
-      check(steps == counted_steps, $sformatf("TUNER_STEPS %0d, expected %0d", steps, counted_steps
-            ));
-      counted_steps = counting_steps;
-      counting_steps = expected_steps;
       step_q = step;
       dir_q = dir;
     end
@@ -219,6 +227,50 @@ module tb_ub_tuner;
     end
   endtask
 
+  // LOADS
+  // The load is driven from a falling edge for one clock, so it meets exactly one rising edge.
+  int unsigned loads = 0;
+
+  task automatic load_next_edge(input logic signed [31:0] value);
+    load       = 1'b1;
+    load_value = value;
+    @(negedge clk);
+    load       = 1'b0;
+    load_value = $urandom();
+    loads++;
+  endtask
+
+  // Load in the clock ending at the edge that counts a step (offset 0), one clock
+  // earlier (-1) or one later (+1). Only a load after that edge leaves the step out.
+  task automatic load_against_step(input int offset, input logic signed [31:0] value,
+                                   input string what);
+    logic signed [31:0] step_value;
+    logic signed [31:0] expected;
+    @(posedge step);
+    step_value = dir ? 32'sd1 : -32'sd1;
+    repeat (2 + offset) @(negedge clk);
+    load_next_edge(value);
+    @(negedge clk);
+    expected = (offset <= 0) ? value + step_value : value;
+    scenarios++;
+    check(steps == expected, $sformatf("%s: load %h at step offset %0d, count %h, expected %h",
+                                       what, value, offset, steps, expected));
+  endtask
+
+  // Load between steps, then the next step counts from the loaded value.
+  task automatic load_then_step(input logic signed [31:0] value, input logic signed [31:0] expected,
+                                input string what);
+    @(posedge step);
+    repeat (4) @(negedge clk);
+    load_next_edge(value);
+    scenarios++;
+    check(steps == value, $sformatf("%s: load %h, count %h", what, value, steps));
+    @(posedge step);
+    repeat (3) @(negedge clk);
+    check(steps == expected, $sformatf("%s: count %h after the next step, expected %h", what, steps,
+                                       expected));
+  endtask
+
   task automatic expect_pulses(input int unsigned earlier, input int unsigned low,
                                input int unsigned high, input string what);
     scenarios++;
@@ -242,6 +294,8 @@ module tb_ub_tuner;
     cav_amp_next           = AMP_W'(5000);
     trip                   = 1'b0;
     limit_n                = 2'b11;
+    load                   = 1'b0;
+    load_value             = '0;
     cav_polar              = '0;
     fwd_phase              = '0;
     set_error(0);
@@ -417,7 +471,38 @@ module tb_ub_tuner;
     frames(60);
     expect_pulses(earlier, 27, 30, "down after reset, no wait for the first step");
 
-    $display("pulses %0d (%0d up, %0d down)", pulses, pulses_up, pulses_down);
+    // A load meeting a step in either direction keeps the step, and the count wraps both ways.
+    bank.tuner_pulse_width = 16'd3;
+    bank.tuner_interval    = 16'd20;
+    frames(10);
+    load_next_edge(32'sh1234_5678);
+    check(steps == 32'sh1234_5678 || steps == 32'sh1234_5677, "load between steps");
+    for (int offset = -1; offset <= 1; offset++) begin
+      load_against_step(offset, 32'sh0000_1000, "down");
+    end
+    load_then_step(32'sh8000_0000, 32'sh7FFF_FFFF, "wrap down");
+    load_against_step(0, 32'sh8000_0000, "wrap down in the counting clock");
+    check(steps == 32'sh7FFF_FFFF, "no wrap down with the load");
+    set_error(5000);
+    frames(40);
+    check(dir, "not stepping up for the loads");
+    for (int offset = -1; offset <= 1; offset++) begin
+      load_against_step(offset, -32'sd1000, "up");
+    end
+    load_then_step(32'sh7FFF_FFFF, 32'sh8000_0000, "wrap up");
+    load_against_step(0, 32'sh7FFF_FFFF, "wrap up in the counting clock");
+    check(steps == 32'sh8000_0000, "no wrap up with the load");
+
+    // A load while disabled takes effect, and the count then holds.
+    bank.tuner_enable = 1'b0;
+    frames(10);
+    @(negedge clk);
+    load_next_edge(32'sd77);
+    frames(20);
+    check(steps == 32'sd77, "load while disabled");
+    bank.tuner_enable = 1'b1;
+
+    $display("pulses %0d (%0d up, %0d down), loads %0d", pulses, pulses_up, pulses_down, loads);
     $display("scenarios %0d", scenarios);
     if (errors != 0) begin
       $fatal(1, "tuner check failed with %0d errors", errors);
