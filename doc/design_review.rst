@@ -384,6 +384,25 @@ Findings
        drive stream, so the post count does not advance while the channel
        stays tripped. ``capture_frozen`` never rises, and after the re-arm the
        new drives fill the rest of the count and overwrite the oldest words.
-     - Not fixed. The specification states when the drive stream stops and
-       restarts, and a post count of 0 freezes the drive record at the trip.
-     - Seen in the simulation probe of DR-25. No test in the suite covers it.
+     - While the channel is tripped, and after the re-arm until the first new
+       drive, the drive source offers the drive that the DAC holds, zero while
+       tripped, in the drive clock of every frame. A count started by a trip
+       thus ends while the channel is tripped, and the record holds one word
+       per frame. A drive formed before the trip that an early re-arm lets
+       through to the DAC is recorded and repeated, as the DAC holds it. Only a
+       drive presented 9 or more clocks after the re-arm counts as new.
+     - The assertions ``a_capture_drive_in_slot``,
+       ``a_capture_drive_every_frame`` and ``a_capture_drive_zero_tripped``
+       (``ub_channel``) run in every simulation. A simulation probe outside the
+       suite, on both builds, tripped channels in I/Q mode, in
+       amplitude/phase mode and with a switch to amplitude/phase while tripped.
+       Each buffer froze 24 frames after the trip with the channel tripped and
+       held zeros for the frames after the trip, after drives that matched the
+       model (I/Q mode) or were non-zero (amplitude/phase mode). After a
+       capture re-arm and a channel re-arm it held zeros up to the first new
+       drive and the model's drives from it, one word every 4 clocks. The same
+       probe failed on the design before the fix. A second probe re-armed 1 to
+       12 clocks after the latch edge in both modes, 96 times a run, and found
+       one word every 4 clocks, each word before the first new drive equal to
+       the last drive presented, and the DAC at zero whenever that drive was
+       zero. No test in the suite checks the drive record across a trip yet.

@@ -647,19 +647,49 @@ clock 602, T is 603. Frame 145, written at edge 600, is the trigger frame, and
 a post count of 5 counts frames 146 to 150 and freezes at edge 620. With
 decimation the same rule applies to the frames that are written.
 
-A trip stops the drive stream, while the cavity and forward streams go on:
+A trip does not stop the drive source. The controller clears its pipeline on a
+trip and the DAC is held at zero, so the drive source offers a word for every
+frame that the trip leaves without a drive. Both loops present their drives in
+clocks ``4k`` only (clock ``4m + 28`` for frame m in I/Q mode and ``4m + 48`` in
+amplitude/phase mode), and these words take the same clocks. We write L for the
+trip clock, which is the value of ``TRIP_TIME`` and ends with the latch edge,
+and R for the clock after an accepted ``REARM`` write completes, which ends
+with the edge that clears the trip.
 
-- With L the latch edge, drives presented up to clock L + 2 in I/Q mode, or
-  up to clock L + 9 in amplitude/phase mode, are still offered, as zero from
-  clock L + 1 on. No further drive is presented while the channel is tripped.
-- After a re-arm that acts in clock R, the first drive is that of the first
-  frame m whose cavity DDC output (clock ``4m + 19``, I/Q mode) or cavity
-  detector output (clock ``4m + 34``, amplitude/phase mode) comes after clock R.
-- A count started by a trip under the drive source counts the drives still
-  offered after T and then waits for the re-arm. Unless those reach
-  ``CAPTURE_POST_COUNT``, the buffer freezes only after the re-arm, with the
-  rest of the count taken from the first drives after it. A post count of 0
-  freezes the drive record at the trip.
+- Drives presented up to clock L keep their values.
+- In every clock ``4k`` after L, for as long as the channel is tripped, the
+  drive source presents exactly one word, and it is zero. The drives still in
+  the pipeline at the trip are among these words.
+- After the re-arm, every clock ``4k`` before the first new drive presents one
+  word, the drive that the DAC holds. It is zero unless the re-arm came early
+  enough to let an older drive through (see below).
+- The first new drive is that of the first frame m whose cavity DDC output
+  (clock ``4m + 19``, I/Q mode) or cavity detector output (clock ``4m + 34``,
+  amplitude/phase mode) comes after clock R. It is presented in its own clock
+  ``4m + 28`` or ``4m + 48``, and the drives follow once per frame.
+- Every clock ``4k`` from L + 1 to the first new drive thus presents exactly one
+  word, so no frame is written twice and none is missing. A word in clock
+  ``4k`` stands for frame ``k - 7`` in I/Q mode and frame ``k - 12`` in
+  amplitude/phase mode, taking the mode active in that clock.
+- A loop-mode change while the channel is tripped, or before the first new
+  drive, moves no word, because both loops use clocks ``4k``. It only decides
+  which loop presents the first new drive.
+- When R is at most L + 8 (L + 1 in I/Q mode), a drive formed before the trip
+  can still be presented after R, because the trip clears neither the output
+  register of either loop nor the amplitude/phase lookup. Such a drive is presented with its value and
+  reaches the DAC, and the words after it repeat it until the first new drive.
+  A drive presented in clock R + 9 or later is always new.
+- Outside these intervals a frame without a drive offers no word. This is the
+  case after reset until the first drive, and for frames whose drive the
+  controller drops at a loop-mode change while the channel is not tripped.
+- These words count for decimation and for the post count like any other. A
+  count started by a trip under the drive source therefore ends while the
+  channel is still tripped, unless the re-arm comes first.
+
+As an example, in I/Q mode with L = 3045 and a post count of 24, frame 754 is
+the trigger frame and keeps its drive (presented in clock 3044, written at edge
+3045). Frames 755 to 778 are zero words presented in clocks 3048 to 3140, and
+the buffer freezes at edge 3141 with the channel still tripped.
 
 Tuner
 -----
