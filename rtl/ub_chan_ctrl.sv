@@ -99,15 +99,21 @@ module ub_chan_ctrl
     .rst_ni (rst_ni),
     .polar_i(convert_polar),
     .valid_i(convert_valid),
+    .flush_i(trip_i),
     .iq_o   (convert_iq),
     .valid_o(convert_done)
   );
 
+  // A trip drops every conversion in flight, drives and setpoints alike, so
+  // nothing computed before it lands after the re-arm
   logic [POLAR_TO_IQ_LATENCY-1:0] convert_drive_q;  // the conversion is a drive
   logic [POLAR_TO_IQ_LATENCY-1:0] convert_setpoint_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      convert_drive_q    <= '0;
+      convert_setpoint_q <= '0;
+    end else if (trip_i) begin
       convert_drive_q    <= '0;
       convert_setpoint_q <= '0;
     end else begin
@@ -297,6 +303,7 @@ module ub_chan_ctrl
   `UB_ASSERT(a_one_drive_per_frame, drive_valid_o |-> !$past(drive_valid_o, 1) && !$past
                                     (drive_valid_o, 2) && !$past(drive_valid_o, 3))
   `UB_ASSERT(a_tripped_drive_zero, trip_i && $past(trip_i) |-> drive_o.iq == '0)
+  `UB_ASSERT(a_trip_drops_drives, $past(trip_i) |-> !drive_valid_o && drive_o.iq == '0)
   `UB_ASSERT(a_ramp_zero_after_trip, $past(trip_i) |-> ramp == '0)
   `UB_COVER(c_mode_switch, commit_i && bank_i.mode != $past(bank_i.mode))
   `UB_COVER(c_candidates_meet, iq_drive_valid && convert_drive_q[POLAR_TO_IQ_LATENCY-1])

@@ -227,19 +227,13 @@ module ub_channel
   );
 
   // CAPTURE
-  // A trip empties the controller. From the trip to the first new drive after
-  // the re-arm the drive source still offers one word per frame in the drive
-  // clock, the drive that the DAC holds, which is zero while tripped.
+  // A trip empties the controller and the upconverter. From the trip to the
+  // first drive after the re-arm the drive source still offers one word per
+  // frame in the drive clock, and that word is zero.
   localparam logic [1:0] DRIVE_PHASE = 2'd0;
 
-  // A drive presented within 8 clocks of the re-arm was formed before the
-  // trip, because the trip clears neither the loops' output registers nor the
-  // A/P lookup. A new drive takes at least 9 clocks, so only that one ends the gap.
-  localparam logic [3:0] STALE_CLOCKS = 4'd8;
-
   logic                      drive_slot;
-  logic                      drive_gap_q;  // no new drive since the last trip
-  logic [3:0]                untripped_q;  // clocks since the trip fell, saturating
+  logic                      drive_gap_q;  // no drive since the last trip
   iq_t                       capture_drive_iq;
   logic                      capture_drive_valid;
   logic                      capture_frozen;
@@ -247,20 +241,10 @@ module ub_channel
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      untripped_q <= '0;
-    end else if (trip) begin
-      untripped_q <= '0;
-    end else if (untripped_q != STALE_CLOCKS) begin
-      untripped_q <= untripped_q + 4'd1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
       drive_gap_q <= 1'b0;
     end else if (trip) begin
       drive_gap_q <= 1'b1;
-    end else if (drive_valid && untripped_q == STALE_CLOCKS) begin
+    end else if (drive_valid) begin
       drive_gap_q <= 1'b0;
     end
   end
@@ -354,9 +338,9 @@ module ub_channel
   `UB_ASSERT(a_drive_in_slot, drive_valid |-> drive_slot)
   `UB_ASSERT(a_capture_drive_in_slot, capture_drive_valid |-> drive_slot)
   `UB_ASSERT(a_capture_drive_every_frame, (trip || drive_gap_q) && drive_slot |-> capture_drive_valid)
-  `UB_ASSERT(a_capture_drive_zero_tripped, capture_drive_valid && trip |-> capture_drive_iq == '0)
+  `UB_ASSERT(a_capture_fill_zero, capture_drive_valid && (trip || (drive_gap_q && !drive_valid))
+                                  |-> capture_drive_iq == '0)
   `UB_COVER(c_capture_drive_filled, capture_drive_valid && !drive_valid)
-  `UB_COVER(c_drive_after_gap, drive_gap_q && !trip && drive_valid && untripped_q == STALE_CLOCKS)
-  `UB_COVER(c_stale_drive_after_rearm, drive_gap_q && !trip && drive_valid && untripped_q != STALE_CLOCKS)
+  `UB_COVER(c_drive_after_gap, drive_gap_q && !trip && drive_valid)
 
 endmodule

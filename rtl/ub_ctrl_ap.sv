@@ -51,7 +51,8 @@ module ub_ctrl_ap
 
   // FRAME PIPELINE FLAGS
   // A frame runs when it enters in amplitude/phase mode, and a trip stops every frame
-  // in flight, so none updates an integrator from data older than a re-arm
+  // in flight, so none updates an integrator or presents a drive from data older
+  // than a re-arm
   logic [AMP_WRITE:0] run_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -129,7 +130,7 @@ module ub_ctrl_ap
       drive_o <= '0;
       valid_o <= 1'b0;
     end else begin
-      valid_o       <= run_q[PHASE_WRITE];
+      valid_o       <= run_q[PHASE_WRITE] && !trip_i;
       drive_o.phase <= phase_raw_q[FRAC_W+:PHASE_W];
       if (trip_i) begin
         drive_o.amp <= '0;
@@ -228,6 +229,7 @@ module ub_ctrl_ap
   `UB_ASSERT(a_trip_clears_integrator,
              $past(trip_i)
              |-> amp_integrator_q == INT_W'(HALF) && phase_integrator_q == PHASE_INT_W'(HALF))
+  `UB_ASSERT(a_trip_drops_drive, $past(trip_i) |-> !valid_o)
   `UB_ASSERT(a_write_phases,
              (!run_q[PHASE_WRITE] || phase_i == 2'd0) && (!run_q[AMP_WRITE] || phase_i == 2'd2))
   `UB_ASSERT(a_valid_latency, valid_o |-> $past(cav_polar_valid_i, LATENCY))

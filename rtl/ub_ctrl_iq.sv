@@ -54,7 +54,8 @@ module ub_ctrl_iq
 
   // FRAME PIPELINE FLAGS
   // A frame runs when it enters in I/Q mode, and a trip stops every frame
-  // in flight, so none updates an integrator from data older than a re-arm
+  // in flight, so none updates an integrator or presents a drive from data
+  // older than a re-arm
   logic [Q_WRITE:0] run_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -177,7 +178,7 @@ module ub_ctrl_iq
       drive_o   <= '0;
       valid_o   <= 1'b0;
     end else begin
-      valid_o <= run_q[I_WRITE];
+      valid_o <= run_q[I_WRITE] && !trip_i;
       if (phase_i == 2'd1) begin
         drive_i_q <= drive;
       end
@@ -291,6 +292,7 @@ module ub_ctrl_iq
                               (out_limit))
   `UB_ASSERT(a_trip_clears_integrator,
              $past(trip_i) |-> integrator_q[0] == INT_W'(HALF) && integrator_q[1] == INT_W'(HALF))
+  `UB_ASSERT(a_trip_drops_drive, $past(trip_i) |-> !valid_o)
   `UB_ASSERT(a_one_write, !(write[0] && write[1]))
   `UB_ASSERT(a_write_phases, (!write[0] || phase_i == 2'd3) && (!write[1] || phase_i == 2'd1))
   `UB_ASSERT(a_valid_latency, valid_o |-> $past(cav_iq_valid_i, LATENCY))

@@ -6,6 +6,7 @@ module ub_polar_to_iq
   input  logic   rst_ni,
   input  polar_t polar_i,
   input  logic   valid_i,  // never in two clocks in a row
+  input  logic   flush_i,  // drops every conversion in flight
   output iq_t    iq_o,
   output logic   valid_o
 );
@@ -30,10 +31,14 @@ module ub_polar_to_iq
   localparam int unsigned IQ_MAX = 2 ** (IQ_W - 1) - 1;
 
   // VALID PIPELINE
+  // A flush clears only the valid bits. The data registers run on, and the
+  // sine turn below takes no part in the output once its valid is gone.
   logic [LATENCY-1:0] valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      valid_q <= '0;
+    end else if (flush_i) begin
       valid_q <= '0;
     end else begin
       valid_q <= {valid_q[LATENCY-2:0], valid_i};
@@ -175,13 +180,28 @@ module ub_polar_to_iq
 
   // ASSERTIONS
   `UB_RESET_AGE(reset_age)
+
+`ifndef UB_NO_ASSERT
+  logic [LATENCY-1:0] flush_history_q;  // flushes of the last LATENCY clocks
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_history_q <= '0;
+    end else begin
+      flush_history_q <= {flush_history_q[LATENCY-2:0], flush_i};
+    end
+  end
+`endif
+
   `UB_STATIC_ASSERT(s_trig_latency, SINCOS_LATENCY == 3)
   `UB_ASSERT_KNOWN(a_valid_known, valid_i)
   `UB_ASSERT(a_valid_spaced, valid_i |-> !$past(valid_i))
   `UB_ASSERT(a_input_known, valid_i |-> !$isunknown(polar_i))
   `UB_ASSERT(a_output_known, valid_o |-> !$isunknown(iq_o))
-  `UB_ASSERT(a_valid_latency, (reset_age >= 5'(LATENCY)) |-> valid_o == $past(valid_i, LATENCY))
+  `UB_ASSERT(a_valid_latency, (reset_age >= 5'(LATENCY))
+                              |-> valid_o == ($past(valid_i, LATENCY) && flush_history_q == '0))
   `UB_ASSERT(a_zero_amplitude, (reset_age >= 5'(LATENCY)) && valid_o && $past(polar_i.amp, LATENCY)
                                == '0 |-> iq_o == '0)
+  `UB_COVER(c_flush_drops, flush_i && valid_q != '0)
 
 endmodule

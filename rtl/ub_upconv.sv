@@ -57,6 +57,24 @@ module ub_upconv
     end
   end
 
+  // STALE PRODUCTS
+  // A trip marks the products behind the input register as stale until the
+  // zeros from it reach the DAC register, which is held at zero until then.
+  // Only these flags are cleared, not the wide product registers.
+  localparam int unsigned STALE_DEPTH = UPCONV_DEPTH - 1;
+
+  logic [STALE_DEPTH-1:0] stale_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_q <= '0;
+    end else if (trip_i) begin
+      stale_q <= '1;
+    end else begin
+      stale_q <= {stale_q[STALE_DEPTH-2:0], 1'b0};
+    end
+  end
+
   // PER SAMPLE
   sample_t [1:0] sample;
 
@@ -121,10 +139,12 @@ module ub_upconv
   end
 
   // DAC REGISTER
+  // The trip term must stay here with no register in front of it, because the
+  // trip latency uses all four clocks of its budget
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dac_o <= '0;
-    end else if (trip_i) begin
+    end else if (trip_i || stale_q[STALE_DEPTH-1]) begin
       dac_o <= '0;
     end else begin
       dac_o.s0 <= sample[0];
@@ -142,6 +162,9 @@ module ub_upconv
   `UB_ASSERT(a_one_drive_per_frame, accept |-> !$past(accept, 1) && !$past(accept, 2) && !$past
                                     (accept, 3))
   `UB_ASSERT(a_trip_empties_hold, $past(trip_i) |-> held_q == '0)
+  `UB_ASSERT(a_trip_flushes_products, $past(trip_i, 2) || $past(trip_i, 3) || $past(trip_i, 4)
+                                      |-> dac_o == '0)
+  `UB_COVER(c_stale_products_dropped, stale_q[STALE_DEPTH-1] && !trip_i && sample != '0)
   `UB_COVER(c_drive_dropped, drive_valid_i && !accept)
 
 endmodule

@@ -456,7 +456,7 @@
   // the first nonzero word. Phases are compared in I/Q mode only, because the
   // A/P drive phase depends on the detector phase of a zero input.
   task automatic check_open_loop(input int unsigned ch, input longint rearm_done, input bit ap_mode,
-                                 input string what);
+                                 input string what, input longint search_from = -1);
     longint first;
     real re;
     real im;
@@ -470,7 +470,7 @@
     int bad;
     int bad_phase;
     first = -1;
-    for (longint e = rearm_done - 4; e <= rearm_done + 200; e++) begin
+    for (longint e = (search_from < 0) ? rearm_done - 4 : search_from; e <= rearm_done + 200; e++) begin
       if (dac_log[ch].exists(e) && dac_log[ch][e] !== '0) begin
         first = e;
         break;
@@ -523,6 +523,74 @@
     end
     check(bad_phase == 0, $sformatf("%s: %0d frames with the drive phase off the model by more than %.2f degrees",
                                     what, bad_phase, tolerance));
+  endtask
+
+  // TRIP OF ONE CLOCK
+  // The interlock is low for one clock and the re-arm write completes in the
+  // clock that ends with the latch edge (start edge + 2), so the channel is
+  // tripped for exactly one clock. The start edge falls in the given frame phase.
+  task automatic short_trip(input int unsigned ch, input bit ap_mode, input int unsigned phase,
+                            input real amp_step, input real phase_step);
+    longint start;
+    longint trip_time;
+    longint rearm_done;
+    longint first_frame;
+    longint first_drive;
+    longint zero_from;
+    int nonzero;
+    string what;
+    what = $sformatf("trip of one clock in %s mode, start edge in frame phase %0d", ap_mode ? "A/P" : "I/Q", phase);
+    apb.write_ok(chan_addr(ch, REG_CH_STATUS), 32'h1F);
+    wait_clocks(2);
+    clear_records();
+    record_dac = 1'b1;
+    start = clock_count + 40;
+    start += (4 + phase - start % 4) % 4;
+    fork
+      begin
+        drop_interlock(ch, start, 6000);
+        interlocks.close_chain(ch, 12500);
+      end
+      begin
+        wait_clock(start);
+        rearm(ch, rearm_done);
+      end
+    join
+    wait_clocks(8);
+    read_trip_time(ch, trip_time);
+    check(trip_time == start + 2 && rearm_done == trip_time,
+          $sformatf("%s: start edge %0d, TRIP_TIME %0d, re-arm completed in clock %0d", what, start, trip_time,
+                    rearm_done));
+    expect_read(chan_addr(ch, REG_CH_STATUS), 32'h1 << CH_STATUS_TRIP, $sformatf("%s: re-arm accepted", what));
+    expect_state(ch, 1'b0, 1'b0, what);
+    wait_clock(rearm_done + FRAME_CLOCKS * RAMP_CHECK_FRAMES + 100);
+    record_dac = 1'b0;
+    zero_from = start + TRIP_LATENCY_LIMIT - 1;
+    check_trip_record(ch, zero_from, rearm_done, trip_time, 1'b1, what);
+
+    // The first new drive is that of the first frame whose cavity DDC output
+    // (I/Q) or detector output (A/P) comes after clock R = rearm_done + 1.
+    if (ap_mode) begin
+      first_frame = (rearm_done + 1 - 34) / 4 + 1;
+      first_drive = 4 * first_frame + 48;
+    end else begin
+      first_frame = (rearm_done + 1 - 19) / 4 + 1;
+      first_drive = 4 * first_frame + 28;
+    end
+    nonzero = 0;
+    for (longint e = zero_from; e <= first_drive + 1; e++) begin
+      if (!dac_log[ch].exists(e)) begin
+        check(1'b0, $sformatf("%s: no DAC record at edge %0d", what, e));
+        return;
+      end
+      if (dac_log[ch][e] !== '0) nonzero++;
+    end
+    note($sformatf("%s: TRIP_TIME %0d, re-arm in clock %0d, first new drive from frame %0d in clock %0d",
+                   what, trip_time, rearm_done, first_frame, first_drive));
+    check(nonzero == 0, $sformatf("%s: %0d nonzero DAC words from edge %0d to the first new drive in clock %0d",
+                                  what, nonzero, zero_from, first_drive));
+    open_loop_model(ap_mode, amp_step, phase_step, real'(HOLD_IQ_SP_AMP), real'(HOLD_IQ_SP_PHASE));
+    check_open_loop(ch, rearm_done, ap_mode, what, zero_from);
   endtask
 
   // TRIP ON A RUNNING CHANNEL
@@ -820,6 +888,17 @@
     check_trip_record(0, start + TRIP_LATENCY_LIMIT - 1, rearm_done, trip_time, 1'b1, "interlock in open loop");
     open_loop_model(1'b1, 250.0, 1000.0, real'(HOLD_IQ_SP_AMP), real'(HOLD_IQ_SP_PHASE));
     check_open_loop(0, rearm_done, 1'b1, "A/P re-arm");
+
+    // TRIPS OF ONE CLOCK, STILL IN OPEN LOOP
+    for (int unsigned phase = 0; phase < 4; phase++) short_trip(0, 1'b1, phase, 250.0, 1000.0);
+    write_chan(0, REG_CH_CTRL, 32'h0);
+    write_chan(0, REG_RAMP_AMP_STEP, 32'd100);
+    apb.write_ok(global_addr(REG_COMMIT), 32'h1 << COMMIT_CHAN_BIT);
+    wait_commit_landed(32'h1 << COMMIT_CHAN_BIT, 40);
+    wait_clocks(200);
+    read_chan(0, REG_CH_STATE, value);
+    check(value[CH_STATE_MODE] == 1'b0, "I/Q mode committed for the trips of one clock");
+    for (int unsigned phase = 0; phase < 4; phase++) short_trip(0, 1'b0, phase, 100.0, 1000.0);
   endtask
 
   // TRIP ON THE COPY EDGE OF A COMMIT

@@ -17,6 +17,7 @@ FULL_SCALE = (1 << 17) - 1
 IQ_LATENCY = 9
 AP_LATENCY = 7
 POLAR_TO_IQ_LATENCY = 7
+UPCONV_DEPTH = 4  # clocks from a drive to the DAC record that shows it
 # Clocks after the input in which a frame's own integrators I(m) can be read
 IQ_INTEGRATOR_OFFSET = 7
 AP_INTEGRATOR_OFFSET = 6
@@ -308,8 +309,46 @@ class Checker:
             print(f"trip at clock {edge}, commit in the same clock: {commit}, mode {bank['mode']}")
         for edge in clear_edges:
             later = [c for c in trip_edges if c > edge]
-            self.check_rearm(edge, min(later) if later else 1 << 62)
+            end = min(later) if later else 1 << 62
+            start = max(c for c in trip_edges if c < edge)
+            self.check_rearm(edge, end)
+            self.check_first_drive(start, edge, end)
             self.rearm_phases.add(edge % 4)
+
+    # From the trip to the first drive formed from a frame measured after the
+    # re-arm, no drive is presented but the zero of the trip clock, and the DAC
+    # stays at zero until that drive reaches it
+    def check_first_drive(self, trip, edge, end):
+        mode = self.dump.bank(edge)["mode"]
+        if mode == 0:
+            kind, delay = "Z", IQ_LATENCY
+        else:
+            kind, delay = "P", AP_LATENCY + POLAR_TO_IQ_LATENCY
+        inputs = [c for c in sorted(self.dump.records[kind]) if edge <= c < end]
+        if not inputs:
+            self.fail(f"no frame after the re-arm in clock {edge}")
+            return
+        first = inputs[0] + delay
+        for clock, drive in sorted(self.dump.records["D"].items()):
+            if clock == trip and drive[1:] != [0, 0]:
+                self.fail(f"drive {drive[1:]} presented in the trip clock {trip}")
+            if trip < clock < first:
+                self.fail(f"drive {drive[1:]} in clock {clock}, after the trip in clock {trip} "
+                          f"and before the first drive after the re-arm in clock {first}")
+        drive = self.dump.records["D"].get(first)
+        if first < end and (drive is None or drive[0] != mode):
+            self.fail(f"no drive in clock {first}, from the first frame after the re-arm in clock {edge}")
+        for clock in range(trip, min(first, end) + UPCONV_DEPTH):
+            values = self.dump.records["V"].get(clock)
+            if values is None:
+                self.fail(f"no DAC record in clock {clock}")
+                return
+            self.counts["DAC words zero after trips"] += 1
+            if values != [0, 0]:
+                self.fail(f"DAC {values} in clock {clock}, between the trip in clock {trip} "
+                          f"and the first drive after the re-arm in clock {first}")
+        if edge - trip == 1:
+            self.counts[f"trips of one clock, mode {mode}"] += 1
 
     # A re-arm in clock edge (the first clock with the trip low) may fall in any
     # phase of the frame. A ramp step that began before it moves nothing, and the
@@ -467,6 +506,7 @@ class Checker:
         minimum = {"ramp steps": 100, "I/Q drives compared": 100, "A/P outputs compared": 100,
                    "A/P drives compared": 100, "bumpless switches": 3, "re-arms": 6,
                    "re-arms with a zero ramp step": 4,
+                   "trips of one clock, mode 0": 4, "trips of one clock, mode 1": 6,
                    "tripped integrator samples": 10, "setpoints converted": 100}
         for key, count in minimum.items():
             if self.counts.get(key, 0) < count:

@@ -44,6 +44,22 @@ def rearm_segments():
     return segments
 
 
+def blip_segments():
+    # Trips of one clock with the re-arm in the next, in every frame phase of
+    # each mode. In amplitude/phase mode some fall while a drive is in the
+    # polar to I/Q conversion.
+    segments = []
+    for mode, name, offsets in ((0, "iq", (3, 6, 9, 12)), (1, "ap", (3, 4, 5, 6, 8, 13))):
+        segments.append((f"to_{name}_blips", 30, {"mode": mode}))
+        for offset in offsets:
+            segments += [
+                (f"blip_{name}_{offset}", 1, {"trip_set": offset, "trip_clear": offset + 1}),
+                (f"after_blip_{name}_{offset}", 8, {}),
+            ]
+    segments.append(("to_iq_after_blips", 25, {"mode": 0}))
+    return segments
+
+
 def scenario():
     # Each segment is (label, number of slots, changes from the previous slot)
     segments = [
@@ -66,6 +82,7 @@ def scenario():
         ("after_rearm", 30, {"trip_clear": -1}),
         ("to_iq_again", 20, {"mode": 0}),
         *rearm_segments(),
+        *blip_segments(),
         # Open-loop steps for the latency, with the integrators off
         ("latency_iq", 6, {"ki_re": 0, "ki_im": 0, "open_loop": 1, "value_re": 20000,
                            "value_im": -5000}),

@@ -410,14 +410,18 @@ module tb_ub_chan_ctrl;
         up_drive[0] = up_held;
       end
       up_held = trip ? '0 : up_drive[0];
+      // A trip drops every drive still on its way to the DAC
       if (trip) begin
-        up_drive[0] = '0;
+        for (int k = 0; k < 5; k++) begin
+          up_drive[k] = '0;
+        end
       end
       up_carrier[0] = carrier;
       up_trip[0]    = trip;
 
       @(posedge clk);
       #1;
+      $fdisplay(dump_fd, "V %0d %0d %0d", clock, int'(dac.s0), int'(dac.s1));
       if (up_trip[0]) begin
         dac_zero_checked++;
         if (dac != '0) begin
