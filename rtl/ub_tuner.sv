@@ -39,11 +39,17 @@ module ub_tuner
   assign enable = bank_i.tuner_enable;
 
   // PHASE ERROR
-  // The forward detector output follows the cavity one of the same frame by a clock.
+  // The forward detector output follows the cavity one of the same frame by a
+  // clock. A frame uses the active bank of the clock its forward value comes
+  // in. Its enable and trip are registered with its error, because a bank
+  // copied or a trip changing at that clock's edge would otherwise let a frame
+  // formed with the old setpoint, or while tripped, into the next window.
   logic   [PHASE_W-1:0] cav_phase_q;
   logic   [  AMP_W-1:0] cav_amp_q;
   error_t               error_q;
   logic                 error_valid_q;
+  logic                 error_enable_q;
+  logic                 error_trip_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -57,12 +63,16 @@ module ub_tuner
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      error_q       <= '0;
-      error_valid_q <= 1'b0;
+      error_q        <= '0;
+      error_valid_q  <= 1'b0;
+      error_enable_q <= 1'b0;
+      error_trip_q   <= 1'b0;
     end else begin
       error_valid_q <= fwd_valid_i;
       if (fwd_valid_i) begin
-        error_q <= error_t'(cav_phase_q - fwd_phase_i - bank_i.tuner_setpoint);
+        error_q        <= error_t'(cav_phase_q - fwd_phase_i - bank_i.tuner_setpoint);
+        error_enable_q <= enable;
+        error_trip_q   <= trip_i;
       end
     end
   end
@@ -75,12 +85,12 @@ module ub_tuner
   logic amp_ok_q;
   logic stopped;
 
-  assign stopped = error_valid_q && (trip_i || !amp_ok_q);
+  assign stopped = error_valid_q && (error_trip_q || !amp_ok_q);
 
   // AVERAGING WINDOW
-  // A window takes its length from the active bank at its first frame. The
-  // sum is split into a low part, added in the clock after the error, and a
-  // high part, added in the clock after that, so neither carry chain spans
+  // A window takes its length and deadband from the bank of its first frame.
+  // The sum is split into a low part, added in the clock after the error, and
+  // a high part, added in the clock after that, so neither carry chain spans
   // the whole sum. Frames are four clocks apart, so the halves never overlap.
   localparam int unsigned LOW_W = PHASE_W - 1;
   localparam int unsigned HIGH_W = SUM_W - LOW_W;
@@ -88,34 +98,46 @@ module ub_tuner
   typedef logic [LOW_W-1:0] low_t;
   typedef logic [HIGH_W-1:0] high_t;
 
-  frame_index_t              frame_index_q;
-  logic         [LOG2_W-1:0] window_log2_q;
-  logic         [LOG2_W-1:0] frame_log2;
-  logic                      first_frame;
-  logic                      window_last;
-  logic         [   LOW_W:0] low_next;
-  low_t                      low_q;
-  logic                      carry_q;
-  logic                      negative_q;
-  logic                      high_valid_q;
-  logic                      high_first_q;
-  logic                      high_last_q;
-  logic         [LOG2_W-1:0] high_shift_q;
-  high_t                     high_next;
-  high_t                     high_q;
-  sum_t                      window_sum_q;
-  logic         [LOG2_W-1:0] window_shift_q;
-  logic                      window_done_q;
+  frame_index_t               frame_index_q;
+  logic         [ LOG2_W-1:0] window_log2_q;
+  logic         [PHASE_W-1:0] window_deadband_q;
+  logic                       frame_enabled;
+  logic                       first_frame;
+  logic                       window_last;
+  logic         [    LOW_W:0] low_next;
+  low_t                       low_q;
+  logic                       carry_q;
+  logic                       negative_q;
+  logic                       high_valid_q;
+  logic                       high_first_q;
+  logic                       high_last_q;
+  logic         [ LOG2_W-1:0] high_shift_q;
+  high_t                      high_next;
+  high_t                      high_q;
+  sum_t                       window_sum_q;
+  logic         [ LOG2_W-1:0] window_shift_q;
+  logic                       window_done_q;
 
-  assign first_frame = frame_index_q == '0;
-  assign frame_log2  = first_frame ? bank_i.tuner_avg_log2 : window_log2_q;
-  assign window_last = frame_index_q == frame_index_t'((1 << frame_log2) - 1);
-  assign low_next    = {1'b0, first_frame ? low_t'(0) : low_q} + {1'b0, error_q[LOW_W-1:0]};
+  assign frame_enabled = enable && error_enable_q;
+  assign first_frame   = frame_index_q == '0;
+  assign window_last   = frame_index_q == frame_index_t'((1 << window_log2_q) - 1);
+  assign low_next      = {1'b0, first_frame ? low_t'(0) : low_q} + {1'b0, error_q[LOW_W-1:0]};
+
+  // The decision of a window reads its deadband no later than the clock of the
+  // next window's first frame, before that frame replaces it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_log2_q     <= '0;
+      window_deadband_q <= '0;
+    end else if (fwd_valid_i && first_frame) begin
+      window_log2_q     <= bank_i.tuner_avg_log2;
+      window_deadband_q <= bank_i.tuner_deadband;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       frame_index_q <= '0;
-      window_log2_q <= '0;
       low_q         <= '0;
       carry_q       <= 1'b0;
       negative_q    <= 1'b0;
@@ -125,17 +147,16 @@ module ub_tuner
       high_shift_q  <= '0;
     end else begin
       high_valid_q <= 1'b0;
-      if (!enable || stopped) begin
+      if (!frame_enabled || stopped) begin
         frame_index_q <= '0;
       end else if (error_valid_q) begin
-        window_log2_q <= frame_log2;
         low_q         <= low_next[LOW_W-1:0];
         carry_q       <= low_next[LOW_W];
         negative_q    <= error_q[PHASE_W-1];
         high_valid_q  <= 1'b1;
         high_first_q  <= first_frame;
         high_last_q   <= window_last;
-        high_shift_q  <= frame_log2;
+        high_shift_q  <= window_log2_q;
         frame_index_q <= window_last ? '0 : frame_index_q + frame_index_t'(1);
       end
     end
@@ -192,7 +213,7 @@ module ub_tuner
     end else if (!enable || stopped) begin
       request_q <= 1'b0;
     end else if (average_valid_q) begin
-      request_q    <= average_magnitude > bank_i.tuner_deadband;
+      request_q    <= average_magnitude > window_deadband_q;
       request_up_q <= !average_q[PHASE_W-1];
     end
   end
@@ -295,6 +316,8 @@ module ub_tuner
   assign steps_o  = steps_q;
 
   // ASSERTIONS
+  `UB_RESET_AGE(reset_age)
+
   `UB_ASSERT_KNOWN(a_step_known, {step_q, dir_q})
   `UB_ASSERT(a_dir_steady_in_pulse, step_q |-> $stable(dir_q))
   `UB_ASSERT(a_no_pulse_while_waiting, fire |-> !step_q)
@@ -309,10 +332,19 @@ module ub_tuner
   `UB_ASSERT(a_count_held, !load_i && !counted_q |=> $stable(steps_q))
   `UB_ASSERT(a_stop_clears_decision, stopped |=> !request_q && frame_index_q == '0)
   `UB_ASSERT(a_stop_apart_from_average, stopped |-> !average_valid_q && !high_valid_q)
+  `UB_ASSERT(a_frame_gap, fwd_valid_i && reset_age >= 5'd3 |->
+             !$past(fwd_valid_i) && !$past(fwd_valid_i, 2) && !$past(fwd_valid_i, 3))
+  `UB_ASSERT(a_window_frame_enabled, high_valid_q |-> $past(fwd_valid_i && enable, 2))
+  `UB_ASSERT(a_window_frame_untripped, high_valid_q |-> !$past(trip_i, 2))
+  `UB_ASSERT(a_window_bank_of_first_frame,
+             error_valid_q && first_frame && frame_enabled && !stopped |->
+             window_log2_q == $past(bank_i.tuner_avg_log2)
+             && window_deadband_q == $past(bank_i.tuner_deadband))
   `UB_COVER(c_turn, turn)
   `UB_COVER(c_step_up, fire && dir_q)
   `UB_COVER(c_step_down, fire && !dir_q)
   `UB_COVER(c_stop_clears_request, stopped && request_q)
+  `UB_COVER(c_frame_before_enable, error_valid_q && enable && !error_enable_q)
   `UB_COVER(c_load_meets_step_up, load_i && counted_q && dir_q)
   `UB_COVER(c_load_meets_step_down, load_i && counted_q && !dir_q)
 

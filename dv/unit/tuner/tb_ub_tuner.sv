@@ -218,6 +218,13 @@ module tb_ub_tuner;
     @(posedge clk iff phase == 1);
   endtask
 
+  // Waits for the edge that ends the clock of the nth forward frame from now.
+  // A bank given with a nonblocking assignment right after it lands at that
+  // edge, as a commit copies it, so that frame still sees the old bank.
+  task automatic forward_frames(input int unsigned n);
+    repeat (n) @(posedge clk iff fwd_valid);
+  endtask
+
   // A stop of the given kind (0 trip, 1 amplitude below the minimum) on or off
   task automatic stop_condition(input int kind, input bit on);
     if (kind == 0) begin
@@ -280,8 +287,10 @@ module tb_ub_tuner;
 
   initial begin
     int unsigned earlier;
+    int unsigned earlier_up;
     int unsigned count;
     logic        dir_seen;
+    chan_bank_t  landing;
 
     bank                   = '0;
     bank.tuner_enable      = 1'b1;
@@ -501,6 +510,107 @@ module tb_ub_tuner;
     frames(20);
     check(steps == 32'sd77, "load while disabled");
     bank.tuner_enable = 1'b1;
+
+    // BANKS LANDING AT A FRAME
+    // A bank that lands with the enable, at the edge ending the clock of a
+    // forward frame, leaves that frame out: it was formed with the old
+    // setpoint. Variants 0 to 2 have a new error of 0 and windows of 1, 4 and
+    // 16 frames, and variant 3 an error of -150 over 4 frames.
+    bank.tuner_pulse_width = 16'd3;
+    bank.tuner_interval    = 16'd20;
+    for (int variant = 0; variant < 4; variant++) begin
+      int signed new_error;
+      new_error           = (variant == 3) ? -150 : 0;
+      bank.tuner_enable   = 1'b0;
+      bank.tuner_avg_log2 = 4'd6;
+      bank.tuner_deadband = PHASE_W'(100);
+      frame_edge();
+      set_error(5000);
+      frames(4);
+      landing                = bank;
+      landing.tuner_enable   = 1'b1;
+      landing.tuner_avg_log2 = 4'((variant == 3) ? 2 : 2 * variant);
+      landing.tuner_setpoint = bank.tuner_setpoint + PHASE_W'(5000 - new_error);
+      forward_frames(1);
+      bank <= landing;
+      earlier    = pulses;
+      earlier_up = pulses_up;
+      frames(12 << landing.tuner_avg_log2);
+      if (new_error == 0) begin
+        expect_pulses(earlier, 0, 0, $sformatf("setpoint with the enable, average of 2^%0d", landing.tuner_avg_log2));
+        check(!moving, "moving after a setpoint that landed with the enable");
+      end else begin
+        expect_pulses(earlier, 3, 12, "negative error with the enable");
+        check(pulses_up == earlier_up && !dir, "stepped up after a negative setpoint landed with the enable");
+      end
+    end
+
+    // A deadband landing in the clock of a window's first frame applies from
+    // the next window. Windows of 32 frames start at frames 1, 33, 65 and 97
+    // after the enable, and frame 65 still takes a deadband of 100.
+    bank.tuner_enable   = 1'b0;
+    bank.tuner_avg_log2 = 4'd5;
+    bank.tuner_deadband = PHASE_W'(100);
+    frame_edge();
+    set_error(150);
+    frames(4);
+    landing              = bank;
+    landing.tuner_enable = 1'b1;
+    forward_frames(1);
+    bank <= landing;
+    forward_frames(65);
+    landing                = bank;
+    landing.tuner_deadband = PHASE_W'(200);
+    bank <= landing;
+    forward_frames(35);
+    earlier = pulses;
+    forward_frames(24);
+    expect_pulses(earlier, 4, 5, "window whose first frame came before a new deadband");
+    forward_frames(20);
+    check(!moving, "moving a window after the deadband rose above the error");
+
+    // A setpoint landing in the clock of a frame applies from the next frame.
+    // Eight frames of error 0 and eight of 1000 average exactly 500.
+    for (int deadband = 499; deadband <= 500; deadband++) begin
+      bank.tuner_enable   = 1'b0;
+      bank.tuner_avg_log2 = 4'd4;
+      bank.tuner_deadband = PHASE_W'(deadband);
+      frame_edge();
+      set_error(0);
+      frames(4);
+      landing              = bank;
+      landing.tuner_enable = 1'b1;
+      forward_frames(1);
+      bank <= landing;
+      forward_frames(8);
+      landing                = bank;
+      landing.tuner_setpoint = bank.tuner_setpoint - PHASE_W'(1000);
+      bank <= landing;
+      forward_frames(12);
+      earlier = pulses;
+      forward_frames(12);
+      expect_pulses(earlier, (deadband < 500) ? 2 : 0, (deadband < 500) ? 3 : 0,
+                    $sformatf("window of eight frames on each setpoint, deadband %0d", deadband));
+      forward_frames(8);
+      check(moving && dir, $sformatf("not stepping up on the second window, deadband %0d", deadband));
+    end
+
+    // A frame that comes in the last clock of a trip is a tripped frame, and
+    // its error of -5000 must not reach the window after the trip. The
+    // direction is up, so a decision down would show as a turn.
+    bank.tuner_avg_log2 = 4'd2;
+    bank.tuner_deadband = PHASE_W'(100);
+    frame_edge();
+    trip = 1'b1;
+    set_error(-5000);
+    frames(10);
+    forward_frames(1);
+    trip <= 1'b0;
+    set_error(0);
+    earlier = pulses;
+    frames(40);
+    expect_pulses(earlier, 0, 0, "error of a frame in the last clock of a trip");
+    check(!moving && dir, "turned or moving after a trip with the error back at 0");
 
     $display("pulses %0d (%0d up, %0d down), loads %0d", pulses, pulses_up, pulses_down, loads);
     $display("scenarios %0d", scenarios);
