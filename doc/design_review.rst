@@ -10,7 +10,7 @@ pass over the revised plan found six more cases (DR-14 to DR-19), handled the
 same way. When the reference monitor, capture and tuner were built, their
 rules in the specification were reviewed once more in the same way
 (DR-20 to DR-24), and so were the capture source latencies and the loadable
-step count (DR-25 to DR-27).
+step count (DR-25 to DR-27). DR-28 came from a probe of a short trip.
 
 The table keeps each case, its severity, the fix (or the reason there is none)
 and what covers it today. Target names are the make targets of the
@@ -385,24 +385,81 @@ Findings
        stays tripped. ``capture_frozen`` never rises, and after the re-arm the
        new drives fill the rest of the count and overwrite the oldest words.
      - While the channel is tripped, and after the re-arm until the first new
-       drive, the drive source offers the drive that the DAC holds, zero while
-       tripped, in the drive clock of every frame. A count started by a trip
-       thus ends while the channel is tripped, and the record holds one word
-       per frame. A drive formed before the trip that an early re-arm lets
-       through to the DAC is recorded and repeated, as the DAC holds it. Only a
-       drive presented 9 or more clocks after the re-arm counts as new.
+       drive, the drive source offers a zero word in the drive clock of every
+       frame. A count started by a trip thus ends while the channel is
+       tripped, and the record holds one word per frame. Since DR-28 no drive
+       formed before the trip is presented after it, so every drive after the
+       trip ends the fill.
      - The assertions ``a_capture_drive_in_slot``,
-       ``a_capture_drive_every_frame`` and ``a_capture_drive_zero_tripped``
+       ``a_capture_drive_every_frame`` and ``a_capture_fill_zero``
        (``ub_channel``) run in every simulation. A simulation probe outside the
-       suite, on both builds, tripped channels in I/Q mode, in
-       amplitude/phase mode and with a switch to amplitude/phase while tripped.
-       Each buffer froze 24 frames after the trip with the channel tripped and
-       held zeros for the frames after the trip, after drives that matched the
-       model (I/Q mode) or were non-zero (amplitude/phase mode). After a
-       capture re-arm and a channel re-arm it held zeros up to the first new
-       drive and the model's drives from it, one word every 4 clocks. The same
-       probe failed on the design before the fix. A second probe re-armed 1 to
-       12 clocks after the latch edge in both modes, 96 times a run, and found
-       one word every 4 clocks, each word before the first new drive equal to
-       the last drive presented, and the DAC at zero whenever that drive was
-       zero. No test in the suite checks the drive record across a trip yet.
+       suite, on both builds and on the design before DR-28, tripped channels
+       in I/Q mode, in amplitude/phase mode and with a switch to
+       amplitude/phase while tripped. Each buffer froze 24 frames after the
+       trip with the channel tripped and held zeros for the frames after the
+       trip, after drives that matched the model (I/Q mode) or were non-zero
+       (amplitude/phase mode). After a capture re-arm and a channel re-arm it
+       held zeros up to the first new drive and the model's drives from it,
+       one word every 4 clocks. The same probe failed on the design before
+       the fix. No test in the suite checks the drive record across a trip
+       yet.
+   * - DR-28
+     - medium
+     - A trip of one or two clocks is followed at once by a re-arm. The trip
+       cleared neither the loops' output registers, nor the amplitude/phase
+       conversion, nor the upconverter's products. The DAC showed the last
+       drive before the trip for up to 3 clocks after the re-arm, and a drive
+       formed before the trip could still be presented up to 8 clocks after
+       it, although recovery must ramp from zero.
+     - A trip clears the valid bits of every drive in flight: the loops' output
+       valids, the conversion's valid pipeline (drives and setpoints) and a
+       3-bit flag that holds the DAC register at zero until the products
+       behind the upconverter's input register are refilled. The wide data
+       registers are left alone, and the path from the trip to the DAC
+       register keeps its single gate, so DR-13 still holds. The DAC and the
+       drive record are zero from the trip to the first drive formed from a
+       frame after the re-arm.
+     - ``test-ctrl`` trips for one clock with the re-arm in the next, in every
+       frame phase of I/Q mode and in six clocks of amplitude/phase mode, some
+       with a drive in the conversion. It checks that no drive is presented
+       and the DAC stays at zero from the trip until the first new drive
+       reaches it, and that the integrators start from zero. It failed with
+       108 errors on the design before the fix. The assertions
+       ``a_trip_drops_drive`` (``ub_ctrl_iq``, ``ub_ctrl_ap``),
+       ``a_trip_drops_drives`` (``ub_chan_ctrl``), ``a_valid_latency``
+       (``ub_polar_to_iq``) and ``a_trip_flushes_products`` (``ub_upconv``)
+       run in every simulation. ``test-top-trip-rearm-small`` and ``-large``
+       drop the interlock for one clock and re-arm in the latch clock, in
+       each frame phase of both modes with the cavity input removed. They
+       check the DAC at zero up to the first new drive and the drives after
+       it against a ramp from zero. The small build failed 20 checks on the
+       design before the fix.
+   * - DR-29
+     - medium
+     - One commit raises ``TUNER_CTRL.enable`` and brings a new
+       ``TUNER_SETPOINT``, and its copy clock is the clock of a forward frame.
+       That frame's error is formed with the old setpoint, but the window
+       logic runs a clock behind the error, saw the enable high and took the
+       frame as the first of the first window. The first window thus averaged
+       one stale error, which gave a step inside the deadband or a first step
+       one window late, and it took its length from the bank of the clock
+       after the frame. A deadband landing up to four clocks after a window's
+       last frame also applied to that window's decision, and a frame that
+       came in the last clock of a trip was taken as a clear one.
+     - A frame uses the active bank of the clock in which its forward detector
+       output comes. The enable and trip of that clock are registered with the
+       error, and a frame that came with the enable low is left out. Each
+       window samples ``avg_log2`` and ``TUNER_DEADBAND`` in the clock of its
+       first frame. The specification now gives this rule and the outcome of
+       a commit while the tuner is enabled, where a new setpoint or minimum
+       amplitude applies from the next frame and a new length or deadband from
+       the next window, with two rows in the table of requests that meet.
+     - ``test-top-tuner-deadband-enable-small`` and ``-large`` failed 19 of 481
+       and 34 of 804 checks on the design before the fix and pass after it.
+       ``test-tuner`` lands the enable with a new setpoint in a forward frame's
+       copy clock for windows of 1, 4 and 16 frames, a deadband in the clock of
+       a window's first frame, a setpoint in mid-window and a frame in the last
+       clock of a trip, and it failed with 7 errors on the design before the
+       fix. The assertions ``a_window_frame_enabled``,
+       ``a_window_frame_untripped``, ``a_window_bank_of_first_frame`` and
+       ``a_frame_gap`` (``ub_tuner``) run in every simulation.

@@ -299,6 +299,14 @@ While the channel is tripped, its integrators and ramped setpoints are held at
 zero on every clock. This overrides a bumpless load in the same clock. After
 re-arm both modes start from zero and the setpoints ramp up from zero.
 
+A trip also drops every drive in flight, in the output registers of both
+loops, in the amplitude/phase conversion and in the upconverter's products.
+The DAC words are zero from the trip until the first drive formed after the
+re-arm reaches them. That drive is formed from the first frame whose cavity DDC
+output (I/Q mode) or cavity detector output (amplitude/phase mode) comes after
+the clock that ends with the edge clearing the trip. A trip that lasts a single
+clock obeys the same rule.
+
 Upconverter
 ~~~~~~~~~~~
 
@@ -510,10 +518,11 @@ amplitude first rises above the collapse threshold after a re-arm, and cleared
 by a trip. A trip zeroes the DAC words within the trip latency, latches the
 first cause, the set of causes and the timestamp, asserts ``trip_o``, sets
 ``CH_STATUS.trip`` and freezes the channel's capture. A trip persists until the
-host writes ``REARM``. Re-arm is refused, and ``CH_STATUS.rearm_refused`` set,
-while the interlock input is low or the forward amplitude is above its
-threshold. Trips do not depend on the PLL state. After reset no channel is
-tripped.
+host writes ``REARM``. The DAC words stay at zero after the re-arm until the
+first drive formed after it, as the controller's trip input describes. Re-arm
+is refused, and ``CH_STATUS.rearm_refused`` set, while the interlock input is
+low or the forward amplitude is above its threshold. Trips do not depend on the
+PLL state. After reset no channel is tripped.
 
 - A ``COLLAPSE_THRESHOLD`` of 0 turns the collapse source off and keeps the
   established flag clear, so noise on an idle input cannot establish the field
@@ -661,8 +670,7 @@ with the edge that clears the trip.
   drive source presents exactly one word, and it is zero. The drives still in
   the pipeline at the trip are among these words.
 - After the re-arm, every clock ``4k`` before the first new drive presents one
-  word, the drive that the DAC holds. It is zero unless the re-arm came early
-  enough to let an older drive through (see below).
+  word, and it is zero.
 - The first new drive is that of the first frame m whose cavity DDC output
   (clock ``4m + 19``, I/Q mode) or cavity detector output (clock ``4m + 34``,
   amplitude/phase mode) comes after clock R. It is presented in its own clock
@@ -674,11 +682,10 @@ with the edge that clears the trip.
 - A loop-mode change while the channel is tripped, or before the first new
   drive, moves no word, because both loops use clocks ``4k``. It only decides
   which loop presents the first new drive.
-- When R is at most L + 8 (L + 1 in I/Q mode), a drive formed before the trip
-  can still be presented after R, because the trip clears neither the output
-  register of either loop nor the amplitude/phase lookup. Such a drive is presented with its value and
-  reaches the DAC, and the words after it repeat it until the first new drive.
-  A drive presented in clock R + 9 or later is always new.
+- No drive formed before the trip reaches the DAC or the record with its
+  value, however soon the re-arm follows. The drive record and the DAC are
+  thus zero from the trip to the first new drive, also after a trip of a
+  single clock.
 - Outside these intervals a frame without a drive offers no word. This is the
   case after reset until the first drive, and for frames whose drive the
   controller drops at a loop-mode change while the channel is not tripped.
@@ -708,7 +715,18 @@ example to set the motor position at a reference mark.
 
 - Windows are consecutive runs of ``2^avg_log2`` forward frames. The first
   starts with the first frame after reset or after ``TUNER_CTRL.enable``
-  rises, and each window takes ``avg_log2`` at its first frame.
+  rises, and each window takes ``avg_log2`` and ``TUNER_DEADBAND`` at its
+  first frame.
+- A frame belongs to the clock in which its forward detector output comes, and
+  it uses the active bank of that clock. Its error uses that bank's
+  ``TUNER_SETPOINT`` and its amplitude test that bank's ``TUNER_MIN_AMP``. A
+  frame that comes in the copy clock of a commit therefore uses the bank from
+  before the copy, and it is never in the first window after an enable that
+  the same commit raises.
+- A new ``TUNER_SETPOINT`` or ``TUNER_MIN_AMP`` committed while the tuner is
+  enabled applies to the windows from the first frame after the copy clock, so
+  the window under way averages errors of both setpoints. A new ``avg_log2`` or
+  ``TUNER_DEADBAND`` applies from the next window.
 - A forward frame that comes while the channel is tripped, or while the latest
   cavity amplitude is below ``TUNER_MIN_AMP``, clears the window and the
   decision, and the next window starts with the first frame clear of both. The
@@ -1238,6 +1256,15 @@ Where requests meet
    * - ``TUNER_STEPS`` write completing in the clock whose ending edge counts a
        step
      - the count becomes the written value plus that step
+   * - ``TUNER_CTRL.enable`` rising in the commit of a new ``TUNER_SETPOINT``,
+       ``TUNER_DEADBAND`` or ``avg_log2``
+     - the first window starts with the first frame after the copy clock and
+       uses the new values only. A frame in the copy clock is left out
+   * - tuner bank commit while the tuner is enabled
+     - a new setpoint or minimum amplitude applies to the windows from the
+       first frame after the copy clock, and the window under way averages
+       both setpoints. A new ``avg_log2`` or deadband applies from the next
+       window
    * - ``ROT_START`` landing during a move
      - refused, ``rot_refused`` set, the move continues, the rest of the bank
        lands
