@@ -9,7 +9,7 @@ from pathlib import Path
 import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
-from ub_model import ddc, loop, pll  # noqa: E402
+from ub_model import ddc, loop, pll, tuner  # noqa: E402
 
 TURN = 1 << 48
 # Latencies the bounds are taken over, from the budget of each mode to its limit
@@ -194,6 +194,11 @@ def main():
         f"localparam real PLL_TEST_OFFSET_HZ = {lock['offset_hz']:.1f};",
         f"localparam int PLL_MODEL_LOCK_CLOCKS = {worst};",
     ]
+
+    # Tuner deadband and rounding cases
+    tuner_lines, tuner_summary = tuner.top_lines()
+    lines += tuner_lines
+    print(tuner_summary)
 
     (out / "top_expect.json").write_text(json.dumps(results, indent=1, default=float))
     (out / "top_expect.svh").write_text("\n".join(lines) + "\n")

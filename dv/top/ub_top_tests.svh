@@ -26,6 +26,7 @@
         if (dropout_budget(name, group_budget)) return group_budget;
         if (capture_budget(name, group_budget)) return group_budget;
         if (tuner_budget(name, group_budget)) return group_budget;
+        if (tuner_steps_budget(name, group_budget)) return group_budget;
         return 1000;
       end
     endcase
@@ -56,6 +57,7 @@
         run_dropout_test(name, known);
         if (!known) run_capture_test(name, known);
         if (!known) run_tuner_test(name, known);
+        if (!known) run_tuner_steps_test(name, known);
         if (!known) check(1'b0, $sformatf("unknown test %s", name));
       end
     endcase
@@ -98,3 +100,4 @@
   `include "ub_top_tests_dropout.svh"
   `include "ub_top_tests_capture.svh"
   `include "ub_top_tests_tuner.svh"
+  `include "ub_top_tests_tuner_steps.svh"

@@ -8,6 +8,9 @@
       "tuner-limits":    clocks = 20000;
       "tuner-stop":      clocks = 32000;
       "tuner-exact":     clocks = 9000;
+      "tuner-deadband",
+      "tuner-deadband-enable",
+      "tuner-rounding":  clocks = TUNER_CASE_FIRST + (TUNER_CASES + 1) * TUNER_CASE_CLOCKS;
       default: return 1'b0;
     endcase
     return 1'b1;
@@ -21,6 +24,9 @@
       "tuner-limits":    test_tuner_limits();
       "tuner-stop":      test_tuner_stop();
       "tuner-exact":     test_tuner_exact();
+      "tuner-deadband":  test_tuner_deadband(1'b0);
+      "tuner-deadband-enable": test_tuner_deadband(1'b1);
+      "tuner-rounding":  test_tuner_rounding();
       default: known = 1'b0;
     endcase
   endtask
@@ -822,4 +828,380 @@
     read_chan(1, REG_CH_STATE, value);
     check(value[CH_STATE_TUNER_MOVING] == 1'b0, $sformatf("channel 1 disabled: CH_STATE %h shows the tuner moving", value));
     tuner_check_counts(1, "channel 1 disabled");
+  endtask
+
+  // DEADBAND EDGE AND ROUNDING
+  // The plant is off and every channel phase stays at zero, so each detector
+  // phase is set by held ADC words and the taps. The bench reads the detected
+  // phases, checks them against the model, and places TUNER_SETPOINT so that
+  // each case's error (or the error sum of two frames) is exact. The cases of
+  // a channel run on the model's schedule, each from its enable to its
+  // disable, and the model gives the steps of each span, which no pipeline
+  // latency up to its bound changes.
+  localparam int CASE_POLL_CLOCKS = 90;  // between checks of the held phases
+  localparam int CASE_POLL_END = 80;     // last poll this long before the first disable
+
+  int          case_cav[NUM_CHANNELS][2];    // detected cavity phase of each frame, b unwrapped against a
+  int          case_fwd[NUM_CHANNELS];
+  int          case_steps_seen[NUM_CHANNELS];  // TUNER_STEPS before the case
+  int          case_ups_before[NUM_CHANNELS];
+  int          case_downs_before[NUM_CHANNELS];
+  int          round_try[NUM_CHANNELS][2];    // tap try giving an even and an odd frame pair sum
+  int          round_active_try[NUM_CHANNELS];
+  int          round_pair[NUM_CHANNELS][ROUND_TRIES][2];  // cavity phases of each tap try, b unwrapped
+  bit          round_alternate[NUM_CHANNELS];
+
+  // Cavity words of the rounding test, four clocks each way, set before the
+  // falling edge that drives them
+  always @(posedge clk) begin
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      if (round_alternate[ch]) begin
+        adc_force_word[1+2*ch] = ((clock_count + 1) % 8 < 4)
+                                 ? {16'(ROUND_WORD[ch][0]), 16'(ROUND_WORD[ch][0])}
+                                 : {16'(ROUND_WORD[ch][1]), 16'(ROUND_WORD[ch][1])};
+      end
+    end
+  end
+
+  function automatic int phase_wrap(input longint value);
+    return int'(((value % 262144) + 262144 + 131072) % 262144) - 131072;
+  endfunction
+
+  function automatic real model_distance(input real seen, input real model);
+    real difference;
+    difference = seen - model;
+    while (difference >= 131072.0) difference -= 262144.0;
+    while (difference < -131072.0) difference += 262144.0;
+    return abs_real(difference);
+  endfunction
+
+  task automatic case_write_tap(input int ch, input logic [9:0] offset, input int tap, input int re, input int im);
+    write_chan(ch, offset + 10'(8 * tap), 32'(re));
+    write_chan(ch, offset + 10'(8 * tap) + 10'h4, 32'(im));
+  endtask
+
+  // Distinct values of the latest phases, read at staggered clocks so that
+  // both frame parities are seen
+  task automatic case_read_phases(input int ch, input int reads, output int cav_values[$], output int fwd_values[$]);
+    logic [31:0] value;
+    cav_values.delete();
+    fwd_values.delete();
+    for (int i = 0; i < reads; i++) begin
+      read_chan(ch, REG_CAV_PHASE, value);
+      if (!(int'(value[17:0]) inside {cav_values})) cav_values.push_back(int'(value[17:0]));
+      read_chan(ch, REG_FWD_PHASE, value);
+      if (!(int'(value[17:0]) inside {fwd_values})) fwd_values.push_back(int'(value[17:0]));
+      wait_clocks(1 + i % 5);
+    end
+  endtask
+
+  // Every read must give one of the phases found before the cases.
+  task automatic case_poll(input int ch, input bit two_values, input string what);
+    int cav_values[$];
+    int fwd_values[$];
+    case_read_phases(ch, 2, cav_values, fwd_values);
+    foreach (cav_values[i]) begin
+      check(cav_values[i] == case_cav[ch][0] || cav_values[i] == (case_cav[ch][1] + 262144) % 262144,
+            $sformatf("%s: CAV_PHASE %0d moved from %0d%s", what, cav_values[i], case_cav[ch][0],
+                      two_values ? $sformatf(" and %0d", (case_cav[ch][1] + 262144) % 262144) : ""));
+    end
+    foreach (fwd_values[i]) begin
+      check(fwd_values[i] == case_fwd[ch], $sformatf("%s: FWD_PHASE %0d moved from %0d", what, fwd_values[i], case_fwd[ch]));
+    end
+  endtask
+
+  // TUNER_SETPOINT giving the target error sum of one frame of each value.
+  // The target of a held phase is the error itself.
+  function automatic logic [31:0] case_setpoint(input int ch, input bit two_values, input int target);
+    longint pair;
+    if (!two_values) return 32'(phase_wrap(longint'(case_cav[ch][0]) - case_fwd[ch] - target)) & 32'h3_FFFF;
+    pair = longint'(case_cav[ch][0]) + case_cav[ch][1] - 2 * longint'(case_fwd[ch]) - target;
+    return 32'(((pair >>> 1) % 262144 + 262144) % 262144);
+  endfunction
+
+  // Check of the placed errors against the targets, from the phases read
+  task automatic case_check_errors(input int ch, input bit two_values, input int target, input logic [31:0] setpoint,
+                                   input string what);
+    int error_a;
+    int error_b;
+    error_a = phase_wrap(longint'(case_cav[ch][0]) - case_fwd[ch] - setpoint);
+    error_b = phase_wrap(longint'(case_cav[ch][1]) - case_fwd[ch] - setpoint);
+    if (two_values) begin
+      note($sformatf("%s: frame errors %0d and %0d", what, error_a, error_b));
+      check(longint'(error_a) + error_b == target,
+            $sformatf("%s: frame errors %0d and %0d, sum target %0d", what, error_a, error_b, target));
+    end else begin
+      check(error_a == target, $sformatf("%s: error %0d, target %0d", what, error_a, target));
+    end
+  endtask
+
+  // Deadband, setpoint and, for the rounding test, the cavity tap of case j
+  // written to the shadow. The tap try is the one whose pair sum has the
+  // parity of the target.
+  task automatic case_stage(input int ch, input int j, input bit two_values, input int deadband, input int target,
+                            input bit enable, input int avg_log2);
+    logic [31:0] setpoint;
+    string what;
+    what = $sformatf("channel %0d case %0d", ch, j);
+    if (two_values) begin
+      round_active_try[ch] = round_try[ch][(target % 2 + 2) % 2];
+      case_cav[ch][0] = round_pair[ch][round_active_try[ch]][0];
+      case_cav[ch][1] = round_pair[ch][round_active_try[ch]][1];
+      case_write_tap(ch, REG_CAV_TAP, 1, 0, ROUND_TAP1_IM[ch] + ROUND_TAP_STEP * round_active_try[ch]);
+    end
+    setpoint = case_setpoint(ch, two_values, target);
+    case_check_errors(ch, two_values, target, setpoint, what);
+    write_chan(ch, REG_TUNER_SETPOINT, setpoint);
+    write_chan(ch, REG_TUNER_DEADBAND, 32'(deadband));
+    write_chan(ch, REG_TUNER_CTRL, (32'(enable) << TUNER_ENABLE_BIT) | (32'(avg_log2) << TUNER_AVG_LSB));
+  endtask
+
+  // Runs the cases of every channel. The deadband and setpoint of a case land
+  // with the disable of the case before it (the set-up for the first), or with
+  // its own enable when with_enable is set.
+  task automatic case_run(input bit two_values, input bit with_enable, input int deadband[6][6], input int target[6][6],
+                          input int decision[6][6], input int steps[6][6], input int end_dir[6][6], input int span[6][6],
+                          input int first_low[6][6], input int first_high[6][6], input int avg[6]);
+    logic [31:0] banks;
+    logic [31:0] value;
+    logic [31:0] count;
+    longint enable;
+    longint last_disable;
+    int spans[$];
+    int ups;
+    int downs;
+    int first;
+    int held_cav[NUM_CHANNELS][2];  // phases of the case running, while the next is staged
+    string what;
+
+    banks = commit_all_channels();
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      read_chan(ch, REG_TUNER_STEPS, value);
+      check(value == 0, $sformatf("channel %0d: TUNER_STEPS %0d before the first case", ch, $signed(value)));
+      case_steps_seen[ch] = $signed(value);
+    end
+    if (!with_enable) begin
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) case_stage(ch, 0, two_values, deadband[ch][0], target[ch][0], 1'b0, avg[ch]);
+      apb.write_ok(global_addr(REG_COMMIT), banks);
+      wait_commit_landed(banks, 40);
+    end
+    for (int j = 0; j < TUNER_CASES; j++) begin
+      enable = TUNER_CASE_FIRST + j * TUNER_CASE_CLOCKS;
+
+      // Enable
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        if (with_enable) begin
+          case_stage(ch, j, two_values, deadband[ch][j], target[ch][j], 1'b1, avg[ch]);
+        end else begin
+          write_chan(ch, REG_TUNER_CTRL, (32'(1) << TUNER_ENABLE_BIT) | (32'(avg[ch]) << TUNER_AVG_LSB));
+        end
+        held_cav[ch] = case_cav[ch];
+        case_ups_before[ch] = tuner_ups[ch];
+        case_downs_before[ch] = tuner_downs[ch];
+      end
+      check(clock_count < enable - 6, $sformatf("case %0d: enable written by clock %0d, lands at %0d", j, clock_count, enable));
+      commit_at(banks, enable);
+      wait_clock(enable);
+
+      // Disables in shadow, committed at each channel's span
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        if (!with_enable && j + 1 < TUNER_CASES) begin
+          case_stage(ch, j + 1, two_values, deadband[ch][j+1], target[ch][j+1], 1'b0, avg[ch]);
+        end else begin
+          write_chan(ch, REG_TUNER_CTRL, 32'(avg[ch]) << TUNER_AVG_LSB);
+        end
+        case_cav[ch] = held_cav[ch];
+      end
+      spans.delete();
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) if (!(span[ch][j] inside {spans})) spans.push_back(span[ch][j]);
+      spans.sort();
+      while (clock_count < enable + spans[0] - CASE_POLL_END) begin
+        for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+          if (clock_count < enable + spans[0] - CASE_POLL_END) case_poll(ch, two_values, $sformatf("channel %0d case %0d", ch, j));
+        end
+        if (clock_count >= enable + spans[0] - CASE_POLL_END - CASE_POLL_CLOCKS) break;
+        wait_clocks(CASE_POLL_CLOCKS);
+      end
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        read_chan(ch, REG_CH_STATE, value);
+        check(value[CH_STATE_TUNER_MOVING] == (decision[ch][j] != 0),
+              $sformatf("channel %0d case %0d: CH_STATE %h, tuner moving expected %0d", ch, j, value, decision[ch][j] != 0));
+      end
+      foreach (spans[s]) begin
+        logic [31:0] group;
+        group = '0;
+        for (int ch = 0; ch < NUM_CHANNELS; ch++) if (span[ch][j] == spans[s]) group[COMMIT_CHAN_BIT+ch] = 1'b1;
+        check(clock_count < enable + spans[s] - 6,
+              $sformatf("case %0d: disable written by clock %0d, lands at %0d", j, clock_count, enable + spans[s]));
+        commit_at(group, enable + spans[s]);
+      end
+      last_disable = enable + spans[spans.size()-1];
+      wait_clock(last_disable + 64);
+
+      // Steps of the span against the model
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        what = $sformatf("channel %0d case %0d (deadband %0d, %s %0d, average of 2^%0d)", ch, j, deadband[ch][j],
+                         two_values ? "frame pair sum" : "error", target[ch][j], avg[ch]);
+        read_chan(ch, REG_TUNER_STEPS, count);
+        ups = tuner_ups[ch] - case_ups_before[ch];
+        downs = tuner_downs[ch] - case_downs_before[ch];
+        first = -1;
+        foreach (tuner_rises[ch][i]) begin
+          if (tuner_rises[ch][i] >= enable) begin
+            first = int'(tuner_rises[ch][i]);
+            break;
+          end
+        end
+        check($signed(count) - case_steps_seen[ch] == steps[ch][j],
+              $sformatf("%s: TUNER_STEPS moved by %0d, model %0d", what, $signed(count) - case_steps_seen[ch], steps[ch][j]));
+        check(ups - downs == steps[ch][j] && (ups == 0 || downs == 0),
+              $sformatf("%s: %0d pulses up and %0d down, model %0d steps", what, ups, downs, steps[ch][j]));
+        check(tuner_dir[ch] === 1'(end_dir[ch][j]),
+              $sformatf("%s: tuner_dir_o %b at the end, model %0d", what, tuner_dir[ch], end_dir[ch][j]));
+        check(first >= first_low[ch][j] && first <= first_high[ch][j],
+              $sformatf("%s: first pulse in clock %0d, model %0d to %0d", what, first, first_low[ch][j], first_high[ch][j]));
+        read_chan(ch, REG_CH_STATE, value);
+        check(value[CH_STATE_TUNER_MOVING] == 1'b0, $sformatf("%s: CH_STATE %h after the disable", what, value));
+        note($sformatf("%s: decision %0d, %0d steps, first pulse in clock %0d", what, decision[ch][j], steps[ch][j], first));
+        case_steps_seen[ch] = $signed(count);
+      end
+
+      // Phases of the next case, landed with the disable
+      if (!with_enable && two_values && j + 1 < TUNER_CASES) begin
+        for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+          case_cav[ch][0] = round_pair[ch][round_try[ch][(target[ch][j+1] % 2 + 2) % 2]][0];
+          case_cav[ch][1] = round_pair[ch][round_try[ch][(target[ch][j+1] % 2 + 2) % 2]][1];
+        end
+      end
+    end
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) tuner_check_counts(ch, $sformatf("channel %0d after its cases", ch));
+  endtask
+
+  task automatic case_hold_inputs();
+    tuner_monitor_reset();
+    plant_on = 1'b0;
+    for (int i = 0; i < NUM_INPUTS; i++) begin
+      adc_forced[i] = 1'b1;
+      adc_force_word[i] = '0;
+    end
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      adc_force_word[1+2*ch] = {16'(EDGE_CAV_WORD), 16'(EDGE_CAV_WORD)};
+      adc_force_word[2+2*ch] = {16'(EDGE_FWD_WORD), 16'(EDGE_FWD_WORD)};
+    end
+  endtask
+
+  // Held errors at TUNER_DEADBAND and one LSB either side, of both signs.
+  // With with_enable the new setpoint and deadband land with the enable, and
+  // the first window must still see only the new error.
+  task automatic test_tuner_deadband(input bit with_enable);
+    logic [31:0] banks;
+    int cav_values[$];
+    int fwd_values[$];
+
+    case_hold_inputs();
+    banks = commit_all_channels();
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      case_write_tap(ch, REG_CAV_TAP, 0, EDGE_CAV_TAP[ch][0], EDGE_CAV_TAP[ch][1]);
+      case_write_tap(ch, REG_FWD_TAP, 0, EDGE_FWD_TAP[ch][0], EDGE_FWD_TAP[ch][1]);
+      write_chan(ch, REG_TUNER_CTRL, 32'(EDGE_AVG_LOG2[ch]) << TUNER_AVG_LSB);
+      write_chan(ch, REG_TUNER_PULSE, 32'(EDGE_WIDTH[ch]) | (32'(EDGE_INTERVAL[ch]) << TUNER_INTERVAL_LSB));
+      write_chan(ch, REG_TUNER_MIN_AMP, 32'd0);
+      tuner_width_applied[ch] = EDGE_WIDTH[ch];
+      tuner_interval_applied[ch] = EDGE_INTERVAL[ch];
+      tuner_average_log2[ch] = EDGE_AVG_LOG2[ch];
+    end
+    apb.write_ok(global_addr(REG_COMMIT), banks);
+    wait_commit_landed(banks, 40);
+    wait_clocks(300);
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      case_read_phases(ch, 12, cav_values, fwd_values);
+      check(cav_values.size() == 1 && fwd_values.size() == 1,
+            $sformatf("channel %0d: held inputs give %0d cavity and %0d forward phases", ch, cav_values.size(),
+                      fwd_values.size()));
+      case_cav[ch][0] = cav_values[0];
+      case_cav[ch][1] = cav_values[0];
+      case_fwd[ch] = fwd_values[0];
+      check(model_distance(real'(cav_values[0]), EDGE_CAV_MODEL[ch]) <= TUNER_PHASE_TOLERANCE
+              && model_distance(real'(fwd_values[0]), EDGE_FWD_MODEL[ch]) <= TUNER_PHASE_TOLERANCE,
+            $sformatf("channel %0d: CAV_PHASE %0d and FWD_PHASE %0d, model %.1f and %.1f", ch, cav_values[0],
+                      fwd_values[0], EDGE_CAV_MODEL[ch], EDGE_FWD_MODEL[ch]));
+    end
+    case_run(1'b0, with_enable, EDGE_DEADBAND, EDGE_TARGET, EDGE_DECISION, EDGE_STEPS, EDGE_END_DIR, EDGE_SPAN, EDGE_FIRST_LOW,
+             EDGE_FIRST_HIGH, EDGE_AVG_LOG2);
+  endtask
+
+  // Cavity frames alternating between two phases, so the window sum is the
+  // average of the pair times the window and its rounding decides the step
+  task automatic test_tuner_rounding();
+    logic [31:0] banks;
+    logic [31:0] searching;
+    int cav_values[$];
+    int fwd_values[$];
+    int seen_a;
+    int seen_b;
+    int parity;
+
+    case_hold_inputs();
+    banks = commit_all_channels();
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      round_alternate[ch] = 1'b1;
+      round_try[ch] = '{-1, -1};
+      case_write_tap(ch, REG_FWD_TAP, 0, ROUND_FWD_TAP[ch][0], ROUND_FWD_TAP[ch][1]);
+      write_chan(ch, REG_TUNER_CTRL, 32'(ROUND_AVG_LOG2[ch]) << TUNER_AVG_LSB);
+      write_chan(ch, REG_TUNER_PULSE, 32'(ROUND_WIDTH[ch]) | (32'(ROUND_INTERVAL[ch]) << TUNER_INTERVAL_LSB));
+      write_chan(ch, REG_TUNER_MIN_AMP, 32'd0);
+      tuner_width_applied[ch] = ROUND_WIDTH[ch];
+      tuner_interval_applied[ch] = ROUND_INTERVAL[ch];
+      tuner_average_log2[ch] = ROUND_AVG_LOG2[ch];
+    end
+
+    // Tap tries until each channel has a pair of each parity
+    for (int t = 0; t < ROUND_TRIES; t++) begin
+      searching = '0;
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        if (round_try[ch][0] >= 0 && round_try[ch][1] >= 0) continue;
+        searching[COMMIT_CHAN_BIT+ch] = 1'b1;
+        case_write_tap(ch, REG_CAV_TAP, 1, 0, ROUND_TAP1_IM[ch] + ROUND_TAP_STEP * t);
+      end
+      if (searching == 0) break;
+      apb.write_ok(global_addr(REG_COMMIT), searching | (t == 0 ? banks : '0));
+      wait_commit_landed(searching | (t == 0 ? banks : '0), 40);
+      wait_clocks(120);
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        if (!searching[COMMIT_CHAN_BIT+ch]) continue;
+        case_read_phases(ch, 8, cav_values, fwd_values);
+        check(cav_values.size() == 2 && fwd_values.size() == 1,
+              $sformatf("channel %0d try %0d: alternating cavity gives %0d cavity and %0d forward phases", ch, t,
+                        cav_values.size(), fwd_values.size()));
+        if (cav_values.size() != 2 || fwd_values.size() != 1) continue;
+        if (model_distance(real'(cav_values[0]), ROUND_CAV_A_MODEL[ch][t])
+            < model_distance(real'(cav_values[1]), ROUND_CAV_A_MODEL[ch][t])) begin
+          seen_a = cav_values[0];
+          seen_b = cav_values[1];
+        end else begin
+          seen_a = cav_values[1];
+          seen_b = cav_values[0];
+        end
+        check(model_distance(real'(seen_a), ROUND_CAV_A_MODEL[ch][t]) <= TUNER_PHASE_TOLERANCE
+                && model_distance(real'(seen_b), ROUND_CAV_B_MODEL[ch][t]) <= TUNER_PHASE_TOLERANCE
+                && model_distance(real'(fwd_values[0]), ROUND_FWD_MODEL[ch]) <= TUNER_PHASE_TOLERANCE,
+              $sformatf("channel %0d try %0d: CAV_PHASE %0d and %0d, FWD_PHASE %0d, model %.1f, %.1f and %.1f", ch, t,
+                        seen_a, seen_b, fwd_values[0], ROUND_CAV_A_MODEL[ch][t], ROUND_CAV_B_MODEL[ch][t],
+                        ROUND_FWD_MODEL[ch]));
+        case_fwd[ch] = fwd_values[0];
+        round_pair[ch][t][0] = seen_a;
+        round_pair[ch][t][1] = seen_a + phase_wrap(longint'(seen_b) - seen_a);
+        parity = ((round_pair[ch][t][0] + round_pair[ch][t][1]) % 2 + 2) % 2;
+        if (round_try[ch][parity] < 0) round_try[ch][parity] = t;
+        note($sformatf("channel %0d try %0d: cavity phases %0d and %0d, forward %0d", ch, t, seen_a, seen_b, fwd_values[0]));
+      end
+    end
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      check(round_try[ch][0] >= 0 && round_try[ch][1] >= 0,
+            $sformatf("channel %0d: no tap try gave a pair sum of each parity in %0d tries", ch, ROUND_TRIES));
+      if (round_try[ch][0] < 0) round_try[ch][0] = round_try[ch][1];
+      if (round_try[ch][1] < 0) round_try[ch][1] = round_try[ch][0];
+    end
+    case_run(1'b1, 1'b0, ROUND_DEADBAND, ROUND_TARGET, ROUND_DECISION, ROUND_STEPS, ROUND_END_DIR, ROUND_SPAN, ROUND_FIRST_LOW,
+             ROUND_FIRST_HIGH, ROUND_AVG_LOG2);
   endtask
