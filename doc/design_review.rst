@@ -369,9 +369,10 @@ Findings
      - ``TUNER_STEPS`` could not be set, so the host could not align it with
        the motor at a reference mark. A load that replaced the count outright
        would lose a step counted at the load edge.
-     - A write loads the count at its completion edge. A step counted at that
-       edge is added to the written value. Partial strobes are refused as for
-       every register.
+     - A write loads the count one clock after it completes, through a
+       register that keeps the bus ports off every channel's step counter. A
+       step counted at the load edge is added to the written value. Partial
+       strobes are refused as for every register.
      - ``test-tuner`` loads in the counting clock, the clock before and the
        clock after, up and down, and wraps from 0x7FFFFFFF up and from
        0x80000000 down. ``test-regfile`` checks the load strobe, its value and

@@ -749,10 +749,11 @@ example to set the motor position at a reference mark.
 - ``TUNER_STEPS`` is a signed 32-bit count that wraps, so a step up from
   0x7FFFFFFF gives 0x80000000 and a step down from 0x80000000 gives
   0x7FFFFFFF. A step whose pulse rises at edge r is counted at edge r + 2.
-- A write to ``TUNER_STEPS`` loads the count at the edge that ends the clock in
-  which the write completes. When a step is counted at that same edge, the
-  count becomes the written value plus one for a step up, or minus one for a
-  step down, so no step is lost. A step counted at an earlier edge is replaced
+- A write to ``TUNER_STEPS`` loads the count at the edge that ends the clock
+  after the one in which the write completes, so a read in the next access
+  returns it. When a step is counted at that same edge, the count becomes the
+  written value plus one for a step up, or minus one for a step down, so no
+  step is lost. A step counted at an earlier edge is replaced
   by the written value, and a step counted at a later edge moves the count on
   from it.
 - A write to ``TUNER_STEPS`` with fewer than four byte strobes is refused like
@@ -1253,8 +1254,8 @@ Where requests meet
        in that clock wins
    * - tuner stop condition during a step pulse
      - the pulse runs to its full width, no new pulse starts
-   * - ``TUNER_STEPS`` write completing in the clock whose ending edge counts a
-       step
+   * - ``TUNER_STEPS`` write completing in the clock before the one whose
+       ending edge counts a step
      - the count becomes the written value plus that step
    * - ``TUNER_CTRL.enable`` rising in the commit of a new ``TUNER_SETPOINT``,
        ``TUNER_DEADBAND`` or ``avg_log2``

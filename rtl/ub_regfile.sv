@@ -115,6 +115,9 @@ module ub_regfile
   logic [        ACC_W-33:0]       freq_hi_d;
   logic                            irq_q;
   logic                            irq_d;
+  logic [  NUM_CHANNELS-1:0]       tuner_load;
+  logic [  NUM_CHANNELS-1:0]       tuner_load_q;
+  logic [              31:0]       tuner_load_value_q;
 
   // COMMIT
   logic                            commit_write;
@@ -498,12 +501,28 @@ module ub_regfile
       .status_i     (chan_status_i[k]),
       .events_i     (chan_events_i[k]),
       .cmd_o        (chan_cmd_o[k]),
-      .tuner_load_o (tuner_load_o[k]),
+      .tuner_load_o (tuner_load[k]),
       .irq_o        (chan_irq[k])
     );
   end
 
-  assign tuner_load_value_o = pwdata_i;
+  // TUNER STEP LOAD
+  // The load leaves through a register, because its strobe comes from the bus
+  // ports and every channel's step counter adds behind it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tuner_load_q       <= '0;
+      tuner_load_value_q <= '0;
+    end else begin
+      tuner_load_q <= tuner_load;
+      if (|tuner_load) begin
+        tuner_load_value_q <= pwdata_i;
+      end
+    end
+  end
+
+  assign tuner_load_o       = tuner_load_q;
+  assign tuner_load_value_o = tuner_load_value_q;
 
   // ASSERTIONS
   `UB_STATIC_ASSERT(s_channels_fit, NUM_CHANNELS >= 1 && NUM_CHANNELS <= MAX_CHANNELS)
@@ -531,7 +550,7 @@ module ub_regfile
   `UB_ASSERT(a_read_error_zero, pready_o && pslverr_o && !write_q |-> prdata_o == '0)
   `UB_ASSERT(a_register_zero_wait, access && !window_sel_valid |-> pready_o)
   `UB_ASSERT(a_one_capture_request, $onehot0(capture_request))
-  `UB_ASSERT(a_tuner_load_on_write, |tuner_load_o |-> write_ok && $onehot(tuner_load_o))
+  `UB_ASSERT(a_tuner_load_on_write, |tuner_load |-> write_ok && $onehot(tuner_load))
   `UB_ASSERT(a_error_only_on_ready, pslverr_o |-> pready_o)
   `UB_ASSERT_KNOWN(a_ready_known, pready_o)
   `UB_ASSERT(a_ignored_inputs_known, psel_i |-> !$isunknown(unused_inputs))

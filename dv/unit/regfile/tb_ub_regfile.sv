@@ -177,6 +177,8 @@ module tb_ub_regfile;
   int                            n_partial;
   int                            n_ro_write;
   int                            n_tuner_load;
+  bit                            load_pending       [NUM_CHANNELS];
+  logic                   [31:0] load_value_pending;
   int                            n_irq_rise;
   int                            n_deferred;
   int                            n_no_setup;
@@ -646,6 +648,7 @@ module tb_ub_regfile;
         if (chan_active[j] !== chan_active_expect[j]) fail("channel bank not at reset");
         if (capture_read[j].req !== 1'b0) fail("capture request in reset");
         if (tuner_load[j] !== 1'b0) fail("tuner load in reset");
+        load_pending[j] = 1'b0;
       end
       ctrl_active_prev  = ctrl_active;
       synth_active_prev = synth_active;
@@ -827,9 +830,7 @@ module tb_ub_regfile;
       if (write_ok && e.kind == KIND_LOAD) begin
         load_expect[(e.addr-'h4000)/'h400] = 1'b1;
         n_tuner_load++;
-        if (tuner_load_value !== pwdata) begin
-          fail($sformatf("tuner load value %h, written %h", tuner_load_value, pwdata));
-        end
+        load_value_pending = pwdata;
       end
 
       // side effects of a completed read
@@ -842,11 +843,15 @@ module tb_ub_regfile;
       end
     end
 
-    // the count loads at the edge that ends the completion clock
+    // the load leaves in the clock after completion, with the written word
     for (int j = 0; j < NUM_CHANNELS; j++) begin
-      if (tuner_load[j] !== load_expect[j]) begin
-        fail($sformatf("tuner_load[%0d] is %b, model %b", j, tuner_load[j], load_expect[j]));
+      if (tuner_load[j] !== load_pending[j]) begin
+        fail($sformatf("tuner_load[%0d] is %b, model %b", j, tuner_load[j], load_pending[j]));
       end
+      if (load_pending[j] && tuner_load_value !== load_value_pending) begin
+        fail($sformatf("tuner load value %h, written %h", tuner_load_value, load_value_pending));
+      end
+      load_pending[j] = load_expect[j];
     end
 
     // NEXT STATE
