@@ -6,7 +6,7 @@ from pathlib import Path
 import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
-from ub_model import ddc  # noqa: E402
+from ub_model import ctrl, ddc  # noqa: E402
 
 # The stimulus repeats every FRAMES frames. A prime period longer than the ring
 # makes every window of 4,096 consecutive words unique.
@@ -37,6 +37,10 @@ COLLAPSE_THRESHOLD = 8000
 FORWARD_THRESHOLD = 70000
 TRIP_FRAMES = 3
 
+# Open loop with a zero setpoint and no integral gain. A proportional gain of
+# -1 gives a drive close to the cavity DDC output in both loop modes.
+DRIVE_KP = -1024
+
 
 def levels(rng, low, high, jitter):
     frame_level = rng.integers(low, high + 1, FRAMES)
@@ -55,6 +59,22 @@ def periodic_ddc(words, taps):
     y, _ = ddc.frontend(np.tile(words, 3), 0, 0x8000)
     z = ddc.ddc_float(y, np.zeros(len(y)), taps)
     return z[FRAMES:2 * FRAMES]
+
+
+def drive_iq(z):
+    controller = ctrl.IqController(DRIVE_KP / 1024.0, 0.0)
+    return np.array([controller.step(0j - v) for v in z])
+
+
+# The detector output is rounded to whole units before the loop uses it.
+def drive_ap(z):
+    controller = ctrl.ApController(DRIVE_KP / 1024.0, DRIVE_KP / 1024.0, 0.0, 0.0)
+    amp, phase = ddc.detector_float(z)
+    drive = []
+    for a, p in zip(np.round(amp), np.round(phase) % ctrl.TURN):
+        ua, up = controller.step(0 - a, ctrl.wrap_phase(0 - int(p)))
+        drive.append(ctrl.polar_to_iq(ua, up))
+    return np.array(drive)
 
 
 def runs(mask):
@@ -81,6 +101,9 @@ def main():
     z_forward = periodic_ddc(forward, FORWARD_TAPS)
     for z in (z_cavity, z_forward):
         assert np.all(np.abs(z.real) < 120000) and np.all(np.abs(z.imag) < 120000)
+    z_words = np.round(z_cavity.real) + 1j * np.round(z_cavity.imag)
+    u_iq = drive_iq(z_words)
+    u_ap = drive_ap(z_words)
 
     # Thresholds must trip only in the dip and the burst, and there for at least
     # the run length.
@@ -107,12 +130,15 @@ def main():
         f"dip {DIP_START} {DIP_FRAMES}",
         f"burst {BURST_START} {BURST_FRAMES}",
         f"thresholds {COLLAPSE_THRESHOLD} {FORWARD_THRESHOLD} {TRIP_FRAMES}",
+        f"drive_kp {DRIVE_KP}",
     ]
     for m in range(FRAMES):
         span = slice(ddc.DECIMATION * m, ddc.DECIMATION * (m + 1))
         fields = [*cavity[span], *forward[span],
                   round(z_cavity[m].real), round(z_cavity[m].imag),
-                  round(z_forward[m].real), round(z_forward[m].imag)]
+                  round(z_forward[m].real), round(z_forward[m].imag),
+                  round(u_iq[m].real), round(u_iq[m].imag),
+                  round(u_ap[m].real), round(u_ap[m].imag)]
         lines.append(" ".join(str(int(v)) for v in fields))
     out.write_text("\n".join(lines) + "\n")
     print(f"wrote {FRAMES} frames of capture stimulus and model DDC output to {out}")

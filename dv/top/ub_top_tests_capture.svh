@@ -6,6 +6,8 @@
       "capture-trip":  clocks = 40000 + 17000 * NUM_CHANNELS;
       "capture-host":  clocks = 50000 + 17000 * NUM_CHANNELS;
       "capture-reset": clocks = 16000;
+      "capture-latency": clocks = 12000;
+      "capture-drive-trip": clocks = 7000;
       default: return 1'b0;
     endcase
     return 1'b1;
@@ -17,6 +19,8 @@
       "capture-trip":  test_capture_trip();
       "capture-host":  test_capture_host();
       "capture-reset": test_capture_reset();
+      "capture-latency": test_capture_latency();
+      "capture-drive-trip": test_capture_drive_trip();
       default: known = 1'b0;
     endcase
   endtask
@@ -26,6 +30,10 @@
   // input and the DDC output of every frame. Each channel plays it from its own
   // frame offset on a zero frequency word.
   localparam int CAPTURE_TOLERANCE = 3;  // DDC LSB between the design and the model before the word drops two bits
+  // A drive in amplitude/phase mode passes the detector and back, so it may
+  // also carry the detector's error of 0.02% of full scale and 0.02 degree.
+  localparam real CAPTURE_AP_AMP_TOLERANCE = 0.0002 * 131072.0 / CORDIC_GAIN;
+  localparam real CAPTURE_AP_PHASE_TOLERANCE = 0.02 * PI / 180.0;
   localparam int CAPTURE_LAG_MAX = 40;  // clocks from a frame's last sample to its write, the loop latency and a frame
   localparam int CAPTURE_MATCH_WORDS = 32;
   localparam int CAPTURE_SOURCES = 3;
@@ -37,6 +45,9 @@
   int          capture_cavity_q[];
   int          capture_forward_i[];
   int          capture_forward_q[];
+  int          capture_drive_i[2][];  // model drive of each frame, I/Q mode then amplitude/phase mode
+  int          capture_drive_q[2][];
+  int          capture_drive_kp;
   int          capture_cavity_taps[6];
   int          capture_forward_taps[6];
   int          capture_dip_start;
@@ -48,6 +59,7 @@
   int          capture_trip_frames;
   bit          capture_stimulus_on;
   int          capture_offset[NUM_CHANNELS];
+  bit          capture_drive_ap[NUM_CHANNELS];  // channel runs the amplitude/phase loop
   logic [31:0] capture_words[NUM_CHANNELS][CAPTURE_DEPTH];
   int unsigned capture_window_reads;
   int unsigned capture_window_bad;
@@ -72,22 +84,31 @@
     got = $fscanf(fd, "%s %d %d\n", key, capture_burst_start, capture_burst_frames);
     got = $fscanf(fd, "%s %d %d %d\n", key, capture_collapse_threshold, capture_forward_threshold, capture_trip_frames);
     check(got == 4 && key == "thresholds" && capture_frames > CAPTURE_DEPTH, $sformatf("capture vector header in %s", path));
+    got = $fscanf(fd, "%s %d\n", key, capture_drive_kp);
+    check(got == 2 && key == "drive_kp", $sformatf("capture vector drive gain in %s", path));
     capture_cavity_adc = new[8 * capture_frames];
     capture_forward_adc = new[8 * capture_frames];
     capture_cavity_i = new[capture_frames];
     capture_cavity_q = new[capture_frames];
     capture_forward_i = new[capture_frames];
     capture_forward_q = new[capture_frames];
+    for (int mode = 0; mode < 2; mode++) begin
+      capture_drive_i[mode] = new[capture_frames];
+      capture_drive_q[mode] = new[capture_frames];
+    end
     for (int m = 0; m < capture_frames; m++) begin
       for (int s = 0; s < 8; s++) got = $fscanf(fd, "%d", capture_cavity_adc[8*m+s]);
       for (int s = 0; s < 8; s++) got = $fscanf(fd, "%d", capture_forward_adc[8*m+s]);
-      got = $fscanf(fd, "%d %d %d %d\n", capture_cavity_i[m], capture_cavity_q[m], capture_forward_i[m], capture_forward_q[m]);
-      if (got != 4) begin
+      got = $fscanf(fd, "%d %d %d %d %d %d %d %d\n", capture_cavity_i[m], capture_cavity_q[m], capture_forward_i[m],
+                    capture_forward_q[m], capture_drive_i[0][m], capture_drive_q[0][m], capture_drive_i[1][m],
+                    capture_drive_q[1][m]);
+      if (got != 8) begin
         check(1'b0, $sformatf("capture vectors end at frame %0d of %0d", m, capture_frames));
         break;
       end
     end
     $fclose(fd);
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) capture_drive_ap[ch] = 1'b0;
     for (int k = 0; k < CAPTURE_SOURCES; k++) begin
       capture_lag_low[k] = -1000000;
       capture_lag_high[k] = 1000000;
@@ -128,8 +149,8 @@
   endfunction
 
   // EXPECTED WORDS
-  // The drive source carries the cavity DDC output, because every capture
-  // test runs the I/Q loop with Kp = -1 and a zero setpoint.
+  // Every capture test runs the model's open loop with a proportional gain of
+  // -1 and a zero setpoint, so the drive follows the cavity DDC output.
   function automatic void capture_expected(input int ch, input int source, input longint frame, output int z_i,
                                        output int z_q);
     longint index;
@@ -138,6 +159,9 @@
     if (source == CAPTURE_FORWARD) begin
       z_i = capture_forward_i[index];
       z_q = capture_forward_q[index];
+    end else if (source == CAPTURE_DRIVE) begin
+      z_i = capture_drive_i[capture_drive_ap[ch]][index];
+      z_q = capture_drive_q[capture_drive_ap[ch]][index];
     end else begin
       z_i = capture_cavity_i[index];
       z_q = capture_cavity_q[index];
@@ -149,17 +173,22 @@
   endfunction
 
   // A word holds bits 17:2 of each component.
-  function automatic bit capture_field_ok(input logic [15:0] field, input int z);
+  function automatic bit capture_field_ok(input logic [15:0] field, input int z, input int tolerance);
     int seen;
     seen = int'($signed(field));
-    return seen >= floor_quarter(z - CAPTURE_TOLERANCE) && seen <= floor_quarter(z + CAPTURE_TOLERANCE);
+    return seen >= floor_quarter(z - tolerance) && seen <= floor_quarter(z + tolerance);
   endfunction
 
   function automatic bit capture_word_ok(input int ch, input int source, input longint frame, input logic [31:0] word);
     int z_i;
     int z_q;
+    int tolerance;
     capture_expected(ch, source, frame, z_i, z_q);
-    return capture_field_ok(word[15:0], z_i) && capture_field_ok(word[31:16], z_q);
+    tolerance = CAPTURE_TOLERANCE;
+    if (source == CAPTURE_DRIVE && capture_drive_ap[ch]) begin
+      tolerance += int'($ceil(CAPTURE_AP_AMP_TOLERANCE + CAPTURE_AP_PHASE_TOLERANCE * hypot(real'(z_i), real'(z_q))));
+    end
+    return capture_field_ok(word[15:0], z_i, tolerance) && capture_field_ok(word[31:16], z_q, tolerance);
   endfunction
 
   function automatic string capture_word_text(input int ch, input int source, input longint frame,
@@ -220,10 +249,9 @@
     end
   endtask
 
-  // Kp = -1 with a zero setpoint makes the drive equal to the cavity DDC output.
   task automatic capture_setup_channel(input int ch, input int source, input int decim_log2, input int post);
     capture_write_taps(ch);
-    write_chan(ch, REG_KP_RE, 32'(-1024));
+    write_chan(ch, REG_KP_RE, 32'(capture_drive_kp));
     write_chan(ch, REG_CAPTURE_CTRL, capture_ctrl(source, decim_log2, post));
   endtask
 
@@ -906,5 +934,362 @@
     // its first frame within a few frames of the release.
     check(last_frame >= 0 && last_frame - pointer >= -(CAPTURE_LAG_MAX / 4) - 1 && last_frame - pointer <= 8,
           $sformatf("channel 0: address 0 holds frame %0d after the reset", last_frame - pointer));
+    capture_check_window_reads("every window read");
+  endtask
+
+  // SOURCE LATENCY
+  // Each case re-arms one buffer, places the trigger on the write edge of a
+  // written frame or one clock before it, and reads every word from address 0
+  // to the pointer. The trigger frame and the pointer follow from the source's
+  // latency alone, so a constant error of one write in the post count, or of
+  // one clock up to one written frame in a latency, moves the pointer and the
+  // word at CAPTURE_POINTER - CAPTURE_POST_COUNT.
+  localparam int CAPTURE_LATENCY_DDC = 17;  // clocks from edge 4m + 3 to the edge that writes frame m
+  localparam int CAPTURE_LATENCY_DRIVE_IQ = 26;
+  localparam int CAPTURE_LATENCY_DRIVE_AP = 46;
+  localparam int CAPTURE_LEAD_WORDS = 8;  // words from the re-arm to the frame whose write edge is placed
+  localparam int CAPTURE_INTERLOCK_PS = 3000;
+  localparam int CAPTURE_HOST_CASES = 14;
+  localparam int CAPTURE_TRIP_CASES = 8;
+
+  function automatic int capture_latency(input int ch, input int source);
+    if (source != CAPTURE_DRIVE) return CAPTURE_LATENCY_DDC;
+    return capture_drive_ap[ch] ? CAPTURE_LATENCY_DRIVE_AP : CAPTURE_LATENCY_DRIVE_IQ;
+  endfunction
+
+  function automatic longint capture_write_edge(input int latency, input longint frame);
+    return 4 * frame + 3 + latency;
+  endfunction
+
+  // Frame m is presented in clock 4m + 2 + latency, and the first one after
+  // the re-arm clock goes to address 0.
+  function automatic longint capture_first_frame(input int latency, input longint rearm);
+    return (rearm - 2 - latency) / 4 + 1;
+  endfunction
+
+  // The last written frame at or before edge `trigger`
+  function automatic longint capture_trigger_frame(input int latency, input longint first, input int decim_log2,
+                                               input longint trigger);
+    longint span;
+    span = 4 * (longint'(1) << decim_log2);
+    return first + ((trigger - capture_write_edge(latency, first)) / span) * (longint'(1) << decim_log2);
+  endfunction
+
+  // Re-arms the buffer in a clock two clocks clear of every presentation of
+  // the source, so the first frame after it is never in doubt.
+  task automatic capture_rearm_clear(input int ch, input int latency, output longint rearm_clock);
+    longint done;
+    longint planned;
+    planned = clock_count + 12;
+    while ((planned - latency) % 4 != 0) planned++;
+    wait_clock(planned - 3);
+    timed_write(chan_addr(ch, REG_CAPTURE_CMD), 32'h1 << CAPTURE_CMD_REARM, done);
+    rearm_clock = done + 1;
+    check(rearm_clock == planned, $sformatf("channel %0d capture re-arm acts in clock %0d, planned %0d", ch, rearm_clock,
+                                            planned));
+  endtask
+
+  // Reads the pointer and every word from address 0 to the expected pointer.
+  // frames[a] is the frame expected at address a, or -1 for a zero word, and
+  // the last post + 1 entries are the trigger frame and its counted words.
+  task automatic capture_check_record(input int ch, input int source, input longint frames[$], input int post,
+                                      input string what);
+    logic [31:0] words[$];
+    logic [31:0] value;
+    int pointer;
+    int expected_pointer;
+    int trigger_address;
+    int bad;
+    bit ok;
+    expected_pointer = frames.size() - 1;
+    trigger_address = expected_pointer - post;
+    capture_read_pointer(ch, pointer);
+    check(pointer == expected_pointer,
+          $sformatf("%s: CAPTURE_POINTER %0d, expected %0d (trigger frame %0d at address %0d and %0d counted words)", what,
+                    pointer, expected_pointer, frames[trigger_address], trigger_address, post));
+    bad = 0;
+    for (int a = 0; a <= expected_pointer; a++) begin
+      capture_window_read(ch, a, value);
+      words.push_back(value);
+      ok = (frames[a] < 0) ? (value === 32'h0) : capture_word_ok(ch, source, frames[a], value);
+      if (!ok) begin
+        if (bad < 4) begin
+          note($sformatf("%s: address %0d: %s", what, a, (frames[a] < 0)
+                         ? $sformatf("%h, expected the zero word", value)
+                         : capture_word_text(ch, source, frames[a], value)));
+        end
+        bad++;
+      end
+    end
+    check(bad == 0, $sformatf("%s: %0d of %0d words from address 0 differ from the model", what, bad,
+                              expected_pointer + 1));
+
+    // The word CAPTURE_POST_COUNT back from the pointer read
+    if (pointer - post >= 0 && pointer - post <= expected_pointer) begin
+      value = words[pointer-post];
+      ok = (frames[trigger_address] < 0) ? (value === 32'h0)
+                                         : capture_word_ok(ch, source, frames[trigger_address], value);
+      check(ok, $sformatf("%s: word at CAPTURE_POINTER - %0d (address %0d) is not the trigger frame %0d: %s", what, post,
+                          pointer - post, frames[trigger_address], capture_word_text(ch, source, frames[trigger_address],
+                                                                                     value)));
+    end else begin
+      check(1'b0, $sformatf("%s: CAPTURE_POINTER - %0d is address %0d, outside the %0d words written since the re-arm",
+                            what, post, pointer - post, expected_pointer + 1));
+    end
+    note($sformatf("%s: trigger frame %0d at address %0d, pointer %0d", what, frames[trigger_address], trigger_address,
+                   pointer));
+  endtask
+
+  // The freeze edge shows in the first CH_STATE read completing after it.
+  task automatic capture_check_freeze(input longint freeze_edge, input longint seen, input bit exact, input string what);
+    check(seen >= freeze_edge + 1 && (!exact || seen <= freeze_edge + 2),
+          $sformatf("%s: freeze first seen by a read completing in clock %0d%s, freeze edge %0d", what, seen,
+                    exact ? "" : " (frozen at the first poll)", freeze_edge));
+  endtask
+
+  // Interlock start edge to trip latch edge, measured on channel 0
+  task automatic capture_latch_offset(output longint offset);
+    longint start_edge;
+    longint latch;
+    longint done;
+    start_edge = clock_count + 20;
+    drop_interlock(0, start_edge, CAPTURE_INTERLOCK_PS);
+    wait_clocks(20);
+    read_trip_time(0, latch);
+    offset = latch - start_edge;
+    note($sformatf("interlock latch %0d clocks after its start edge", offset));
+    check(offset >= 0 && offset < 20, $sformatf("interlock latch %0d clocks after its start edge", offset));
+    interlocks.close_chain(0, 0);
+    wait_clocks(8);
+    rearm(0, done);
+    expect_tripped(0, 1'b0, "channel 0 re-armed after the latch measurement");
+  endtask
+
+  // Trips the channel so that the trip acts in clock `trigger` and returns the
+  // value of TRIP_TIME.
+  task automatic capture_trip_at(input int ch, input longint trigger, input longint latch_offset, output longint trip_time);
+    drop_interlock(ch, trigger - latch_offset, CAPTURE_INTERLOCK_PS);
+    wait_clocks(int'(latch_offset) + 4);
+    expect_tripped(ch, 1'b1, $sformatf("channel %0d tripped", ch));
+    read_trip_time(ch, trip_time);
+  endtask
+
+  task automatic capture_trip_release(input int ch);
+    longint done;
+    interlocks.close_chain(ch, 0);
+    wait_clocks(8);
+    rearm(ch, done);
+    expect_tripped(ch, 1'b0, $sformatf("channel %0d re-armed", ch));
+  endtask
+
+  // One capture of a source: re-arm, a trigger placed at the write edge of
+  // frame first + 8 writes (or one clock before it), the freeze and the record.
+  task automatic capture_latency_case(input int ch, input int source, input int decim_log2, input int post,
+                                      input bit by_trip, input bit early, input longint latch_offset);
+    longint step;
+    int latency;
+    longint rearm_clock;
+    longint first;
+    longint planned;
+    longint trigger;
+    longint trigger_frame;
+    longint freeze_edge;
+    longint done;
+    longint seen;
+    bit exact;
+    longint frames[$];
+    string what;
+
+    latency = capture_latency(ch, source);
+    step = longint'(1) << decim_log2;
+    what = $sformatf("channel %0d, source %0d%s, decimation 2^%0d, post %0d, %s %s the write edge", ch, source,
+                     (source == CAPTURE_DRIVE) ? (capture_drive_ap[ch] ? " (A/P)" : " (I/Q)") : "", decim_log2, post,
+                     by_trip ? "trip" : "host trigger", early ? "one clock before" : "on");
+    write_chan(ch, REG_CAPTURE_CTRL, capture_ctrl(source, decim_log2, post));
+    capture_commit(32'h1 << (COMMIT_CHAN_BIT + ch));
+    capture_rearm_clear(ch, latency, rearm_clock);
+    first = capture_first_frame(latency, rearm_clock);
+    planned = capture_write_edge(latency, first + CAPTURE_LEAD_WORDS * step) - longint'(early);
+
+    // Trigger
+    if (by_trip) begin
+      check(clock_count < planned - latch_offset - 1, $sformatf("%s: trip planned for clock %0d too late", what, planned));
+      capture_trip_at(ch, planned, latch_offset, trigger);
+    end else begin
+      check(clock_count < planned - 3, $sformatf("%s: trigger planned for clock %0d too late", what, planned));
+      wait_clock(planned - 3);
+      timed_write(chan_addr(ch, REG_CAPTURE_CMD), 32'h1 << CAPTURE_CMD_TRIGGER, done);
+      trigger = done + 1;
+    end
+    check(trigger == planned, $sformatf("%s: trigger acts in clock %0d, planned %0d", what, trigger, planned));
+
+    // Expected record from the trigger clock seen
+    trigger_frame = capture_trigger_frame(latency, first, decim_log2, trigger);
+    for (longint m = first; m <= trigger_frame + post * step; m += step) frames.push_back(m);
+    freeze_edge = (post == 0) ? trigger : capture_write_edge(latency, trigger_frame + post * step);
+    capture_wait_frozen(ch, freeze_edge + 200, seen, exact);
+    if (seen < 0) return;
+    capture_check_freeze(freeze_edge, seen, exact, what);
+    capture_check_record(ch, source, frames, post, what);
+    if (by_trip) capture_trip_release(ch);
+  endtask
+
+  // Host triggers on every source at decimations 2^0 and 2^2, the drive in
+  // both loop modes, then trips under the cavity and forward sources. The last
+  // channel runs the amplitude/phase loop, which it enters while tripped, so
+  // its integrators start from zero.
+  task automatic capture_latency_setup(output int ap_channel);
+    logic [31:0] banks;
+    logic [31:0] value;
+    capture_load_vectors();
+    for (int k = 0; k < NUM_CHANNELS; k++) capture_offset[k] = 577 * k + 29;
+    capture_start_stimulus();
+    ap_channel = NUM_CHANNELS - 1;
+    capture_drive_ap[ap_channel] = 1'b1;
+    interlocks.open_chain(ap_channel, 0);
+    banks = commit_all_channels();
+    for (int k = 0; k < NUM_CHANNELS; k++) begin
+      capture_setup_channel(k, CAPTURE_CAVITY, 0, 0);
+      write_chan(k, REG_AP_KP_AMP, 32'(capture_drive_kp));
+      write_chan(k, REG_AP_KP_PHASE, 32'(capture_drive_kp));
+    end
+    write_chan(ap_channel, REG_CH_CTRL, 32'h1 << CH_CTRL_MODE);
+    expect_tripped(ap_channel, 1'b1, "amplitude/phase channel tripped for the mode change");
+    capture_commit(banks);
+    capture_trip_release(ap_channel);
+    read_chan(ap_channel, REG_CH_STATE, value);
+    check(value[CH_STATE_MODE] == 1'b1, $sformatf("channel %0d CH_STATE %h, amplitude/phase mode", ap_channel, value));
+    wait_clock(2000);
+  endtask
+
+  task automatic test_capture_latency();
+    int host_source[CAPTURE_HOST_CASES] = '{0, 0, 0, 0, 1, 1, 1, 1, 2, 2, 2, 2, 2, 2};
+    int host_decim[CAPTURE_HOST_CASES] = '{0, 0, 2, 2, 0, 0, 2, 2, 0, 0, 2, 2, 0, 2};
+    int host_post[CAPTURE_HOST_CASES] = '{300, 0, 7, 3, 9, 1, 4, 11, 6, 13, 2, 8, 5, 6};
+    bit host_ap[CAPTURE_HOST_CASES] = '{0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 1, 1};
+    int trip_source[CAPTURE_TRIP_CASES] = '{0, 0, 0, 0, 1, 1, 1, 1};
+    int trip_decim[CAPTURE_TRIP_CASES] = '{0, 0, 2, 2, 0, 0, 2, 2};
+    int trip_post[CAPTURE_TRIP_CASES] = '{5, 2, 3, 0, 4, 10, 1, 6};
+    int ap_channel;
+    int ch;
+    longint latch_offset;
+
+    capture_latency_setup(ap_channel);
+    for (int i = 0; i < CAPTURE_HOST_CASES; i++) begin
+      ch = host_ap[i] ? ap_channel : i % (NUM_CHANNELS - 1);
+      capture_latency_case(ch, host_source[i], host_decim[i], host_post[i], 1'b0, 1'(i % 2), 0);
+    end
+    capture_latch_offset(latch_offset);
+    for (int i = 0; i < CAPTURE_TRIP_CASES; i++) begin
+      capture_latency_case(i % NUM_CHANNELS, trip_source[i], trip_decim[i], trip_post[i], 1'b1, 1'(i % 2), latch_offset);
+    end
+    capture_check_window_reads("every window read");
+  endtask
+
+  // DRIVE RECORD AT A TRIP
+  // From the trip, and after the re-arm until the first new drive, the drive
+  // source presents a zero word in every clock 4k, so the record keeps one
+  // word per frame. Each case places the latch at one phase against the drive
+  // presentations and, where the count runs past it, the re-arm on a cavity
+  // output clock or one clock before it.
+  localparam int CAPTURE_CAVITY_OUT_IQ = 19;  // clock of the cavity DDC output of frame m, after 4m
+  localparam int CAPTURE_CAVITY_OUT_AP = 34;  // the same for the cavity detector output
+  localparam int CAPTURE_DRIVE_CASES = 10;
+
+  // A negative rearm_phase leaves the channel tripped until the freeze.
+  task automatic capture_drive_trip_case(input int ch, input int decim_log2, input int post, input int phase,
+                                         input int rearm_phase, input longint latch_offset);
+    int latency;
+    int cavity_out;
+    longint step;
+    longint rearm_clock;
+    longint first;
+    longint planned;
+    longint trigger;
+    longint trigger_frame;
+    longint freeze_edge;
+    longint channel_rearm;
+    longint resume;
+    longint done;
+    longint seen;
+    bit exact;
+    longint frames[$];
+    int zero_words;
+    int new_drives;
+    logic [31:0] value;
+    string what;
+
+    latency = capture_latency(ch, CAPTURE_DRIVE);
+    cavity_out = capture_drive_ap[ch] ? CAPTURE_CAVITY_OUT_AP : CAPTURE_CAVITY_OUT_IQ;
+    step = longint'(1) << decim_log2;
+    what = $sformatf("channel %0d, drive (%s), decimation 2^%0d, post %0d, trip %0d clocks after a presentation, %s", ch,
+                     capture_drive_ap[ch] ? "A/P" : "I/Q", decim_log2, post, phase,
+                     (rearm_phase < 0) ? "no re-arm" : $sformatf("re-arm %0d clocks before a cavity output",
+                                                                 rearm_phase));
+    write_chan(ch, REG_CAPTURE_CTRL, capture_ctrl(CAPTURE_DRIVE, decim_log2, post));
+    capture_commit(32'h1 << (COMMIT_CHAN_BIT + ch));
+    capture_rearm_clear(ch, latency, rearm_clock);
+    first = capture_first_frame(latency, rearm_clock);
+    planned = capture_write_edge(latency, first + CAPTURE_LEAD_WORDS * step) - 1 + phase;
+    check(clock_count < planned - latch_offset - 1, $sformatf("%s: trip planned for clock %0d too late", what, planned));
+    capture_trip_at(ch, planned, latch_offset, trigger);
+    check(trigger == planned, $sformatf("%s: trip latched in clock %0d, planned %0d", what, trigger, planned));
+    trigger_frame = capture_trigger_frame(latency, first, decim_log2, trigger);
+    freeze_edge = (post == 0) ? trigger : capture_write_edge(latency, trigger_frame + post * step);
+
+    // Channel re-arm while the count runs
+    resume = trigger_frame + post * step + 1;
+    if (rearm_phase >= 0) begin
+      interlocks.close_chain(ch, 0);
+      wait_clocks(8);
+      channel_rearm = clock_count + 8;
+      while ((channel_rearm - cavity_out + rearm_phase) % 4 != 0) channel_rearm++;
+      check(channel_rearm + 4 * step < freeze_edge,
+            $sformatf("%s: re-arm planned for clock %0d, freeze edge %0d", what, channel_rearm, freeze_edge));
+      wait_clock(channel_rearm - 3);
+      rearm(ch, done);
+      check(done + 1 == channel_rearm, $sformatf("%s: REARM completed in clock %0d, planned %0d", what, done,
+                                                 channel_rearm - 1));
+      channel_rearm = done + 1;
+      expect_tripped(ch, 1'b0, $sformatf("%s: re-armed", what));
+      resume = (channel_rearm - cavity_out) / 4 + 1;
+    end
+
+    // Drives presented up to the latch clock and from the first new drive on
+    // keep their values, and every frame between has a zero word.
+    zero_words = 0;
+    new_drives = 0;
+    for (longint m = first; m <= trigger_frame + post * step; m += step) begin
+      frames.push_back((capture_write_edge(latency, m) - 1 > trigger && m < resume) ? -1 : m);
+      if (frames[frames.size()-1] < 0) zero_words++;
+      if (m >= resume) new_drives++;
+    end
+    note($sformatf("%s: %0d zero words and %0d new drives counted", what, zero_words, new_drives));
+    check(rearm_phase < 0 || (zero_words > 0 && new_drives > 0),
+          $sformatf("%s: the count spans %0d zero words and %0d new drives", what, zero_words, new_drives));
+    capture_wait_frozen(ch, freeze_edge + 200, seen, exact);
+    if (seen < 0) return;
+    capture_check_freeze(freeze_edge, seen, exact, what);
+    if (rearm_phase < 0) expect_tripped(ch, 1'b1, $sformatf("%s: tripped at the freeze", what));
+    capture_check_record(ch, CAPTURE_DRIVE, frames, post, what);
+    read_chan(ch, REG_CH_STATE, value);
+    if (value[CH_STATE_TRIPPED]) capture_trip_release(ch);
+  endtask
+
+  task automatic test_capture_drive_trip();
+    bit drive_ap[CAPTURE_DRIVE_CASES] = '{0, 0, 0, 0, 0, 0, 1, 1, 1, 1};
+    int drive_decim[CAPTURE_DRIVE_CASES] = '{0, 0, 0, 0, 2, 2, 0, 0, 2, 0};
+    int drive_post[CAPTURE_DRIVE_CASES] = '{24, 0, 20, 20, 6, 2, 4, 20, 6, 0};
+    int drive_phase[CAPTURE_DRIVE_CASES] = '{1, 2, 2, 3, 0, 1, 0, 1, 2, 3};
+    int drive_rearm[CAPTURE_DRIVE_CASES] = '{-1, -1, 0, 1, 0, -1, -1, 1, 0, -1};
+    int ap_channel;
+    longint latch_offset;
+
+    capture_latency_setup(ap_channel);
+    capture_latch_offset(latch_offset);
+    for (int i = 0; i < CAPTURE_DRIVE_CASES; i++) begin
+      capture_drive_trip_case(drive_ap[i] ? ap_channel : i % (NUM_CHANNELS - 1), drive_decim[i], drive_post[i],
+                              drive_phase[i], drive_rearm[i], latch_offset);
+    end
     capture_check_window_reads("every window read");
   endtask
