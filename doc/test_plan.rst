@@ -275,7 +275,7 @@ groups and the large-build capture tests, take up to 14 s in the simulator.
        where a bumpless load would give 65,000 or 143,000), followed frame by
        frame for 32 frames against the model
      - 9,000
-     - ``c_trip_on_copy``
+     - ``c_trip_on_copy``, ``c_dac_rail``
 
 The model for the re-arm checks is written into the bench. The cavity input is
 removed, so the detector reads zero and the drive depends only on the ramped
@@ -402,13 +402,38 @@ Capture and tuner tests
 The capture tests force every ADC input on a zero frequency word. Each input
 plays a periodic sequence of 5,003 frames from the model
 (``dv/model/capture_vectors.py``), which also gives the DDC output of every
-frame. A proportional gain of -1 makes the drive equal the cavity output. A
-buffer check matches the word at ``CAPTURE_POINTER`` against the frames that
-the trigger clock and the post count allow, requires every valid word across
-the wrap to agree with the model within 3 DDC LSB before bits 1:0 are dropped,
-requires one write lag per source for every capture of a run, the freeze one
-clock after the last write and address 0 holding the first frame after a
-re-arm. Every window read must take exactly 2 wait states.
+frame and the drive that a proportional gain of -1 against a zero setpoint
+forms from the cavity output in either loop mode. A buffer check matches the
+word at ``CAPTURE_POINTER`` against the frames that the trigger clock and the
+post count allow, requires every valid word across the wrap to agree with the
+model within 3 DDC LSB before bits 1:0 are dropped (a drive in amplitude/phase
+mode passes the detector and back and may also carry the detector's error of
+0.02% of full scale and 0.02 degree), requires one write lag per source for
+every capture of a run, the freeze one clock after the last write and address 0
+holding the first frame after a re-arm. Every window read must take exactly 2
+wait states.
+
+``capture-latency`` and ``capture-drive-trip`` take each source's latency from
+the specification, and ``capture-drive-trip`` also the zero words that the
+drive source presents from a trip to the first new drive. Each case re-arms the
+buffer two clocks clear of the source's presentations, so that the model names
+the frame at every address, and places the trigger on the write edge of the
+eighth written frame or one clock before it. The test then requires
+``CAPTURE_POINTER`` at the trigger frame's address plus the post count, the
+trigger frame at ``CAPTURE_POINTER - CAPTURE_POST_COUNT``, every word from
+address 0 to the pointer on the model, and the freeze in the first or second
+clock after the expected freeze edge. A post count one word long or short moves
+the pointer by one, puts the neighbouring written frame at
+``CAPTURE_POINTER - CAPTURE_POST_COUNT`` and moves the freeze by one write. A latency that is too
+long by one clock up to one written frame makes the trigger on the write edge
+miss its frame, and one that is too short makes the trigger one clock before
+the edge catch it. Either way the trigger frame and the pointer move by one
+word and the freeze moves with the error. We ran ``capture-latency`` with its
+own latencies changed by one clock and by one frame each way for every source
+and loop mode, and with the post count changed by one each way, and every run
+failed. So did ``capture-drive-trip`` with the first new drive expected one
+frame early or late, the first zero word one clock early or one frame late, or
+the post count one word long.
 
 The tuner tests run the hold-test loops with the motor detuning each cavity by
 -1,500 Hz per step. A port monitor checks the pulse width, the rising-edge
@@ -441,6 +466,19 @@ pulses. The motor model fails the test on a step into a closed switch.
      - a reset in a window read, then a window read set up in clock 0
        completes in clock 3
      - 16,000
+   * - ``capture-latency``
+     - host triggers under the cavity, forward and drive sources at
+       decimations 2^0 and 2^2, the drive in both loop modes, and interlock
+       trips under the cavity and forward sources at both decimations, with
+       post counts from 0 to 300
+     - 12,000
+   * - ``capture-drive-trip``
+     - trips under the drive source at all four phases against the drive
+       presentations in each loop mode, at decimations 2^0 and 2^2. Counts
+       of up to 24 zero words that end with the channel still tripped, counts
+       that run through a re-arm placed on a cavity output clock or one clock
+       before it into the first new drives, and post counts of 0
+     - 7,000
    * - ``tuner-move``
      - each channel settles inside the deadband and stays still for 3,000
        clocks
@@ -461,13 +499,38 @@ pulses. The motor model fails the test on a step into a closed switch.
        deadband, the wrap at 355 degrees, ``TUNER_MIN_AMP`` at +/-2%, and a new
        ``TUNER_PULSE`` from the next pulse
      - 9,000
+   * - ``tuner-steps-wrap``
+     - with the plant off and held phases, ``TUNER_STEPS`` loaded with
+       0x7FFFFFFE steps up six times across the wrap and 0x80000001 steps
+       down six times. A step whose pulse rises at edge r reads unchanged in
+       clock r + 2 and changed in clock r + 3, each pulse checked at one of
+       the two in turn. Every pulse, its direction and the count after the
+       disable
+     - 4,000
+   * - ``tuner-deadband``
+     - held errors at ``TUNER_DEADBAND`` and one LSB either side, of both
+       signs, with deadbands of 3, 1,000 and 40,000 and averages over 2^0 to
+       2^4 frames. The large build adds deadbands of 0, 1 and 700, averages
+       up to 2^6, errors of -2^17 and 2^17 - 1 against deadbands of 2^17 - 2
+       and 2^17 - 1, and a deadband of 2^18 - 1. The tuner model gives the
+       steps of each span, the direction and the first pulse
+     - 27,200
+   * - ``tuner-deadband-enable``
+     - the cases of ``tuner-deadband`` with each new setpoint and deadband
+       landing with the enable, so the first window must use the new error
+     - 27,200
+   * - ``tuner-rounding``
+     - the cavity word alternates every frame, so the detected phase takes two
+       values and every window sums pairs of errors. With a deadband D, pair
+       sums of -2D - 1 and below step down, -2D to 2D + 1 do not, and 2D + 2
+       and above step up. Deadbands run from 0 to 3,000 and averages over
+       2^1 to 2^6 frames. At deadbands of 1,000 and 3,000 one error of each
+       pair lies inside the deadband and one outside
+     - 27,200
 
-A constant error in the post count cannot be seen, because the specification
-leaves each source's latency free. The tests avoid reading words never written
-since power-up, which read as unknown. The skipped frame on a source or loop
-mode change is covered by ``test-capture`` only. The wrap of ``TUNER_STEPS``,
-an error exactly at ``TUNER_DEADBAND`` and the rounding of the average are not
-tested.
+The tests avoid reading words never written since power-up, which read as
+unknown. The skipped frame on a source or loop mode change is covered by
+``test-capture`` only.
 
 Unit tests
 ----------
@@ -598,13 +661,74 @@ as, for example, ``make test-top-hold-iq-small``, with the seed in
 ``TOP_SEED`` (default 1). ``make formal`` takes about 6 minutes on 8 cores
 and ``make mutants`` about 4.
 
-``make coverage`` builds the small-build bench and the unit benches in
-Verilator with line coverage, runs them and reports line and branch figures
-for ``rtl/``. It took 1,135 s on eight cores, most of it the bench's build, so
-it runs outside CI. It reported 99.7% of lines and 99.2% of branches. The
-points not reached are ``ub_capture.sv`` lines 214 to 217 with the branch at
-214, the else branches at ``ub_fault_mgr.sv`` 79 and 104,
-``ub_ref_monitor.sv`` 71 and 80 and ``ub_ref_pll.sv`` 187, and the if branch
-at ``ub_ref_pll.sv`` 376. The bench also builds in Verilator with
-``make top-verilator-small`` or ``make top-verilator-large``. The binary takes
-``+test=<name>`` and stops with a non-zero exit at the first error.
+``make coverage`` measures line and branch coverage of ``rtl/`` in Verilator
+and counts the cover points of the top-level table. The small-build bench is
+built once, with line coverage and its cover points, and every small-build
+top-level test runs on that build through its own make target, so a new test
+is included with its arguments and order. The unit benches listed in
+``dv/coverage/run_units.py`` are built and run beside it. The large build,
+``test-ram-macro``, ``test-tuner``, ``test-header`` and ``test-model`` do not
+run under coverage. The tuner bench releases its mid-pulse reset on a clock
+edge, where Verilator fails ``a_count_held`` and the simulator does not.
+Testbench code is left out of the build's coverage.
+
+The report in ``build/coverage/report.txt`` gives the figures per file, every
+exclusion of ``dv/coverage/exclusions.txt`` with its reason, and the count of
+every cover point named in the table. The target fails on a failed build, run
+or model check, an unreadable coverage file, lines or branches under 90%, and
+a cover point of the table that no run reached or that the build lacks. CI
+runs it after the mutants.
+
+The figures below are from ``make coverage`` on a fresh build folder, with
+the machine shared with other jobs (load average 8 to 12 on 8 cores), so the
+times are upper bounds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - measured
+   * - lines of ``rtl/``
+     - 100.0% (1,217 of 1,217)
+   * - branches of ``rtl/``
+     - 99.5% (944 of 949)
+   * - time with ``-j8`` on 8 cores
+     - 123 to 134 s
+   * - time with ``-j2`` under ``taskset -c 0,1``
+     - 266 s
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - count
+   * - ``c_apb_error``
+     - 745
+   * - ``c_apb_first_access``
+     - 51
+   * - ``c_reset_in_access``
+     - 4
+   * - ``c_irq_rise``
+     - 178
+   * - ``c_trip_rise``
+     - 52
+   * - ``c_trip_irq``
+     - 18
+   * - ``c_trip_on_copy``
+     - 8
+   * - ``c_dac_rail``
+     - 3,946
+
+The branches not reached are the else branches at ``ub_fault_mgr.sv`` 79 and
+104, ``ub_ref_monitor.sv`` 80 and ``ub_ref_pll.sv`` 187, and the if branch at
+``ub_ref_pll.sv`` 376.
+
+Most of the build time used to go to Verilator inlining the bench's tasks at
+every call, which made one C++ function of 39 MB. The coverage build keeps the
+tasks as functions (``-fno-inline-funcs``), which took Verilator from 322 s to
+6 s and the C++ from 63 MB to 16 MB. The C++ is compiled at ``-O1``, because a
+dropout test ran for 82 s at ``-O0`` and 12 s at ``-O1``, and the unit builds
+share the bench's Verilator run-time library. The bench also builds in
+Verilator with ``make top-verilator-small`` or ``make top-verilator-large``.
+The binary takes ``+test=<name>`` and stops with a non-zero exit at the first
+error.

@@ -7,6 +7,7 @@ from collections import defaultdict
 from pathlib import Path
 
 RECORD = re.compile(r"^C '(.*)' (\d+)$")
+NAME = re.compile(r"``(\w+)``")
 # Line points with these comments open one arm of an if or a case
 ARM_COMMENTS = {"if", "else", "elsif", "case"}
 
@@ -52,6 +53,38 @@ def load_exclusions(path):
     return rules
 
 
+def plan_cover_points(path):
+    # Names in the cover-points column of every list-table of the plan that has one
+    names = []
+    lines = path.read_text().splitlines()
+    number = 0
+    while number < len(lines):
+        if lines[number].strip() != ".. list-table::":
+            number += 1
+            continue
+        rows = []
+        number += 1
+        while number < len(lines) and (not lines[number].strip() or lines[number].startswith(" ")):
+            text = lines[number].strip()
+            if text.startswith("* - "):
+                rows.append([text[4:]])
+            elif text == "* -":
+                rows.append([""])
+            elif rows and (text.startswith("- ") or text == "-"):
+                rows[-1].append(text[2:])
+            elif rows and text and not text.startswith(":"):
+                rows[-1][-1] += " " + text
+            number += 1
+        if rows and "cover points" in [cell.strip() for cell in rows[0]]:
+            column = [cell.strip() for cell in rows[0]].index("cover points")
+            for row in rows[1:]:
+                if len(row) != len(rows[0]):
+                    raise SystemExit(f"{path}: row {row[0]!r} has {len(row)} cells, the header "
+                                     f"{len(rows[0])}")
+                names += [name for name in NAME.findall(row[column]) if name not in names]
+    return names
+
+
 def span_lines(fields):
     lines = set()
     for part in fields.get("S", fields["l"]).split(","):
@@ -66,6 +99,10 @@ def main():
     parser.add_argument("--root", type=Path, required=True, help="the repository")
     parser.add_argument("--exclusions", type=Path)
     parser.add_argument("--target", type=float, default=90.0)
+    parser.add_argument("--plan", type=Path, required=True,
+                        help="test plan whose cover-points column names the points to reach")
+    parser.add_argument("--tests", default="", help="top-level tests that ran")
+    parser.add_argument("--units", default="", help="coverage data of the unit benches that ran")
     parser.add_argument("--report", type=Path)
     args = parser.parse_args()
 
@@ -76,7 +113,10 @@ def main():
     # A point counts once per source position, hit if any instance hit it
     lines = defaultdict(lambda: defaultdict(dict))
     arms = defaultdict(dict)
+    covers = defaultdict(int)
     for fields in parse(args.data):
+        if fields["t"] == "user":
+            covers[fields["o"]] += fields["count"]
         source = Path(os.path.normpath(root / fields["f"])) if not os.path.isabs(fields["f"]) \
             else Path(os.path.normpath(fields["f"]))
         try:
@@ -129,7 +169,11 @@ def main():
     def percent(hit, count):
         return 100.0 * hit / count if count else 100.0
 
-    out = [f"{'file':40s} {'lines':>13s} {'%':>6s} {'branches':>13s} {'%':>6s}"]
+    tests = args.tests.split()
+    units = [Path(data).parent.name for data in args.units.split()]
+    out = [f"top-level tests on the small build ({len(tests)}): {' '.join(tests)}",
+           f"unit benches ({len(units)}): {' '.join(units)}", "",
+           f"{'file':40s} {'lines':>13s} {'%':>6s} {'branches':>13s} {'%':>6s}"]
     for name, line_hit, line_all, arm_hit, arm_all in rows:
         out.append(f"{name:40s} {line_hit:6d}/{line_all:<6d} {percent(line_hit, line_all):6.1f} "
                    f"{arm_hit:6d}/{arm_all:<6d} {percent(arm_hit, arm_all):6.1f}")
@@ -137,8 +181,19 @@ def main():
     arm_pct = percent(total[2], total[3])
     out.append(f"{'total':40s} {total[0]:6d}/{total[1]:<6d} {line_pct:6.1f} "
                f"{total[2]:6d}/{total[3]:<6d} {arm_pct:6.1f}")
-    out.append(f"{len(used_exclusions)} exclusions used, target {args.target:.0f}% of lines and "
-               f"branches")
+    out.append(f"target {args.target:.0f}% of lines and branches")
+    out += ["", "excluded:"]
+    for name, line in sorted(used_exclusions):
+        out.append(f"  {name} {'whole file' if line == 0 else f'line {line}'}: "
+                   f"{exclusions[(name, line)]}")
+    planned = plan_cover_points(args.plan)
+    unreached = [name for name in planned if covers.get(name, 0) == 0]
+    out += ["", f"cover points of {args.plan}:"]
+    for name in planned:
+        count = covers.get(name)
+        out.append(f"  {name:30s} {'not in the build' if count is None else count}")
+    if not planned:
+        out.append("  none, the plan has no cover-points column with names")
     if args.report:
         missed = []
         for name in sorted(lines):
@@ -151,8 +206,12 @@ def main():
                     missed.append(f"{name}:{line}:{column} {comment}")
         args.report.write_text("\n".join(out + ["", "missed:"] + missed) + "\n")
     print("\n".join(out))
-    met = line_pct >= args.target and arm_pct >= args.target and not unused and not absent
-    print(f"coverage {'met' if met else 'missed'}: lines {line_pct:.1f}%, branches {arm_pct:.1f}%")
+    for name in unreached:
+        print(f"cover point {name} never reached")
+    met = line_pct >= args.target and arm_pct >= args.target and not unused and not absent \
+        and planned and not unreached
+    print(f"coverage {'met' if met else 'missed'}: lines {line_pct:.1f}%, branches {arm_pct:.1f}%, "
+          f"{len(planned) - len(unreached)} of {len(planned)} planned cover points reached")
     sys.exit(0 if met else 1)
 
 

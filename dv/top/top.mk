@@ -47,49 +47,119 @@ $(foreach name,$(TOP_NAMES_SMALL),$(eval $(call top_test_rule,$(name),small)))
 
 test-top-latency-large: test-top-latency-small
 
-# Verilator build of the bench, for line and branch coverage (TOP_VERILATOR_FLAGS=--coverage)
+# Verilator build of the bench. Its tasks are compiled once as functions instead of inlined
+# at every call, which takes the generated C++ from about 60 MB to 16 MB and Verilator from
+# over five minutes to seconds. IMPURE only says that those tasks use the bench's variables.
+VERILATOR_SIM_OPTIONS := --timing --assert -O2 --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
+  -Wno-TIMESCALEMOD
+VERILATOR_NO_INLINE := -fno-inline-funcs -Wno-IMPURE
+TOP_VERILATOR_OPTIONS := $(VERILATOR_SIM_OPTIONS) $(VERILATOR_NO_INLINE)
 TOP_VERILATOR := $(addprefix top-verilator-,$(TOP_BUILDS))
 TOP_VERILATOR_FLAGS ?=
 .PHONY: $(TOP_VERILATOR)
 
 $(TOP_VERILATOR): top-verilator-%: $(TOP_EXPECT)
 	@mkdir -p $(TOP_BUILD)/verilator-$*
-	$(VERILATOR) --binary --timing --assert -O2 -j 2 --timescale 1ns/1ps \
-	  -Wno-fatal -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-TIMESCALEMOD $(TOP_VERILATOR_FLAGS) \
+	$(VERILATOR) --binary $(TOP_VERILATOR_OPTIONS) -j 2 $(TOP_VERILATOR_FLAGS) \
 	  --Mdir $(TOP_BUILD)/verilator-$* --top-module ub_top_tb -F $(TOP_DIR)/top_$*.f -o ub_top_tb
 
 # LINE AND BRANCH COVERAGE
-# Outside CI. The small build's bench and the unit benches are built in Verilator with line
-# coverage, which also marks each arm of an if, a case or a conditional. The report counts
-# the files under rtl/ only, and every exclusion in dv/coverage/exclusions.txt has its reason.
+# One Verilator build of the small-build bench, with line coverage and the cover points,
+# runs every small-build top-level test through the test's own target, and the unit benches
+# listed in dv/coverage/run_units.py add theirs. The report counts the files under rtl/,
+# gives every exclusion of dv/coverage/exclusions.txt with its reason, and fails on a cover
+# point of the test plan that no run reached.
 COVERAGE_BUILD := $(BUILD)/coverage
-COVERAGE_TOP := $(COVERAGE_BUILD)/verilator-small/ub_top_tb
-COVERAGE_TESTS ?= $(TOP_NAMES) $(TOP_NAMES_SMALL)
+COVERAGE_TOP_DIR := $(COVERAGE_BUILD)/verilator-small
+COVERAGE_TOP := $(COVERAGE_TOP_DIR)/ub_top_tb
+COVERAGE_RUNS := $(COVERAGE_BUILD)/runs
+COVERAGE_UNITS := $(COVERAGE_BUILD)/units/runs.txt
+COVERAGE_TESTS = $(filter %-small,$(TOP_TESTS))
+COVERAGE_DATA = $(patsubst test-top-%-small,$(COVERAGE_RUNS)/top/small/%.dat,$(COVERAGE_TESTS))
 COVERAGE_TARGET := 90
-# The bench's generated C++ is large, so it is split into many files and compiled without
-# optimisation on every core. Optimisation does not change what is counted.
+COVERAGE_PLAN := doc/test_plan.rst
 COVERAGE_JOBS ?= $(shell nproc)
 VERILATOR_COVERAGE ?= verilator_coverage
+COVERAGE_OPTIONS := $(VERILATOR_SIM_OPTIONS) --coverage-line --coverage-user dv/coverage/testbench.vlt
+COVERAGE_TOP_OPTIONS := $(COVERAGE_OPTIONS) $(VERILATOR_NO_INLINE) --output-split-cfuncs 2000
+# Every build would spend about 15 s of CPU on Verilator's run-time library, so it is compiled
+# once in the bench's folder and the unit builds copy it when their flags match.
+COVERAGE_RUNTIME := $(COVERAGE_TOP_DIR)/runtime.done
+# Light optimisation of the run-time code pays for itself in the runs (a dropout test took
+# 82 s at -O0 and 12 s at -O1), and the code that runs once at start-up gets none.
+COVERAGE_COMPILE := OPT_FAST=-O1 OPT_SLOW=-O0
 COVERAGE_SOURCES := $(wildcard rtl/*.sv rtl/*.f rtl/include/*.svh dv/tb/*.sv dv/tb/*.svh \
-  $(TOP_DIR)/*.sv $(TOP_DIR)/*.svh $(TOP_DIR)/*.f)
-.PHONY: coverage
+  $(TOP_DIR)/*.sv $(TOP_DIR)/*.svh $(TOP_DIR)/*.f) dv/coverage/testbench.vlt
+.PHONY: coverage coverage-report coverage-top coverage-units
 
-$(COVERAGE_TOP): $(TOP_EXPECT) $(COVERAGE_SOURCES)
+# Without a job count of its own, make coverage compiles and runs on every core.
+coverage:
+	+@$(MAKE) --no-print-directory $(if $(filter -j%,$(MAKEFLAGS)),,-j$(COVERAGE_JOBS)) coverage-report
+
+$(COVERAGE_TOP_DIR)/Vub_top_tb.mk: $(TOP_EXPECT) $(COVERAGE_SOURCES)
 	@mkdir -p $(@D)
-	@echo "verilator ub_top_tb with coverage -> $(@D)/build.log"
-	@$(VERILATOR) --binary --timing --assert -O2 -j $(COVERAGE_JOBS) --timescale 1ns/1ps \
-	  -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD --coverage-line \
-	  --output-split-cfuncs 2000 -MAKEFLAGS OPT_FAST=-O0 \
-	  --Mdir $(@D) --top-module ub_top_tb -F $(TOP_DIR)/top_small.f -o ub_top_tb \
-	  > $(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; echo "FAIL: coverage build"; exit 1; }
+	@echo "verilator ub_top_tb with coverage -> $(@D)/verilate.log"
+	@$(VERILATOR) --cc --exe --main $(COVERAGE_TOP_OPTIONS) --Mdir $(@D) --top-module ub_top_tb \
+	  -F $(TOP_DIR)/top_small.f -o ub_top_tb > $(@D)/verilate.log 2>&1 \
+	  || { tail -n 30 $(@D)/verilate.log; echo "FAIL: coverage build of ub_top_tb"; exit 1; }
 
-coverage: $(COVERAGE_TOP)
-	@status=0; \
-	$(PYTHON) dv/coverage/run_coverage.py --build $(COVERAGE_BUILD) --top-binary $(COVERAGE_TOP) \
-	  --tests "$(COVERAGE_TESTS)" --verilator $(VERILATOR) || status=1; \
-	$(VERILATOR_COVERAGE) --write $(COVERAGE_BUILD)/merged.dat $$(cat $(COVERAGE_BUILD)/runs.txt) \
-	  || { echo "FAIL: coverage merge"; exit 1; }; \
-	$(PYTHON) dv/coverage/coverage_report.py $(COVERAGE_BUILD)/merged.dat --root . \
-	  --exclusions dv/coverage/exclusions.txt --target $(COVERAGE_TARGET) \
-	  --report $(COVERAGE_BUILD)/report.txt || status=1; \
-	exit $$status
+$(COVERAGE_RUNTIME): $(COVERAGE_TOP_DIR)/Vub_top_tb.mk dv/coverage/runtime.mk
+	+@$(MAKE) -C $(@D) -f Vub_top_tb.mk -f $(CURDIR)/dv/coverage/runtime.mk $(COVERAGE_COMPILE) \
+	  coverage-runtime > $(@D)/runtime.log 2>&1 \
+	  || { tail -n 30 $(@D)/runtime.log; echo "FAIL: Verilator run-time library"; exit 1; }
+	@touch $@
+
+$(COVERAGE_TOP): $(COVERAGE_RUNTIME)
+	@echo "compile ub_top_tb with coverage -> $(@D)/compile.log"
+	+@$(MAKE) -C $(@D) -f Vub_top_tb.mk $(COVERAGE_COMPILE) > $(@D)/compile.log 2>&1 \
+	  || { tail -n 30 $(@D)/compile.log; echo "FAIL: C++ compile of ub_top_tb"; exit 1; }
+
+# The top-level tests run under make with the coverage build standing in for the simulator,
+# so each test keeps its own arguments, prerequisites and order.
+coverage-top: $(COVERAGE_TOP)
+	@rm -rf $(COVERAGE_RUNS)
+	+@$(SHELL) dv/scripts/run_targets.sh "$(MAKE) BUILD=$(COVERAGE_RUNS) COVERAGE_BINARY=$(COVERAGE_TOP)" \
+	  $(COVERAGE_BUILD)/top.log $(COVERAGE_TESTS)
+
+$(COVERAGE_UNITS): $(COVERAGE_SOURCES) $(wildcard dv/unit/*/*.sv dv/unit/*/*.f dv/unit/*/*.py \
+  dv/tests/cases/ctrl_unit.* dv/formal/rational/*.sv) dv/coverage/run_units.py $(COVERAGE_RUNTIME)
+	@mkdir -p $(@D)
+	@echo "unit benches with coverage -> $(@D)"
+	+@$(PYTHON) dv/coverage/run_units.py --build $(@D) --list $@ --verilator $(VERILATOR) \
+	  --options "$(COVERAGE_OPTIONS)" --no-inline "$(VERILATOR_NO_INLINE)" --make "$(MAKE)" \
+	  --compile-options "$(COVERAGE_COMPILE)" --runtime $(COVERAGE_TOP_DIR)/Vub_top_tb.mk \
+	  --jobs $(or $(patsubst -j%,%,$(filter -j%,$(MAKEFLAGS))),$(COVERAGE_JOBS)) --timeout $(UB_SIM_TIMEOUT)
+
+coverage-units: $(COVERAGE_UNITS)
+
+# The merge skips lines it cannot read, so every file is checked before it.
+coverage-report: coverage-top $(COVERAGE_UNITS)
+	@for data in $(COVERAGE_DATA) $$(cat $(COVERAGE_UNITS)); do \
+	  test -s $$data || { echo "FAIL: no coverage data in $$data"; exit 1; }; \
+	  ! LC_ALL=C grep -qvE "^(#.*|C '.*' [0-9]+)$$" $$data || { echo "FAIL: unreadable line in $$data"; exit 1; }; \
+	done
+	@$(VERILATOR_COVERAGE) --write $(COVERAGE_BUILD)/merged.dat $(COVERAGE_DATA) $$(cat $(COVERAGE_UNITS)) \
+	  || { echo "FAIL: coverage merge"; exit 1; }
+	@$(PYTHON) dv/coverage/coverage_report.py $(COVERAGE_BUILD)/merged.dat --root . \
+	  --exclusions dv/coverage/exclusions.txt --target $(COVERAGE_TARGET) --plan $(COVERAGE_PLAN) \
+	  --tests "$(COVERAGE_TESTS:test-top-%-small=%)" --units "$$(cat $(COVERAGE_UNITS))" \
+	  --report $(COVERAGE_BUILD)/report.txt
+
+# Inside the coverage runs, a top-level test runs on the coverage build of the bench. Options
+# other than plusargs and the simulator's time scale cannot reach a built model, so they fail.
+ifdef COVERAGE_BINARY
+define ub_sim
+	@mkdir -p $(dir $(5))
+	@test "$(1) $(2)" = "$(TOP_DIR)/top_small.f ub_top_tb" \
+	  || { echo "FAIL: $(2) seed $(3): no coverage build of $(1)"; exit 1; }
+	@test -z "$(strip $(filter-out +% $(TOP_SIM_ARGS),$(4)))" \
+	  || { echo "FAIL: $(2) seed $(3): the coverage build cannot take $(filter-out +% $(TOP_SIM_ARGS),$(4))"; exit 1; }
+	@rm -f $(basename $(5)).dat
+	@echo "coverage run $(2) seed $(3) -> $(5)"
+	@timeout $(UB_SIM_TIMEOUT) $(COVERAGE_BINARY) +verilator+seed+$(3) +verilator+rand+reset+2 \
+	  +verilator+coverage+file+$(basename $(5)).dat $(filter +%,$(4)) > $(5) 2>&1 \
+	  || { status=$$?; tail -n 40 $(5); rm -f $(basename $(5)).dat; echo "FAIL: $(2) seed $(3) (exit $$status)"; exit 1; }
+	@grep -v '^- ' $(5) | tail -n 1 | grep -qx "TEST PASSED" \
+	  || { tail -n 40 $(5); rm -f $(basename $(5)).dat; echo "FAIL: $(2) seed $(3) ended without its pass line"; exit 1; }
+endef
+endif

@@ -470,9 +470,11 @@ module tb_ub_tuner;
     frames(50);
 
     // Reset in mid-pulse clears everything, and the first clock after it is quiet.
+    // The reset spans a clock edge, because Verilator checks disable iff only at edges.
     @(posedge step);
     #2 rst_n = 1'b0;
-    #8 rst_n = 1'b1;
+    @(negedge clk);
+    @(negedge clk) rst_n = 1'b1;
     @(negedge clk);
     check(!step && !dir && steps == 0 && !moving, "state after reset");
     earlier = pulses;
