@@ -79,10 +79,17 @@ check-tools:
 LINT_VERILATOR := $(addprefix lint-verilator-,$(BUILDS))
 LINT_ASSERT := $(addprefix lint-assert-,$(BUILDS))
 LINT_SLANG := $(addprefix lint-slang-,$(BUILDS))
-.PHONY: $(LINT_VERILATOR) $(LINT_ASSERT) $(LINT_SLANG)
+# The unit tops that synthesis and layout take at the large build's parameters
+LINT_WRAPPERS := $(addprefix lint-wrapper-,$(basename $(notdir $(wildcard syn/units/*.f))))
+.PHONY: $(LINT_VERILATOR) $(LINT_ASSERT) $(LINT_SLANG) $(LINT_WRAPPERS)
 
-lint: $(LINT_VERILATOR) $(LINT_ASSERT) $(LINT_SLANG)
-	@echo "lint passed: $(BUILDS)"
+lint: $(LINT_VERILATOR) $(LINT_ASSERT) $(LINT_SLANG) $(LINT_WRAPPERS)
+	@echo "lint passed: $(BUILDS) $(patsubst lint-wrapper-%,%,$(LINT_WRAPPERS))"
+
+$(LINT_WRAPPERS): lint-wrapper-%: syn/units/%.f
+	@echo "verilator $*"
+	@$(VERILATOR) --quiet --lint-only -Wall -DUB_NO_ASSERT \
+	  $(LINT_DIR)/verilator.vlt $(LINT_DIR)/verilator_noassert.vlt -F syn/units/$*.f --top-module $*
 
 $(LINT_VERILATOR): lint-verilator-%: $(LIST_DIR)/%.f
 	@echo "verilator $*"

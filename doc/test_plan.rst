@@ -253,7 +253,11 @@ groups and the large-build capture tests, take up to 14 s in the simulator.
        re-arm is accepted. With the detector reading zero, the DAC drive of the
        next 32 frames must match a model of both ramps from zero (100 per frame
        in amplitude, 1,000 per frame in phase). Then an A/P commit while tripped
-       and a re-arm must give the A/P model of a 250 per frame ramp from zero
+       and a re-arm must give the A/P model of a 250 per frame ramp from zero.
+       Eight trips of one clock follow, one in each frame phase of each mode,
+       with the re-arm in the latch clock. The DAC must be zero up to the
+       first new drive, and the drives after it must match the ramp-from-zero
+       model
      - 12,000
      - ``c_trip_rise``
    * - ``trip-commit``
@@ -557,7 +561,11 @@ Unit tests
        with zero ramp steps and once after a three-clock trip. After each
        re-arm a ramp step begun before it does not move, the first full step
        equals a step from zero, and the selected mode's integrators stay
-       exactly zero until the first frame measured after the re-arm
+       exactly zero until the first frame measured after the re-arm. It also
+       trips for one clock with the re-arm in the next clock, in every frame
+       phase of I/Q mode and in six clocks of A/P mode. From the trip until the
+       first drive of a frame after the re-arm no drive is presented and the
+       DAC is zero
    * - ``test-ctrl-phase-wrap``
      - channel controller
      - repeated phase moves in amplitude/phase mode with the limits at half
@@ -602,7 +610,8 @@ Unit tests
    * - ``test-tuner``
      - tuner
      - averaging, deadband, pulse width and interval, direction lead,
-       limits, stops and the step count against rules in the bench
+       limits, stops, the step count and its load, and banks and trips
+       changing in the clock of a forward frame, against rules in the bench
    * - ``test-ram``, ``test-ram-macro``
      - RAM wrapper
      - the behavioral model and the SRAM macros' models against one bench
@@ -654,12 +663,34 @@ models the frame guard.
 Running
 -------
 
-``make test`` runs every unit and top-level target and summarizes them: 83
-targets, about 2 minutes on 8 cores. The dropout tests take 5 to 14 s each,
-the capture tests 3 to 14 s and the tuner tests 2 to 5 s. A single test runs
-as, for example, ``make test-top-hold-iq-small``, with the seed in
-``TOP_SEED`` (default 1). ``make formal`` takes about 6 minutes on 8 cores
-and ``make mutants`` about 4.
+``make test`` runs every unit and top-level target and summarizes them: 95
+targets. The dropout tests take 5 to 14 s each in the simulator, the capture
+tests 2 to 14 s and the tuner tests 1 to 5 s. A single test runs as, for
+example, ``make test-top-hold-iq-small``, with the seed in ``TOP_SEED``
+(default 1).
+
+In one run of ``bash .ci/run`` from a fresh clone, pinned to two cores with
+``taskset -c 0,1`` while the other six cores ran other work, the steps of
+``make ci`` took these times, read from the times their logs were last
+written:
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - time on two cores
+   * - ``lint`` and ``elab``
+     - 20 s
+   * - ``test``
+     - 4 min 46 s
+   * - ``formal``
+     - 5 min 19 s
+   * - ``mutants``
+     - 5 min 30 s
+   * - ``coverage``
+     - about 4 min 30 s
+   * - all of ``.ci/run``
+     - 1,223 s
 
 ``make coverage`` measures line and branch coverage of ``rtl/`` in Verilator
 and counts the cover points of the top-level table. The small-build bench is
@@ -667,9 +698,10 @@ built once, with line coverage and its cover points, and every small-build
 top-level test runs on that build through its own make target, so a new test
 is included with its arguments and order. The unit benches listed in
 ``dv/coverage/run_units.py`` are built and run beside it. The large build,
-``test-ram-macro``, ``test-tuner``, ``test-header`` and ``test-model`` do not
-run under coverage. The tuner bench releases its mid-pulse reset on a clock
-edge, where Verilator fails ``a_count_held`` and the simulator does not.
+``test-ram-macro``, ``test-header`` and ``test-model`` do not run under
+coverage. The tuner bench holds its mid-pulse reset across a clock edge,
+because Verilator evaluates ``disable iff`` only at clock edges and failed
+``a_count_held`` on a reset that began and ended between two edges.
 Testbench code is left out of the build's coverage.
 
 The report in ``build/coverage/report.txt`` gives the figures per file, every
