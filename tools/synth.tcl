@@ -1,5 +1,5 @@
 # ARGUMENTS
-set options [dict create -top {} -filelist {} -sdc {} -out {} -reset {} -threads 1]
+set options [dict create -top {} -filelist {} -sdc {} -out {} -reset {} -threads 1 -stages {}]
 set libs {}
 set lefs {}
 set defines {}
@@ -111,7 +111,12 @@ read_sdc [dict get $options -sdc]
 # lengthen register paths by a tenth, so the netlist itself meets the clock.
 set_layout_estimate -figures {aim 0.8 derate 0.1}
 
-synthesize
+# The inner stages guide the equivalence checker and leave the netlist as it is.
+if {[dict get $options -stages] ne {}} {
+  synthesize -stages [dict get $options -stages]
+} else {
+  synthesize
+}
 
 # RESULTS
 file mkdir $out
