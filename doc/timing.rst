@@ -133,6 +133,15 @@ compensator, the last three after them.
      - 2.36
      - 0.617
      - ``u_fwd_ddc.u_comp.tap_q[31]`` to ``u_sin_im.partial_q[2][25]``
+   * - ``ub_rational_synth_large``
+     - 16,172
+     - 19,594
+     - 255,812
+     - 46.3
+     - 4.462
+     - 0.298
+     - 5.377
+     - 0.174
    * - ``ub_ratio_nco``
      - 17,995
      - 2.71
@@ -325,3 +334,271 @@ and 64 clocks and are equal in both builds. These unit figures were taken
 before the synthesis setting above was added. The worst netlist path, which the
 estimate names as well, now runs from an operand register of the shared
 multiplies (``u_gain.g_lane[0].value_q``) to a partial product.
+
+Layout
+------
+
+Both builds (375,000 and 696,000 cells) and the channel (97,000 cells) are
+too large to lay out whole, so we lay out every unit of the block on its own.
+``make pnr`` synthesizes each unit at the slow corner and takes its netlist
+through the stock OpenROAD flow scripts for ``ihp-sg13g2`` to GDS, with the
+one configuration ``syn/config.mk`` and the one SDC ``syn/ub_llrf.sdc``.
+``make pnr-<unit>`` runs one unit. The run is outside CI.
+
+Each unit is laid out at the parameters of the small build, except the
+register file, which is laid out at those of the large build through its
+wrapper ``ub_regfile_large``. Only the rational synthesizer differs between
+the builds beyond that, so it is laid out twice, with the three channels of
+the small build and with the six of the large build through its wrapper
+``ub_rational_synth_large``. The ratio NCO is laid out as channel 0. The capture unit is synthesized with
+``UB_SRAM_MACROS``, so it holds its two SRAM macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - contents
+   * - ``ub_frontend``
+     - offset and gain trim and overrange flags of one input
+   * - ``ub_ddc``
+     - mixer, CIC and compensator of one input
+   * - ``ub_cordic_vec``
+     - the vectoring CORDIC of one channel
+   * - ``ub_ref_pll``
+     - reference PLL detector, filter and lock status
+   * - ``ub_ref_monitor``
+     - reference loss and return, hold qualification
+   * - ``ub_rational_synth``
+     - 48-bit accumulators, wrap counters, dividers and rotator for three
+       channels
+   * - ``ub_rational_synth_large``
+     - the same for the six channels of the large build
+   * - ``ub_ratio_nco``
+     - the p/q phase and sine and cosine of one channel
+   * - ``ub_chan_ctrl``
+     - both loops, the shared gain multiplies and the polar to I/Q conversion
+   * - ``ub_upconv``
+     - the upconverter and DAC register of one channel
+   * - ``ub_tuner``
+     - the tuner controller of one channel
+   * - ``ub_fault_mgr``
+     - interlock synchronizer, trip sources and re-arm of one channel
+   * - ``ub_regfile_large``
+     - the register file of the large build (six channels)
+   * - ``ub_capture``
+     - the capture buffer of one channel with its two SRAM macros
+
+The glue that holds these units is not laid out: ``ub_channel``,
+``ub_llrf``, the timer ``ub_timer``, the limit switch synchronizers of
+``ub_llrf`` (``ub_sync``) and the build tops ``ub_llrf_small`` and
+``ub_llrf_large``. The interlock synchronizer belongs to the fault manager
+and is laid out with it. The channel and the builds are past the 40,000
+cells that we lay out in one piece, and the rest is a timer, a few registers
+and the wiring between units. The paths between units are timed only by the whole-build synthesis
+above. In every unit run the port budgets of the SDC stand for the other
+side of those paths.
+
+Flow
+~~~~
+
+- The netlist is synthesized for layout as for ``make synth``, and the same
+  run writes its inner stages for the equivalence check. The flow takes the
+  netlist as its own synthesis result.
+- The floorplan aims at 40% of the core for cells and keeps the core 20 um
+  inside the die, because the power ring needs that room. Placement aims at
+  a density of 0.60. Only plain fill cells are placed.
+- Per-unit settings are read from ``syn/layout/<unit>.mk`` where one exists.
+  The capture unit places its macros, halo and macro grid there. The
+  reference monitor and the large register file have more port bits than
+  every second track of the die edge can hold, so their pins take every
+  track, and the register file also puts them on Metal4 and Metal5.
+- Hold repair aims at a margin of 0.2 ns at both corners.
+- The reset net has no buffers before placement, so until then only data pins
+  are timed. A hook after the netlist is read
+  (``syn/layout/reset_untimed.tcl``) leaves the reset pins of registers out
+  of timing, and a hook before the clock tree
+  (``syn/layout/reset_timing.tcl``) takes that exception back. From there on,
+  and at sign-off, the reset is timed from ``rst_ni`` with the input delays
+  of the SDC like any other input.
+- The exception is kept out of the SDC, because synthesis, given it, built a
+  different netlist of each build, and its self-check then proved fewer of
+  the steps from the design to that netlist.
+
+A unit passes when every net is routed, the router reports no DRC
+violation, its netlist has at most 40,000 cells, and no setup or hold slack
+is negative at the slow or the fast corner at 12.5 ns. Slack at sign-off
+comes from the extracted parasitics of the routed layout, with the separate
+minimum and maximum delays of the SDC on every port. The hook
+``syn/layout/signoff.tcl`` writes the figures, and ``syn/layout_report.py``
+prints the table below at the end of ``make pnr``. It fails on a missing
+report, a missing figure or a line that it cannot read.
+
+Results
+~~~~~~~
+
+``make pnr`` took 34 minutes on four threads of an eight-core machine that
+was running other work at the same time. Every unit passed. Every net was
+routed, the router reported no DRC violation, and the total negative setup
+and hold slack was zero at both corners in every unit. The table gives the
+cells of the synthesized netlist and of the layout, which adds port buffers,
+the clock tree and repair, the cell area of the layout (macros included) and
+its share of the core, and the worst slack in ns.
+
+.. list-table:: Layout of each unit (``make pnr``)
+   :header-rows: 1
+
+   * - unit
+     - netlist cells
+     - layout cells
+     - area (um²)
+     - core used (%)
+     - setup, slow
+     - hold, slow
+     - setup, fast
+     - hold, fast
+   * - ``ub_frontend``
+     - 3,060
+     - 3,446
+     - 44,703
+     - 44.0
+     - 5.371
+     - 0.214
+     - 7.584
+     - 0.185
+   * - ``ub_ddc``
+     - 18,984
+     - 21,683
+     - 297,892
+     - 44.1
+     - 4.702
+     - 0.253
+     - 7.315
+     - 0.181
+   * - ``ub_cordic_vec``
+     - 5,364
+     - 6,482
+     - 100,890
+     - 45.7
+     - 5.481
+     - 0.239
+     - 7.799
+     - 0.191
+   * - ``ub_ref_pll``
+     - 10,472
+     - 12,828
+     - 191,042
+     - 46.5
+     - 4.764
+     - 0.187
+     - 5.487
+     - 0.175
+   * - ``ub_ref_monitor``
+     - 452
+     - 672
+     - 8,150
+     - 56.6
+     - 3.824
+     - 0.545
+     - 5.099
+     - 0.205
+   * - ``ub_rational_synth``
+     - 16,139
+     - 19,856
+     - 257,371
+     - 46.6
+     - 4.652
+     - 0.271
+     - 5.443
+     - 0.176
+   * - ``ub_ratio_nco``
+     - 17,995
+     - 21,567
+     - 292,971
+     - 45.9
+     - 4.763
+     - 0.241
+     - 5.833
+     - 0.169
+   * - ``ub_chan_ctrl``
+     - 14,252
+     - 16,657
+     - 227,548
+     - 44.9
+     - 4.168
+     - 0.210
+     - 5.331
+     - 0.184
+   * - ``ub_upconv``
+     - 6,472
+     - 7,314
+     - 95,570
+     - 43.9
+     - 5.023
+     - 0.209
+     - 7.877
+     - 0.191
+   * - ``ub_tuner``
+     - 1,736
+     - 2,281
+     - 32,255
+     - 49.2
+     - 4.829
+     - 0.232
+     - 5.612
+     - 0.192
+   * - ``ub_fault_mgr``
+     - 625
+     - 1,074
+     - 13,628
+     - 58.5
+     - 4.115
+     - 0.211
+     - 5.219
+     - 0.191
+   * - ``ub_regfile_large``
+     - 39,284
+     - 63,393
+     - 958,607
+     - 52.1
+     - 2.015
+     - 0.416
+     - 4.391
+     - 0.184
+   * - ``ub_capture``
+     - 577
+     - 1,165
+     - 531,060
+     - 90.9
+     - 3.399
+     - 0.166
+     - 5.085
+     - 0.199
+
+The capture unit uses 91% of its core because the two SRAM macros fill most
+of it. The register file of the large build is the largest unit, with 39,284
+netlist cells against the 40,000 that one layout may hold, and it has the
+least setup slack (2.015 ns at the slow corner). The least hold slack is
+0.166 ns (``ub_capture``, slow corner), a little under the margin that hold
+repair aims at. The rows of ``ub_regfile_large`` and
+``ub_rational_synth_large`` come from ``make pnr-ub_regfile_large`` and
+``make pnr-ub_rational_synth_large``, run again after the rest, once the
+register file top had gained its tuner load ports and the six-channel
+synthesizer its own top.
+
+Capture layout
+~~~~~~~~~~~~~~
+
+``ub_capture`` is laid out with its two SRAM macros on a die of 893.76 by
+729.54 um (``syn/layout/ub_capture.mk``). The macros sit side by side along
+the top of the core with their pins facing down, and the logic takes the 14
+rows below them. A 10 um halo keeps cells clear of the macro pins. Every port
+is on the bottom edge, because no wire can cross a macro below Metal5. Metal5
+stripes join the macros' ``VDD!``, ``VDDARRAY!`` and ``VSS!`` pins on Metal4
+to the TopMetal1 stripes of the core grid. The latest path at the slow corner
+runs from the macro output to ``read_data_q``, because the macro takes 8.9 ns
+from clock to data. Hold repair added 191 buffers, most of them in front of
+the macro inputs, whose hold time is up to 0.85 ns at the slow corner.
+
+The kit's KLayout DRC deck is not part of ``make pnr``. One run of it on the
+capture layout, without its extra and density rules, flagged 512 off-grid
+Metal1 pins, all inside the kit's own SRAM macro. LVS was not run.

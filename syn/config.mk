@@ -15,6 +15,14 @@ export VERILOG_INCLUDE_DIRS = $(UB_ROOT)/rtl/include
 export VERILOG_DEFINES = -D UB_SRAM_MACROS
 export SDC_FILE = $(UB_ROOT)/syn/ub_llrf.sdc
 
+# HOOKS
+# Reset pins are left out of timing from the netlist to placement, and join
+# it once placement has buffered the reset net. The last step writes the
+# figures of sign-off for each corner.
+export POST_SYNTH_TCL = $(UB_ROOT)/syn/layout/reset_untimed.tcl
+export PRE_CTS_TCL = $(UB_ROOT)/syn/layout/reset_timing.tcl
+export POST_FINAL_REPORT_TCL = $(UB_ROOT)/syn/layout/signoff.tcl
+
 # CORNERS
 # Sign-off times setup and hold at the slow (1.08 V, 125 C) and fast corners.
 export CORNERS = slow fast
@@ -37,3 +45,6 @@ export PLACE_DENSITY ?= 0.60
 # Decap cells break rule M1.b, so only plain fill cells are placed.
 export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
 export USE_FILL = 1
+
+# UNIT SETTINGS
+-include $(UB_ROOT)/syn/layout/$(DESIGN_NAME).mk

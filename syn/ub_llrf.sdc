@@ -26,3 +26,9 @@ set_output_delay -min $output_delay_min -clock clk [all_outputs]
 # PORT ELECTRICAL
 set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_inputs
 set_load 0.02 [all_outputs]
+
+# RESET
+# The layout leaves the reset pins of registers out of timing until placement
+# has buffered the reset net (syn/layout/reset_untimed.tcl). That exception is
+# kept out of this file because synthesis, given it, built a different and
+# less fully self-checked netlist of each build.

@@ -1,0 +1,32 @@
+# MACRO PLACEMENT
+# The low half of the word goes left. Both macros touch the top edge of the
+# core and one of its sides, so no row is left between a macro and the ring.
+set block [ord::get_db_block]
+set dbu [expr {double([$block getDefUnits])}]
+set core [$block getCoreArea]
+set core_left [expr {[$core xMin] / $dbu}]
+set core_right [expr {[$core xMax] / $dbu}]
+set core_top [expr {[$core yMax] / $dbu}]
+
+set macros {}
+foreach inst [$block getInsts] {
+  if {[[$inst getMaster] isBlock]} {
+    lappend macros [$inst getName]
+  }
+}
+if {[llength $macros] != 2} {
+  error "expected two SRAM macros, found [llength $macros]"
+}
+lassign [lsort -dictionary $macros] left_macro right_macro
+
+set master [[$block findInst $left_macro] getMaster]
+set width [expr {[$master getWidth] / $dbu}]
+set bottom [expr {$core_top - [$master getHeight] / $dbu}]
+
+place_macro -macro_name $left_macro -location [list $core_left $bottom] -orientation R0 -exact
+place_macro -macro_name $right_macro -location [list [expr {$core_right - $width}] $bottom] \
+  -orientation R0 -exact
+
+foreach name $macros {
+  [$block findInst $name] setPlacementStatus FIRM
+}
