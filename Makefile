@@ -42,7 +42,6 @@ include $(sort $(wildcard dv/unit/*/unit.mk))
 include $(wildcard dv/top/top.mk)
 include $(sort $(wildcard dv/formal/*/formal.mk))
 include $(wildcard dv/mutants/mutants.mk)
-include $(wildcard dv/gate/gate.mk)
 
 # The reference model checks itself against its own closed-form cases.
 MODEL_TARGETS := test-model
@@ -174,9 +173,12 @@ $(SYNTH) $(addprefix synth-unit-,$(SYNTH_SRAM_UNITS)): UB_ELAB_SRAM := 1
 $(SYNTH): synth-%: $(LIST_DIR)/%.f $(SDC)
 	$(call ub_synth,$(LIST_DIR)/$*.f,$*,$(BUILD)/syn/$*,$(SDC))
 
-# LAYOUT
-# Outside CI. Each unit is laid out on its own from syn/config.mk and the SDC.
+# LAYOUT AND GATE LEVEL
+# Outside CI. Each unit is laid out on its own from syn/config.mk and the SDC,
+# its routed netlist is proved equal to its RTL, and the synthesized builds
+# run at gate level.
 include $(wildcard syn/layout.mk)
+include $(wildcard dv/gate/gate.mk)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,83 @@
+# GATE-LEVEL SIGN-OFF
+# Outside CI. Every laid-out unit's routed netlist is proved equal to its RTL,
+# and the synthesized builds run at gate level from unknown state. The builds
+# must be synthesized first (make synth-ub_llrf_small synth-ub_llrf_large).
+
+GATE_DIR := dv/gate
+GATE_BUILD := $(BUILD)/gate
+GATE_LAYOUT_DIR ?= $(BUILD)/pnr
+GATE_SEED ?= 1
+
+.PHONY: eqcheck eqcheck-probe gate-sim gate-xcheck
+
+# EQUIVALENCE OF THE ROUTED UNITS
+# The router's netlist of each unit is compared with the RTL, guided by the
+# stages of the synthesis run whose netlist the router got.
+EQ_UNITS := $(LAYOUT_UNITS)
+EQ_SRAM_UNITS := $(filter $(SYNTH_SRAM_UNITS),$(EQ_UNITS))
+eq_list = $(call LAYOUT_LIST,$(1))
+EQ_TARGETS := $(addprefix eqcheck-,$(EQ_UNITS))
+EQ_BUILD := $(GATE_BUILD)/eqcheck
+
+.PHONY: $(EQ_TARGETS)
+
+# Every unit runs, then the probe below, and the verdicts are listed whatever
+# the outcome.
+eqcheck:
+	@status=0; \
+	$(SHELL) dv/scripts/run_targets.sh "$(MAKE)" $(EQ_BUILD)/eqcheck.log $(EQ_TARGETS) eqcheck-probe || status=1; \
+	echo "verdicts:"; \
+	for unit in $(EQ_UNITS) probe; do \
+	  echo "$$unit: $$(cat $(EQ_BUILD)/$$unit/verdict.txt 2>/dev/null || echo not run)"; \
+	done; \
+	exit $$status
+
+$(EQ_TARGETS): eqcheck-%:
+	$(call ub_eqcheck,$(call eq_list,$*),$*,$(GATE_LAYOUT_DIR)/$*/final.v,$(GATE_LAYOUT_DIR)/$*/synth,$(EQ_BUILD)/$*,$(if $(filter $*,$(EQ_SRAM_UNITS)),1,0))
+
+# The check must be able to fail: one NAND2 of a routed unit becomes a NOR2 in
+# a copy of its netlist, and only a not-equivalent verdict passes. The unit
+# itself must be proved first, so that the planted change is the difference.
+EQ_PROBE_UNIT ?= ub_fault_mgr
+EQ_PROBE_NETLIST := $(EQ_BUILD)/probe_netlist/$(EQ_PROBE_UNIT).v
+
+eqcheck-probe: eqcheck-$(EQ_PROBE_UNIT)
+	@test -s $(GATE_LAYOUT_DIR)/$(EQ_PROBE_UNIT)/final.v \
+	  || { echo "FAIL: eqcheck-probe: no netlist $(GATE_LAYOUT_DIR)/$(EQ_PROBE_UNIT)/final.v"; exit 1; }
+	@mkdir -p $(dir $(EQ_PROBE_NETLIST))
+	@sed '0,/sg13g2_nand2_1 /s//sg13g2_nor2_1 /' $(GATE_LAYOUT_DIR)/$(EQ_PROBE_UNIT)/final.v > $(EQ_PROBE_NETLIST)
+	@! cmp -s $(GATE_LAYOUT_DIR)/$(EQ_PROBE_UNIT)/final.v $(EQ_PROBE_NETLIST) \
+	  || { echo "FAIL: eqcheck-probe: no NAND2 to change in $(EQ_PROBE_UNIT)"; exit 1; }
+	$(call ub_eqcheck,$(call eq_list,$(EQ_PROBE_UNIT)),$(EQ_PROBE_UNIT),$(EQ_PROBE_NETLIST),$(GATE_LAYOUT_DIR)/$(EQ_PROBE_UNIT)/synth,$(EQ_BUILD)/probe,0,1)
+
+# GATE-LEVEL TESTS OF THE SMALL BUILD
+# Two tests of the top-level bench run on the synthesized netlist with the
+# same checks as in RTL. The latency test also requires the latencies that
+# the RTL of the same build measured.
+GATE_SIM_TESTS := latency pll-lock
+GATE_SIM_TARGETS := $(addprefix gate-sim-,$(GATE_SIM_TESTS))
+gate_netlist = $(BUILD)/syn/ub_llrf_$(1)/ub_llrf_$(1).v
+
+gate_args_latency = +latency_out=$(GATE_BUILD)/sim/latency.txt \
+  +expect_latency_iq=$(word 1,$(file < $(call top_latency_file,small))) \
+  +expect_latency_ap=$(word 2,$(file < $(call top_latency_file,small)))
+
+.PHONY: $(GATE_SIM_TARGETS)
+
+gate-sim: $(GATE_SIM_TARGETS)
+
+gate-sim-latency: test-top-latency-small
+
+$(GATE_SIM_TARGETS): gate-sim-%: $(TOP_EXPECT)
+	$(if $(filter latency,$*),$(call top_require_latency,small,gate-sim-latency))
+	$(call ub_gate_sim,$(GATE_DIR)/gate_small.f,$(call gate_netlist,small),ub_top_tb,$(GATE_SEED),--timescale 1ns/1ps +test=$* $(gate_args_$*),$(GATE_BUILD)/sim/$*.log)
+
+# RESET RELEASE FROM UNKNOWN STATE
+GATE_XCHECK_TARGETS := gate-xcheck-small gate-xcheck-large
+
+.PHONY: $(GATE_XCHECK_TARGETS)
+
+gate-xcheck: $(GATE_XCHECK_TARGETS)
+
+$(GATE_XCHECK_TARGETS): gate-xcheck-%:
+	$(call ub_gate_sim,$(GATE_DIR)/xcheck_$*.f,$(call gate_netlist,$*),ub_gate_xcheck_tb,$(GATE_SEED),--timescale 1ns/1ps,$(GATE_BUILD)/xcheck/$*.log)

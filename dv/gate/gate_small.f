@@ -1,0 +1,2 @@
+-F packages.f
+-F ../top/tb.f

@@ -1,0 +1,5 @@
++incdir+../tb
+-F packages.f
+../tb/ub_tb_pkg.sv
+../tb/ub_apb_if.sv
+ub_gate_xcheck_tb.sv
