@@ -10,7 +10,8 @@ pass over the revised plan found six more cases (DR-14 to DR-19), handled the
 same way. When the reference monitor, capture and tuner were built, their
 rules in the specification were reviewed once more in the same way
 (DR-20 to DR-24), and so were the capture source latencies and the loadable
-step count (DR-25 to DR-27). DR-28 came from a probe of a short trip.
+step count (DR-25 to DR-27). DR-28 came from a probe of a short trip and
+DR-29 from a failing top-level tuner test.
 
 The table keeps each case, its severity, the fix (or the reason there is none)
 and what covers it today. Target names are the make targets of the
@@ -94,11 +95,11 @@ Findings
        word changes against the exact model and fails if the word is kept
        outside hold for longer than a preparation (4 slots, where the
        specification allows 8). ``formal-rational`` checks the
-       invariant at a 4-bit phase with p and q up to 7 to a depth of 44
-       clocks, which covers one ratio load and a word change but not a second
-       load. The divider rate at 80 MHz is checked by slow-corner synthesis
-       (``make synth-unit-ub_channel``), not by a test, and it does not meet
-       the clock yet (see the known issues).
+       invariant at a 4-bit phase to a depth of 48 clocks with free stimulus
+       and of 67 clocks for a second load with fixed ratios. The divider rate
+       at 80 MHz is checked by slow-corner synthesis of both builds
+       (``make synth``) and by the layout of ``ub_ratio_nco`` at both corners
+       (``make pnr-ub_ratio_nco``), which meet the clock, not by a test.
    * - DR-5
      - high
      - Two CORDIC iterations per clock need two dependent 20-bit add/subtracts
@@ -195,8 +196,10 @@ Findings
        ``ub_channel``. The layout runs unit by unit from one configuration and
        SDC.
      - The RTL has this structure (``ub_channel`` holds
-       ``ub_ratio_nco`` and its two ``ub_sincos``). No layout has been run, and
-       ``make pnr`` is not set up yet.
+       ``ub_ratio_nco`` and its two ``ub_sincos``). ``make pnr`` lays out 14
+       units one at a time, the largest with 39,284 cells, and every one
+       routes with no DRC violation and no negative slack at either corner.
+       ``make eqcheck`` proves each routed unit equal to its RTL.
    * - DR-12
      - medium
      - About 14 million top-level clocks (10 million for the ratio test and 50
@@ -362,8 +365,12 @@ Findings
        the words written at edges after the trigger clock. The figures were
        confirmed by a simulation probe outside the suite on both builds, with
        host and trip triggers at decimations 0 and 2.
-     - No test in the suite checks the counted words against these latencies
-       yet. It is listed as a known issue.
+     - ``test-top-capture-latency-small`` and ``-large`` trigger every source
+       at decimations 2^0 and 2^2, by host and by trip, on and one clock
+       before a write edge. They require the trigger frame's word at
+       ``CAPTURE_POINTER - CAPTURE_POST_COUNT`` and exactly the post count
+       after it, and fail with any latency one clock or one frame off or a
+       post count one word off.
    * - DR-26
      - medium
      - ``TUNER_STEPS`` could not be set, so the host could not align it with
@@ -402,8 +409,10 @@ Findings
        (amplitude/phase mode). After a capture re-arm and a channel re-arm it
        held zeros up to the first new drive and the model's drives from it,
        one word every 4 clocks. The same probe failed on the design before
-       the fix. No test in the suite checks the drive record across a trip
-       yet.
+       the fix. ``test-top-capture-drive-trip-small`` and ``-large`` trip in
+       every phase against the drive clock in both modes and at two
+       decimations, and check the zero fill, a count that ends while tripped,
+       a count running through the re-arm and a post count of 0.
    * - DR-28
      - medium
      - A trip of one or two clocks is followed at once by a re-arm. The trip
