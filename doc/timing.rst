@@ -114,6 +114,26 @@ half a minute and one to two minutes on eight threads of a loaded machine.
      - 0.0
      - ``u_ramp.ramp_q[18]`` to ``u_polar_to_iq.u_sincos.lookup_q[62]`` in
        channel 4
+   * - ``ub_llrf_small`` release
+     - 375,354
+     - 6,828,426
+     - 2.34
+     - 0.847
+     - 0.0
+     - ``drive_turn_q`` to ``u_polar_to_iq.u_sincos.lookup_q[5]`` in
+       channel 2
+   * - ``ub_llrf_large`` release
+     - 695,461
+     - 12,886,223
+     - 1.99
+     - 0.348
+     - 0.0
+     - ``u_nco.u_sincos_odd.sincos_o[8]`` to
+       ``u_fwd_ddc.u_mixer.g_lane[1].u_cos.partial_q[1][21]`` in channel 2
+
+The release rows add the trip flush of the controller and upconverter, the
+capture drive fill, the tuner's bank timing and the registered load of
+``TUNER_STEPS``, and come from the same targets on the tree of release 1.0.
 
 The units that the changes touched, each synthesized as its own top with the
 setting (``make synth-unit-<top>``, under 15 s each). The first four rows were
@@ -247,10 +267,13 @@ No path fails in either build, by the estimate or by the netlist. The closest
 ones are:
 
 - The lookup of the polar to I/Q conversion, from the selected drive or
-  setpoint to ``u_sincos.lookup_q``, with 0.669 ns in the small build and
-  0.293 ns in the large one. Its slack moved by about 0.5 ns in the large
-  build when only the register file changed, so it is the first path to
+  setpoint to ``u_sincos.lookup_q``, with 0.847 ns in the small build of
+  release 1.0 (0.669 ns before). In the large build its slack moved by about
+  0.5 ns when only the register file changed, so it is the first path to
   watch.
+- In the large build of release 1.0 the latest netlist path runs from the
+  ratio NCO's sine output into a mixer product of the forward DDC, with
+  0.348 ns.
 - In the large build the estimate's latest path is the register file's read
   path from ``address_q`` to ``prdata_o``. It meets the clock with 1.76 ns to
   spare but misses the aimed budget by up to 0.74 ns, so synthesis gives up

@@ -1,4 +1,4 @@
-# Umbriel-LLRF
+# Umbriel-LLRF 1.0
 
 Umbriel-LLRF is a multi-channel digital low-level RF controller in
 SystemVerilog for IHP SG13G2, on one 80 MHz clock. Its 16-bit ADC inputs
@@ -38,42 +38,28 @@ table is [doc/design_review.rst](doc/design_review.rst), the test plan
 
 ## Features
 
-- Front end with offset and gain trim, saturation and per-sample overrange
-  flags, reported as sticky status bits with an interrupt.
-- DDC per input: two-sample-parallel mixer, third-order CIC by 8 aligned to the
-  4-clock frame, three programmable complex compensator taps that a bank
-  commit changes together at one output.
-- 14-iteration vectoring CORDIC per channel, shared by the cavity, forward and
-  drive streams.
-- Channel controller in I/Q mode (default) and amplitude/phase mode with a
-  bumpless switch, complex proportional gain, clamped integrator with
-  anti-windup, ramped amplitude and phase setpoints, and a trip input. The two
-  modes share two gain multiplies over the frame.
-- Upconverter applying each drive on arrival, with a trip gate into the DAC
-  register.
-- Reference PLL with the quadrature-arm detector (one stable zero), clamped PI
-  filter and lock status.
-- Reference monitor with programmable loss and return thresholds and a return
-  debounce. Track-and-hold freezes the PLL integrator, the frequency word,
-  every channel step, the rotator and all ratio state from a qualified history
-  set, defers synthesizer and ratio commits to the return, and counts
-  dropouts.
-- Rational synthesizer: 48-bit PLL and base accumulators, wrap counters for
-  q = 2..31, exact p/q channel phases with a remainder, a radix-4 divider per
-  channel, slot scheduling of loads, and the global phase rotator.
-- Interlock and fault manager per channel: asynchronous interlock input
-  through a two-flop synchronizer, cavity collapse and forward power trips,
-  first cause, causes and timestamp, DAC zero within 4 clocks, re-arm rules.
-- Capture buffer per channel: 4,096 words of I/Q in two SRAM macros, from the
-  cavity, forward or drive stream with decimation, frozen a programmed number
-  of writes after a trip or host trigger, read through an APB window with two
-  wait states.
-- Tuner controller per channel: wrapped cavity-forward phase error averaged
-  over 2^n frames, deadband, step and direction pulses with programmable width
-  and interval, limit switches, trip and low-amplitude stops, and a signed step
-  count.
-- APB4 register file with shadow and active banks, atomic commit at slot
-  boundaries, pending bits, sticky status, interrupts and 64-bit read latches.
+Release 1.0 holds every feature of the requirements. Each one below is built
+in both builds and exercised at the top level by the tests named beside it
+(`make test-top-<name>-small` and `-large`, or `-small` alone where marked).
+
+| feature | top-level tests |
+|---|---|
+| Front end: two-sample words, offset and gain trim, saturation, per-sample overrange flags as sticky status with an interrupt | `overrange` |
+| DDC per input: two-sample-parallel mixer, third-order CIC by 8 aligned to the 4-clock frame, three complex compensator taps committed together | `latency`, `hold-iq`, `pll-lock`, `capture-latency` |
+| 14-iteration vectoring CORDIC per channel for the cavity, forward and drive streams | `hold-ap`, `ref-sweep`, `tuner-exact` |
+| Channel controller: I/Q mode (default) and amplitude/phase mode with a bumpless switch, PI with clamped integrator and anti-windup, ramped setpoints, output clamp, two shared gain multiplies | `hold-iq`, `hold-ap`, `mode-switch`, `limit-change`, `ramp`, `latency` |
+| Upconverter and DAC register with the trip gate | `latency`, `trip`, `trip-rearm` |
+| Reference PLL: multiplier detector with one stable zero in a turn, clamped PI filter, lock status | `ref-sweep`, `pll-lock` |
+| Reference monitor with loss and return thresholds and a return debounce, and track-and-hold of the PLL integrator, frequency word, channel steps, rotator and ratio state | `dropouts-1` to `-5`, `dropout-edge`, `dropout-reset` (small), `dropout-half`, `dropout-spark` |
+| Rational synthesizer: 48-bit PLL and base accumulators, wrap counters, exact p/q channel phases with a remainder for p and q up to 31, host choice of alignment, slot-scheduled loads | `pll-lock`, `ratio-refuse`, `word-overflow`, `dropout-ratio` (small) |
+| Global phase rotator with ramped steps | `rotator`, `dropout-rotator` (small) |
+| Interlock and fault manager: synchronized interlock input, cavity collapse and forward power trips, first cause, causes and timestamp, DAC zero within 4 clocks, re-arm and ramp from zero | `trip`, `trip-rearm`, `trip-commit`, `trip-mode`, `dropout-trip` (small) |
+| Capture buffer: 4,096 I/Q words per channel in two SRAM macros, cavity, forward or drive source with decimation, frozen a programmed count after a trip or host trigger, read through an APB window | `capture-trip`, `capture-host`, `capture-reset`, `capture-latency`, `capture-drive-trip` |
+| Tuner: wrapped cavity-forward phase error averaged over 2^n frames, deadband, step and direction pulses, limit switches, trip and low-amplitude stops, a signed step count that the host can load | `tuner-move`, `tuner-half-turn`, `tuner-limits`, `tuner-stop`, `tuner-exact`, `tuner-deadband`, `tuner-deadband-enable`, `tuner-rounding`, `tuner-steps-wrap` |
+| APB4 register file: shadow and active banks, atomic commit at slot boundaries, pending bits, sticky status, interrupts, 64-bit read latches | `apb`, `apb-random`, `ratio-refuse`, `dropout-commit` (small) |
+
+The unit benches, the proofs and the mutants of `make ci` are described in
+[doc/test_plan.rst](doc/test_plan.rst).
 
 ## Measured results
 
@@ -95,34 +81,63 @@ Each figure names the make target that measured it.
 | same, worst residual against the pre-dropout relation at the DAC | same | 1 deg | 0.149 deg |
 | half-turn return on the large build with 1/5 at two alignments | `make test-top-dropout-half-large` | 400 us, 1 deg | 47.7 us, 0.269 deg |
 | interlock to DAC zero, counting the start edge | `make test-fault` | 4 clocks | 4 clocks |
-| worst setup slack at the slow corner, netlist, small / large build | `make synth-ub_llrf_small`, `make synth-ub_llrf_large` | 0 ns | +0.669 / +0.293 ns |
-| worst setup slack at the slow corner, layout estimate, small / large build | same | 0 ns | +2.33 / +1.76 ns |
-| channel controller cells, before and after sharing the multiplies | `make synth-unit-ub_chan_ctrl` | | 29,960 to 14,148 |
-| line and branch coverage of `rtl/`, small build | `make coverage` | 90 % | 99.7 % lines, 99.2 % branches |
+| frame to capture write, cavity and forward / drive in I/Q / drive in A/P, both builds | `make test-top-capture-latency-small test-top-capture-latency-large` | as specified | 17 / 26 / 46 clocks |
+| worst setup slack at the slow corner, netlist, small / large build | `make synth-ub_llrf_small`, `make synth-ub_llrf_large` | 0 ns | +0.847 / +0.348 ns |
+| worst setup slack at the slow corner, layout estimate, small / large build | same | 0 ns | +2.34 / +1.99 ns |
+| layout of 14 units: nets routed, router DRC violations | `make pnr` | all, 0 | all, 0 |
+| least setup slack after layout, slow / fast corner | same | 0 ns | +2.015 / +4.391 ns (`ub_regfile_large`) |
+| least hold slack after layout, slow / fast corner | same | 0 ns | +0.166 (`ub_capture`) / +0.169 ns (`ub_ratio_nco`) |
+| routed netlist of every laid-out unit equal to its RTL | `make eqcheck` | all | 14 of 14 proved |
+| small build netlist, `latency` and `pll-lock` tests from unknown state | `make gate-sim` | pass | passed, 29 / 49 clocks |
+| outputs of the small / large build netlist known after reset from unknown state | `make gate-xcheck` | no unknown bit | none in 5,252 / 6,020 clocks |
+| line and branch coverage of `rtl/`, small build | `make coverage` | 90 % | 100.0 % lines, 99.5 % branches |
+| cover points named in the test plan, each reached | same | 8 of 8 | 8 of 8 |
+
+The layout table per unit is in [doc/timing.rst](doc/timing.rst) and the
+equivalence and gate-level runs in [doc/signoff.rst](doc/signoff.rst).
 
 ## Running
 
 Test command: `make ci`
 
-`make ci` runs `lint` (Verilator and slang on both builds), `elab` (synthesis
-reads both builds and refuses latches, loops and bad drivers), `test` (unit
-and top-level tests), `formal` (the SymbiYosys proofs) and `mutants` (the
-one-line faults of `dv/mutants/mutants.tsv`, each planted in a copy and run
-against its test). `make synth` synthesizes both builds at the slow corner.
-CI runs `bash .ci/run`, which installs NumPy and SciPy and calls the test
-command above. From a fresh clone with an empty HOME it took 494 s on eight
-cores. The team's tools, their versions and which one runs each step
-are described in [tools/README.rst](tools/README.rst).
+`make ci` runs `lint` (Verilator and slang on both builds and on the unit tops
+of `syn/units`), `elab` (synthesis reads both builds and refuses latches,
+loops and bad drivers), `test` (unit and top-level tests), `formal` (the
+SymbiYosys proofs), `mutants` (the one-line faults of
+`dv/mutants/mutants.tsv`, each planted in a copy and run against its test)
+and `coverage` (line and branch coverage of `rtl/` in Verilator with the test
+plan's cover points). CI runs `bash .ci/run`, which installs NumPy and SciPy
+and calls the test command above. From a fresh clone with an empty HOME it
+took CI8_TIME on eight cores and 1,223 s on two (pinned with
+`taskset -c 0,1`, the other six cores busy with other work).
+
+The release runs stay outside CI. `make synth` synthesizes both builds at the
+slow corner. `make pnr` lays out every unit to GDS at both corners,
+`make eqcheck` proves each routed unit equal to its RTL, and `make gate-sim`
+and `make gate-xcheck` run the synthesized netlists. The team's tools, their
+versions and which one runs each step are described in
+[tools/README.rst](tools/README.rst).
 
 ## Known issues
 
-- `make pnr` is not set up, so no layout, routed timing or equivalence check
-  of a routed netlist has been run. `ub_channel` synthesizes to about 97,000
-  cells, beyond the 40,000 cells per unit that the layout plan assumes.
-- The large build meets the slow corner with little margin (+0.293 ns in the
-  netlist, `make synth-ub_llrf_large`) on the polar to I/Q lookup, and its
-  register read path, which runs from port to port, meets the clock but not
-  the aim that synthesis is given.
+None of these is a loss of data, a hang or a missing feature.
+
+- The builds and `ub_channel` are past the 40,000 cells that we lay out in one
+  piece, so `make pnr` lays out the units one at a time. The glue between them
+  (`ub_channel`, `ub_llrf`, the timer, the limit switch synchronizers and the
+  build tops) is not laid out, and paths between units are timed only by the
+  whole-build synthesis. `ub_regfile_large` has 39,284 cells, close to that
+  limit.
+- The large build meets the slow corner in the netlist with +0.348 ns
+  (`make synth-ub_llrf_large`), on the path from the ratio NCO's sine output
+  into a mixer product of the forward DDC. The latest path of its layout
+  estimate is the register file's read path from the registered address to
+  `prdata_o`, which meets the clock but not the aim that synthesis is given.
+- Hold repair in `ub_capture` leaves +0.166 ns at the slow corner, under the
+  0.2 ns margin that the flow aims at but positive. The kit's KLayout DRC and
+  LVS decks are not part of `make pnr`. One run of the DRC deck on
+  `ub_capture`, without its extra and density rules, flagged 512 off-grid
+  Metal1 pins inside the kit's SRAM macro and none outside it.
 - `make formal-rational` is bounded: 48 clocks with free stimulus, 49 clocks
   for a rotator step under a fixed 3/5 ratio and 67 clocks for a second load
   (3/5, then 7/6) without hold, the PLL or rotator moves. With free ratios the
@@ -141,16 +156,25 @@ are described in [tools/README.rst](tools/README.rst).
 - After an I/Q to amplitude/phase switch the new integrators load from the
   detector output of a drive one to two frames old. The drive step stays
   within the bound of the specification in the tests.
-- The capture tests cannot see a constant error in the post count, because the
-  specification leaves each source's latency free. Capture words never written
-  since power-up read as unknown in simulation, and the tests do not read them.
-- The tuner tests do not cover the wrap of `TUNER_STEPS`, a phase error exactly
-  at `TUNER_DEADBAND`, or the rounding of the average.
-- Line and branch coverage is not in CI, because `make coverage` took 1,135 s
-  on eight cores, most of it the Verilator build of the bench. It reported
-  99.7% of lines (1,174/1,178) and 99.2% of branches (913/920) of `rtl/` on
-  the small build against the 90% target, with three files excluded for the
-  reasons in `dv/coverage/exclusions.txt`. The large build is not covered.
+- Capture words never written since power-up read as unknown in simulation,
+  and the tests do not read them. No capture test reads a window while a post
+  count runs, so the write one clock later behind a window read is checked
+  only by the unit bench and the proof. The drive source is tested in an open
+  loop only, and in amplitude/phase mode to the detector's accuracy.
+- The tuner tests place detected phases by trying up to 20 tap settings until
+  both parities of the phase sum appear, so a change of the detector's
+  rounding could make that search fail (it fails with a message). The bench
+  assumes a decision within 44 clocks of a window's last frame, which the
+  specification does not give.
+- `make eqcheck` proves the laid-out units only, with registers matched
+  freely and no clock crossing signed off, so `interlock_ni` and
+  `tuner_limit_ni` are proved as if synchronous. The glue of `ub_channel` and
+  `ub_llrf` is covered at gate level only by `make gate-sim`. A proof of the
+  whole small build's netlist was tried by hand and stayed undecided after 50
+  minutes. The gate-level runs are without timing, and they read netlists
+  that `make synth` must write first.
+- `make coverage` runs the small build only. The large build,
+  `test-ram-macro`, `test-header` and `test-model` do not run under it.
 - The register file relies on the requester holding address, direction,
   strobes and write data stable from the setup phase to completion, as APB4
   requires. Assertions check it in simulation.
