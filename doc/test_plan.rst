@@ -669,27 +669,34 @@ tests 2 to 14 s and the tuner tests 1 to 5 s. A single test runs as, for
 example, ``make test-top-hold-iq-small``, with the seed in ``TOP_SEED``
 (default 1).
 
-In one run of ``bash .ci/run`` from a fresh clone, pinned to two cores with
-``taskset -c 0,1`` while the other six cores ran other work, the steps of
-``make ci`` took these times, read from the times their logs were last
-written:
+We timed ``bash .ci/run`` from a fresh clone twice: once on all eight cores
+of an otherwise idle machine, and once pinned to two cores with
+``taskset -c 0,1`` while the other six cores ran other work. The step times
+are read from the times their logs were last written.
 
 .. list-table::
    :header-rows: 1
 
    * - step
-     - time on two cores
+     - eight cores
+     - two cores
    * - ``lint`` and ``elab``
-     - 20 s
+     - about 20 s
+     - about 20 s
    * - ``test``
+     - 2 min 2 s
      - 4 min 46 s
    * - ``formal``
+     - 2 min 14 s
      - 5 min 19 s
    * - ``mutants``
+     - 3 min 23 s
      - 5 min 30 s
    * - ``coverage``
+     - 1 min 33 s
      - about 4 min 30 s
    * - all of ``.ci/run``
+     - 568 s
      - 1,223 s
 
 ``make coverage`` measures line and branch coverage of ``rtl/`` in Verilator
