@@ -50,7 +50,7 @@ in both builds and exercised at the top level by the tests named beside it
 | Channel controller: I/Q mode (default) and amplitude/phase mode with a bumpless switch, PI with clamped integrator and anti-windup, ramped setpoints, output clamp, two shared gain multiplies | `hold-iq`, `hold-ap`, `mode-switch`, `limit-change`, `ramp`, `latency` |
 | Upconverter and DAC register with the trip gate | `latency`, `trip`, `trip-rearm` |
 | Reference PLL: multiplier detector with one stable zero in a turn, clamped PI filter, lock status | `ref-sweep`, `pll-lock` |
-| Reference monitor with loss and return thresholds and a return debounce, and track-and-hold of the PLL integrator, frequency word, channel steps, rotator and ratio state | `dropouts-1` to `-5`, `dropout-edge`, `dropout-reset` (small), `dropout-half`, `dropout-spark` |
+| Reference monitor with loss and return thresholds and a return debounce, and track-and-hold of the PLL integrator, frequency word, channel steps, rotator and ratio state | `dropouts-1` to `-5`, `dropout-edge` and `dropout-reset` (small), `dropout-half`, `dropout-spark` |
 | Rational synthesizer: 48-bit PLL and base accumulators, wrap counters, exact p/q channel phases with a remainder for p and q up to 31, host choice of alignment, slot-scheduled loads | `pll-lock`, `ratio-refuse`, `word-overflow`, `dropout-ratio` (small) |
 | Global phase rotator with ramped steps | `rotator`, `dropout-rotator` (small) |
 | Interlock and fault manager: synchronized interlock input, cavity collapse and forward power trips, first cause, causes and timestamp, DAC zero within 4 clocks, re-arm and ramp from zero | `trip`, `trip-rearm`, `trip-commit`, `trip-mode`, `dropout-trip` (small) |
@@ -108,7 +108,7 @@ SymbiYosys proofs), `mutants` (the one-line faults of
 and `coverage` (line and branch coverage of `rtl/` in Verilator with the test
 plan's cover points). CI runs `bash .ci/run`, which installs NumPy and SciPy
 and calls the test command above. From a fresh clone with an empty HOME it
-took 568 s on eight cores and 1,223 s on two (pinned with
+took 568 s and 597 s in two runs on eight cores, and 1,223 s on two (pinned with
 `taskset -c 0,1`, the other six cores busy with other work).
 
 The release runs stay outside CI. `make synth` synthesizes both builds at the
