@@ -565,7 +565,8 @@ read never use the RAM in the same clock.
 - After reset the buffer is writing, the first word goes to address 0 and
   ``CAPTURE_POINTER`` reads 0 until the first freeze.
 - A frame's word is written in the clock after the source presents it, or one
-  clock later when a window read holds the RAM in that clock. The source
+  clock later when a window read holds the RAM in that clock. A window read
+  holds the RAM in the first clock of its access phase only. The source
   latencies below give both clocks.
 - With decimation the first frame after reset or re-arm is written, and then
   every ``2^CAPTURE_DECIM_LOG2``-th frame. A new ``CAPTURE_DECIM_LOG2`` sets

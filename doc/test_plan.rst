@@ -439,6 +439,24 @@ failed. So did ``capture-drive-trip`` with the first new drive expected one
 frame early or late, the first zero word one clock early or one frame late, or
 the post count one word long.
 
+``capture-window`` runs back-to-back reads of a window from shortly after a
+re-arm until past the freeze, at each of the four phases against the capture
+writes, while a trip acts one clock before, on or after the write edge of the
+eighth frame. A read holds the RAM in the first clock of its access phase.
+Each record is matched against all four clocks that a read spans, and only
+that one may fit every case, so a design that holds the RAM in another clock
+fails and is named. With the reads at the four phases that clock is the write
+clock, the clock before or the clock after. Every
+address from 0 to the pointer must hold the next frame, so a frame lost or
+written twice fails. The frame written one clock late under a trip on its
+nominal edge is counted, and one under a trip one clock later is not. A delay
+of two clocks or none, a count taken at the nominal edge, a freeze at the
+nominal edge that drops the delayed last word, a post count one word long and
+a delayed word kept at a freeze with a post count of 0 each move the pointer
+or the trigger frame by one word in at least one case. We ran the test with
+each of these six errors in its expectations, in a copy outside the
+repository, and every run failed on both builds.
+
 The tuner tests run the hold-test loops with the motor detuning each cavity by
 -1,500 Hz per step. A port monitor checks the pulse width, the rising-edge
 interval, that the direction leads the first pulse by exactly one interval and
@@ -483,6 +501,14 @@ pulses. The motor model fails the test on a step into a closed switch.
        that run through a re-arm placed on a cavity output clock or one clock
        before it into the first new drives, and post counts of 0
      - 7,000
+   * - ``capture-window``
+     - trips one clock before, on and after a write edge under back-to-back
+       window reads at all four phases, with post counts 0 to 6, and reads of
+       another channel's window that must delay nothing. Every word from
+       address 0 to the pointer, the pointer, the trigger frame at
+       ``CAPTURE_POINTER - CAPTURE_POST_COUNT`` and 2 wait states on every
+       read
+     - 16,000
    * - ``tuner-move``
      - each channel settles inside the deadband and stays still for 3,000
        clocks

@@ -1,6 +1,6 @@
 # Capture tests. Their stimulus and the expected DDC output of every frame come
 # from the reference model.
-CAPTURE_NAMES := capture-trip capture-host capture-reset capture-latency capture-drive-trip
+CAPTURE_NAMES := capture-trip capture-host capture-reset capture-latency capture-drive-trip capture-window
 CAPTURE_VECTORS := $(BUILD)/capture/capture_vectors.txt
 TOP_NAMES += $(CAPTURE_NAMES)
 

@@ -8,6 +8,7 @@
       "capture-reset": clocks = 16000;
       "capture-latency": clocks = 12000;
       "capture-drive-trip": clocks = 7000;
+      "capture-window": clocks = 16000;
       default: return 1'b0;
     endcase
     return 1'b1;
@@ -21,6 +22,7 @@
       "capture-reset": test_capture_reset();
       "capture-latency": test_capture_latency();
       "capture-drive-trip": test_capture_drive_trip();
+      "capture-window": test_capture_window();
       default: known = 1'b0;
     endcase
   endtask
@@ -1291,5 +1293,192 @@
       capture_drive_trip_case(drive_ap[i] ? ap_channel : i % (NUM_CHANNELS - 1), drive_decim[i], drive_post[i],
                               drive_phase[i], drive_rearm[i], latch_offset);
     end
+    capture_check_window_reads("every window read");
+  endtask
+
+  // WINDOW READS AROUND WRITES
+  // Back-to-back reads of a window run from shortly after a re-arm until past
+  // the freeze, at one of the four phases against the capture writes, while a
+  // trip acts one clock before, on or after the nominal write edge of a placed
+  // frame. A read holds the RAM in the first clock of its access phase. Every
+  // record is still matched against each of the four clocks a read spans, so
+  // a design that holds the RAM in another one is named as such, and only
+  // the first access clock may fit every case of the run.
+  localparam int CAPTURE_WINDOW_CASES = 24;
+  localparam int CAPTURE_HOLD_CHOICES = 4;  // setup clock and the three access clocks
+  localparam int CAPTURE_HOLD_SPECIFIED = 1;  // first clock of the access phase
+  localparam int CAPTURE_TRAFFIC_LEAD = 7;  // writes under reads before the placed edge
+  localparam int CAPTURE_WRITTEN_WORDS = 256;  // written before the first case, so their reads are defined
+
+  bit [CAPTURE_HOLD_CHOICES-1:0] capture_hold_fits;
+  int unsigned capture_reads_misplaced;
+
+  task automatic capture_window_read_at(input int ch, input int address, input longint setup,
+                                        output logic [31:0] value);
+    wait_clock(setup - 1);
+    capture_window_read(ch, address, value);
+    #1;
+    if (clock_count - 1 != setup + 1 + CAPTURE_WAIT_STATES) begin
+      if (capture_reads_misplaced < 5) begin
+        note($sformatf("window read planned for setup clock %0d completed in clock %0d", setup, clock_count - 1));
+      end
+      capture_reads_misplaced++;
+    end
+  endtask
+
+  // Frames recorded from the re-arm to the freeze under the cavity source. A
+  // frame is written at its nominal edge, or one edge later when a read of the
+  // same window holds the RAM in that clock, and the count takes the edge of
+  // the actual write. With a post count of 0 a word still waiting at the
+  // freeze is dropped.
+  function automatic void capture_window_predict(input longint first, input longint trigger, input int post,
+                                                 input int hold, input longint reads[$], output longint frames[$],
+                                                 output longint freeze_edge);
+    longint write_edge;
+    int counted;
+    frames = {};
+    counted = 0;
+    freeze_edge = trigger;
+    for (longint m = first; m < first + 4 * CAPTURE_DEPTH; m++) begin
+      write_edge = capture_write_edge(CAPTURE_LATENCY_DDC, m);
+      foreach (reads[i]) begin
+        if (reads[i] + hold == write_edge) begin
+          write_edge++;
+          break;
+        end
+      end
+      if (post == 0 && write_edge > trigger) break;
+      frames.push_back(m);
+      if (write_edge > trigger) begin
+        counted++;
+        if (counted == post) begin
+          freeze_edge = write_edge;
+          break;
+        end
+      end
+    end
+  endfunction
+
+  task automatic capture_window_case(input int ch, input int read_ch, input int phase, input int offset,
+                                     input int post, input longint latch_offset);
+    longint rearm_clock;
+    longint first;
+    longint placed;
+    longint trigger;
+    longint trip_time;
+    longint setup;
+    longint stop;
+    longint seen;
+    longint freeze_edge;
+    bit exact;
+    longint reads[$];
+    longint frames[$];
+    logic [31:0] words[$];
+    logic [31:0] value;
+    int pointer;
+    int bad;
+    bit fits;
+    bit [CAPTURE_HOLD_CHOICES-1:0] case_fits;
+    string what;
+    string choices;
+
+    what = $sformatf("channel %0d, reads of channel %0d at phase %0d, trip %0d clocks from the write edge, post %0d", ch,
+                     read_ch, phase, offset, post);
+    write_chan(ch, REG_CAPTURE_CTRL, capture_ctrl(CAPTURE_CAVITY, 0, post));
+    capture_commit(32'h1 << (COMMIT_CHAN_BIT + ch));
+    capture_rearm_clear(ch, CAPTURE_LATENCY_DDC, rearm_clock);
+    first = capture_first_frame(CAPTURE_LATENCY_DDC, rearm_clock);
+    placed = capture_write_edge(CAPTURE_LATENCY_DDC, first + CAPTURE_LEAD_WORDS);
+    trigger = placed + offset;
+    setup = placed + phase - 4 * CAPTURE_TRAFFIC_LEAD;
+    stop = placed + 4 * post + 24;
+    check(clock_count < setup - 1 && clock_count < trigger - latch_offset - 1,
+          $sformatf("%s: reads from clock %0d and trip in clock %0d planned too late", what, setup, trigger));
+
+    // Trip under window reads
+    capture_reads_misplaced = 0;
+    fork
+      drop_interlock(ch, trigger - latch_offset, CAPTURE_INTERLOCK_PS);
+      while (setup <= stop) begin
+        capture_window_read_at(read_ch, $urandom_range(CAPTURE_WRITTEN_WORDS - 1, 0), setup, value);
+        if (read_ch == ch) reads.push_back(setup);
+        setup += 4;
+      end
+    join
+    check(capture_reads_misplaced == 0,
+          $sformatf("%s: %0d window reads off their planned clocks", what, capture_reads_misplaced));
+    expect_tripped(ch, 1'b1, $sformatf("%s: tripped", what));
+    read_trip_time(ch, trip_time);
+    check(trip_time == trigger, $sformatf("%s: trip latched in clock %0d, planned %0d", what, trip_time, trigger));
+    capture_wait_frozen(ch, clock_count + 200, seen, exact);
+
+    // Record from address 0
+    capture_read_pointer(ch, pointer);
+    for (int a = 0; a <= pointer && a < 4 * CAPTURE_LEAD_WORDS + post; a++) begin
+      capture_window_read(ch, a, value);
+      words.push_back(value);
+    end
+
+    // Every address holds the next frame
+    bad = 0;
+    foreach (words[a]) begin
+      if (!capture_word_ok(ch, CAPTURE_CAVITY, first + a, words[a])) begin
+        if (bad < 3) note($sformatf("%s: address %0d: %s", what, a, capture_word_text(ch, CAPTURE_CAVITY, first + a, words[a])));
+        bad++;
+      end
+    end
+    check(bad == 0 && words.size() == pointer + 1,
+          $sformatf("%s: %0d of the %0d words up to pointer %0d are not one frame each from frame %0d on", what, bad,
+                    words.size(), pointer, first));
+
+    // Trigger frame, pointer and freeze for each choice of the RAM clock
+    case_fits = '0;
+    choices = "";
+    for (int hold = 0; hold < CAPTURE_HOLD_CHOICES; hold++) begin
+      capture_window_predict(first, trigger, post, hold, reads, frames, freeze_edge);
+      fits = bad == 0 && pointer == frames.size() - 1 && seen >= freeze_edge + 1;
+      case_fits[hold] = fits;
+      if (frames.size() <= post) begin
+        case_fits[hold] = 1'b0;
+        continue;
+      end
+      choices = {choices, $sformatf(" [RAM in clock S + %0d: trigger frame %0d at %0d, pointer %0d, freeze edge %0d%s]",
+                                    hold, frames[frames.size()-1-post], int'(frames.size()) - 1 - post,
+                                    int'(frames.size()) - 1, freeze_edge, fits ? " fits" : "")};
+    end
+    note($sformatf("%s: pointer %0d, frozen by clock %0d;%s", what, pointer, seen, choices));
+    check((case_fits & capture_hold_fits) != 0,
+          $sformatf("%s: no RAM clock of a read fits this record and every earlier case", what));
+    capture_hold_fits &= case_fits;
+    capture_trip_release(ch);
+  endtask
+
+  task automatic test_capture_window();
+    int phase[CAPTURE_WINDOW_CASES] = '{0, 1, 2, 3, 0, 1, 2, 3, 0, 1, 2, 3, 0, 1, 2, 3, 0, 1, 2, 3, 0, 1, 2, 3};
+    int offset[CAPTURE_WINDOW_CASES] = '{-1, -1, -1, -1, 0, 0, 0, 0, 1, 1, 1, 1, 0, 0, 0, 0, 1, 1, 1, 1, 0, 0, 0, 0};
+    int post[CAPTURE_WINDOW_CASES] = '{3, 1, 2, 5, 3, 1, 2, 5, 4, 6, 1, 2, 0, 0, 0, 0, 0, 0, 0, 0, 2, 3, 1, 0};
+    bit other[CAPTURE_WINDOW_CASES] = '{0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 1, 1, 1, 1};
+    int ap_channel;
+    int ch;
+    int read_ch;
+    int hold;
+    longint latch_offset;
+
+    capture_latency_setup(ap_channel);
+    capture_latch_offset(latch_offset);
+    capture_hold_fits = '1;
+    for (int i = 0; i < CAPTURE_WINDOW_CASES; i++) begin
+      ch = (i / 4) % 2;
+      // The last channel froze at its mode-change trip with few words written, so its window is not read.
+      read_ch = other[i] ? (ch + NUM_CHANNELS / 2) % (NUM_CHANNELS - 1) : ch;
+      capture_window_case(ch, read_ch, phase[i], offset[i], post[i], latch_offset);
+    end
+    check(capture_hold_fits == CAPTURE_HOLD_CHOICES'(1 << CAPTURE_HOLD_SPECIFIED),
+          $sformatf("RAM clocks of a read that fit every case: %b, expected only clock S + %0d",
+                    capture_hold_fits, CAPTURE_HOLD_SPECIFIED));
+    hold = 0;
+    for (int h = 0; h < CAPTURE_HOLD_CHOICES; h++) if (capture_hold_fits[h]) hold = h;
+    note($sformatf("a read set up in clock S holds the RAM in clock S + %0d, so phases %0d, %0d and %0d put it in the clock before, in and after a write clock",
+                   hold, (7 - hold) % 4, (4 - hold) % 4, (5 - hold) % 4));
     capture_check_window_reads("every window read");
   endtask

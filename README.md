@@ -54,7 +54,7 @@ in both builds and exercised at the top level by the tests named beside it
 | Rational synthesizer: 48-bit PLL and base accumulators, wrap counters, exact p/q channel phases with a remainder for p and q up to 31, host choice of alignment, slot-scheduled loads | `pll-lock`, `ratio-refuse`, `word-overflow`, `dropout-ratio` (small) |
 | Global phase rotator with ramped steps | `rotator`, `dropout-rotator` (small) |
 | Interlock and fault manager: synchronized interlock input, cavity collapse and forward power trips, first cause, causes and timestamp, DAC zero within 4 clocks, re-arm and ramp from zero | `trip`, `trip-rearm`, `trip-commit`, `trip-mode`, `dropout-trip` (small) |
-| Capture buffer: 4,096 I/Q words per channel in two SRAM macros, cavity, forward or drive source with decimation, frozen a programmed count after a trip or host trigger, read through an APB window | `capture-trip`, `capture-host`, `capture-reset`, `capture-latency`, `capture-drive-trip` |
+| Capture buffer: 4,096 I/Q words per channel in two SRAM macros, cavity, forward or drive source with decimation, frozen a programmed count after a trip or host trigger, read through an APB window | `capture-trip`, `capture-host`, `capture-reset`, `capture-latency`, `capture-drive-trip`, `capture-window` |
 | Tuner: wrapped cavity-forward phase error averaged over 2^n frames, deadband, step and direction pulses, limit switches, trip and low-amplitude stops, a signed step count that the host can load | `tuner-move`, `tuner-half-turn`, `tuner-limits`, `tuner-stop`, `tuner-exact`, `tuner-deadband`, `tuner-deadband-enable`, `tuner-rounding`, `tuner-steps-wrap` |
 | APB4 register file: shadow and active banks, atomic commit at slot boundaries, pending bits, sticky status, interrupts, 64-bit read latches | `apb`, `apb-random`, `ratio-refuse`, `dropout-commit` (small) |
 
@@ -157,10 +157,8 @@ None of these is a loss of data, a hang or a missing feature.
   detector output of a drive one to two frames old. The drive step stays
   within the bound of the specification in the tests.
 - Capture words never written since power-up read as unknown in simulation,
-  and the tests do not read them. No capture test reads a window while a post
-  count runs, so the write one clock later behind a window read is checked
-  only by the unit bench and the proof. The drive source is tested in an open
-  loop only, and in amplitude/phase mode to the detector's accuracy.
+  and the tests do not read them. The drive source is tested in an open loop
+  only, and in amplitude/phase mode to the detector's accuracy.
 - The tuner tests place detected phases by trying up to 20 tap settings until
   both parities of the phase sum appear, so a change of the detector's
   rounding could make that search fail (it fails with a message). The bench
