@@ -689,7 +689,7 @@ models the frame guard.
 Running
 -------
 
-``make test`` runs every unit and top-level target and summarizes them: 95
+``make test`` runs every unit and top-level target and summarizes them: 97
 targets. The dropout tests take 5 to 14 s each in the simulator, the capture
 tests 2 to 14 s and the tuner tests 1 to 5 s. A single test runs as, for
 example, ``make test-top-hold-iq-small``, with the seed in ``TOP_SEED``
