@@ -697,8 +697,10 @@ example, ``make test-top-hold-iq-small``, with the seed in ``TOP_SEED``
 
 We timed ``bash .ci/run`` from a fresh clone twice: once on all eight cores
 of an otherwise idle machine, and once pinned to two cores with
-``taskset -c 0,1`` while the other six cores ran other work. The step times
-are read from the times their logs were last written.
+``taskset -c 0,1`` while the other six cores ran other work. The two-core run
+was made on a tree that lacked the two ``capture-window`` targets and the lint
+of the unit tops in ``syn/units``. The step times are read from the times
+their logs were last written.
 
 .. list-table::
    :header-rows: 1

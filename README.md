@@ -109,7 +109,8 @@ and `coverage` (line and branch coverage of `rtl/` in Verilator with the test
 plan's cover points). CI runs `bash .ci/run`, which installs NumPy and SciPy
 and calls the test command above. From a fresh clone with an empty HOME it
 took 568 s to 613 s in three runs on eight cores, and 1,223 s on two (pinned with
-`taskset -c 0,1`, the other six cores busy with other work).
+`taskset -c 0,1`, the other six cores busy with other work, on a tree that
+lacked the two `capture-window` targets and the syn/units lint).
 
 The release runs stay outside CI. `make synth` synthesizes both builds at the
 slow corner. `make pnr` lays out every unit to GDS at both corners,
