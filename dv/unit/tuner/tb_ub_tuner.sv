@@ -225,6 +225,18 @@ module tb_ub_tuner;
     repeat (n) @(posedge clk iff fwd_valid);
   endtask
 
+  // Disabled with the given window length and deadband, a held error for four
+  // frames, so that a bank landing next starts from a settled tuner.
+  task automatic idle_disabled(input logic [3:0] avg_log2, input int unsigned deadband,
+                               input int signed error);
+    bank.tuner_enable   = 1'b0;
+    bank.tuner_avg_log2 = avg_log2;
+    bank.tuner_deadband = PHASE_W'(deadband);
+    frame_edge();
+    set_error(error);
+    frames(4);
+  endtask
+
   // A stop of the given kind (0 trip, 1 amplitude below the minimum) on or off
   task automatic stop_condition(input int kind, input bit on);
     if (kind == 0) begin
@@ -522,13 +534,8 @@ module tb_ub_tuner;
     bank.tuner_interval    = 16'd20;
     for (int variant = 0; variant < 4; variant++) begin
       int signed new_error;
-      new_error           = (variant == 3) ? -150 : 0;
-      bank.tuner_enable   = 1'b0;
-      bank.tuner_avg_log2 = 4'd6;
-      bank.tuner_deadband = PHASE_W'(100);
-      frame_edge();
-      set_error(5000);
-      frames(4);
+      new_error = (variant == 3) ? -150 : 0;
+      idle_disabled(4'd6, 100, 5000);
       landing                = bank;
       landing.tuner_enable   = 1'b1;
       landing.tuner_avg_log2 = 4'((variant == 3) ? 2 : 2 * variant);
@@ -550,12 +557,7 @@ module tb_ub_tuner;
     // A deadband landing in the clock of a window's first frame applies from
     // the next window. Windows of 32 frames start at frames 1, 33, 65 and 97
     // after the enable, and frame 65 still takes a deadband of 100.
-    bank.tuner_enable   = 1'b0;
-    bank.tuner_avg_log2 = 4'd5;
-    bank.tuner_deadband = PHASE_W'(100);
-    frame_edge();
-    set_error(150);
-    frames(4);
+    idle_disabled(4'd5, 100, 150);
     landing              = bank;
     landing.tuner_enable = 1'b1;
     forward_frames(1);
@@ -574,12 +576,7 @@ module tb_ub_tuner;
     // A setpoint landing in the clock of a frame applies from the next frame.
     // Eight frames of error 0 and eight of 1000 average exactly 500.
     for (int deadband = 499; deadband <= 500; deadband++) begin
-      bank.tuner_enable   = 1'b0;
-      bank.tuner_avg_log2 = 4'd4;
-      bank.tuner_deadband = PHASE_W'(deadband);
-      frame_edge();
-      set_error(0);
-      frames(4);
+      idle_disabled(4'd4, deadband, 0);
       landing              = bank;
       landing.tuner_enable = 1'b1;
       forward_frames(1);
