@@ -283,7 +283,7 @@ The drive is ``ub_polar_to_iq(ua, up)``.
 Mode switch
 ~~~~~~~~~~~
 
-A commit that changes ``CH_CTRL.mode`` is bumpless in both directions. In the
+A commit that changes ``CH_CTRL.mode`` is bumpless in every direction. In the
 first frame of the new mode its integrators are loaded from the drive of the
 frame before: the I/Q integrator takes the last drive I/Q, and the
 amplitude/phase integrators take the detector amplitude and phase of the last
@@ -292,19 +292,109 @@ the old mode still in the pipeline are dropped. With the loop settled, the
 first drive of the new mode differs from the last drive of the old mode by no
 more than the new mode's proportional term plus 0.1% of full scale.
 
+Self-excited mode
+~~~~~~~~~~~~~~~~~
+
+Self-excited mode (SEL, ``CH_CTRL.mode`` = 2) starts a cavity whose resonance
+is far from the channel frequency and keeps it oscillating at its own
+resonance while the tuner pulls it in. The channel's NCO stays at its exact
+p/q frequency, so the cavity appears at baseband as a phasor turning at the
+offset between the resonance and the channel frequency, and the loop follows
+it. SEL follows a resonance within +/-1 MHz of the channel frequency, that is
+up to 0.05 turn per frame.
+
+With the cavity detector output ``(A(m), phi(m))`` of frame m, the drive
+amplitude ``ua(m)`` and the amplitude integrator are formed exactly as in
+amplitude/phase mode, with the same gains, limits and anti-windup. No
+integrator acts on the phase. A frame is live when ``A(m) > SEL_MIN_AMP``, and
+the drive phase is
+
+- ``up(m) = (phi(m) + o(m) + d(m)) mod 2^18`` for a live frame;
+- ``up(m) = h(m)`` otherwise, the held phase.
+
+The delay term ``d(m) = floor(SEL_FREQ * SEL_DELAY / 2^22) mod 2^18`` turns the
+latest frequency estimate (2^-32 turn per frame) and the loop delay (2^-8
+frame) into the phase the cavity advances while a drive travels round the
+loop. It uses ``SEL_FREQ`` and ``SEL_DELAY`` as they are in clock ``4m + 30``,
+four clocks before the frame's cavity detector output. ``SEL_FREQ`` keeps its
+value when the estimate is cleared, so the delay term does too. The drive is
+``ub_polar_to_iq(ua(m), up(m))`` and carries the SEL tag.
+
+The loop-phase offset ``o(m)`` and the held phase ``h(m)`` start from one of
+three values, decided at the frame in this order:
+
+1. After reset and after every trip, until the first frame that forms a drive
+   in any mode, the channel is fresh: ``o`` and ``h`` take ``SEL_PHASE``.
+2. The first frame of SEL after a mode change (the entry frame) takes
+   ``o(m) = p_drive - phi(m)`` and ``h(m) = p_drive``, where ``p_drive`` is the
+   phase of the latest drive detector output, the same value that loads the
+   amplitude/phase integrator at a mode change. The first SEL drive thus
+   continues the last drive of the old mode, apart from the delay term, which
+   is near zero in a locked mode because the cavity phasor does not turn.
+3. Every other frame starts from ``o(m - 1)`` and takes ``h(m) = up(m - 1)``.
+
+In every SEL frame except the entry frame and the fresh ones, the offset then
+moves towards ``SEL_PHASE`` by at most ``RAMP_PHASE_STEP``, the shorter way
+round, with half a turn moving negative, as the setpoint ramp does. A
+``RAMP_PHASE_STEP`` of 0 makes it take ``SEL_PHASE`` at once. So a start from
+zero field drives at the channel frequency with phase ``SEL_PHASE`` until the
+off-resonance response rises above ``SEL_MIN_AMP``, and the oscillation then
+moves to the resonance.
+
+While SEL is active the ramped phase setpoint is loaded in every live frame
+with ``phi(m)`` and takes no step, and it holds in the other frames. The ramped
+amplitude moves as in the other modes. After a handover to a locked mode the
+phase setpoint therefore ramps at ``RAMP_PHASE_STEP`` from where the cavity was
+to ``SP_PHASE``.
+
+A commit into SEL, out of it, or between the locked modes follows the mode
+switch rules above. Entering SEL loads the amplitude integrator from the
+amplitude of the latest drive detector output, as entering amplitude/phase
+mode does, and an amplitude/phase to SEL switch does the same.
+
+The self-excited loop is held to these targets. The test cavity for them has
+a half-bandwidth of 10 kHz, so 40 half-bandwidths are 400 kHz.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - target
+   * - start from zero field, cavity 40 half-bandwidths above and below the
+       channel frequency
+     - cavity amplitude at 90% of ``SP_AMP`` no later than the floating-point
+       model of the same loop plus 10%. I/Q mode with the same drive limit and
+       detuning stays below 10% of ``SP_AMP``
+   * - closed-loop amplitude error in SEL
+     - within 10% of the model of the same loop
+   * - ``SEL_FREQ`` with a 1,024-frame window, resonance anywhere within
+       +/-1 MHz
+     - within 1% of the model's oscillation offset or 10 Hz, whichever is
+       larger
+   * - pull-in by the tuner from 40 half-bandwidths
+     - ``CH_STATE.sel_in_window`` rises and raises the interrupt, and no step
+       goes in the wrong direction after the first valid estimate
+   * - handover to I/Q or amplitude/phase mode once ``sel_in_window`` is set
+     - no trip, drive step within the mode switch bound, phase setpoint moving
+       by at most ``RAMP_PHASE_STEP`` per frame, then the DAC phase relation to
+       the reference within 1 degree and the closed-loop error within 10% of
+       the model
+   * - entry into SEL from either locked mode, cavity 30 degrees off resonance
+     - drive step within the mode switch bound
+
 Trip input
 ~~~~~~~~~~
 
 While the channel is tripped, its integrators and ramped setpoints are held at
 zero on every clock. This overrides a bumpless load in the same clock. After
-re-arm both modes start from zero and the setpoints ramp up from zero.
+re-arm every mode starts from zero and the setpoints ramp up from zero.
 
 A trip also drops every drive in flight, in the output registers of both
 loops, in the amplitude/phase conversion and in the upconverter's products.
 The DAC words are zero from the trip until the first drive formed after the
 re-arm reaches them. That drive is formed from the first frame whose cavity DDC
-output (I/Q mode) or cavity detector output (amplitude/phase mode) comes after
-the clock that ends with the edge clearing the trip. A trip that lasts a single
+output (I/Q mode) or cavity detector output (amplitude/phase mode and SEL)
+comes after the clock that ends with the edge clearing the trip. A trip that lasts a single
 clock obeys the same rule.
 
 Upconverter
@@ -331,8 +421,14 @@ same in both builds.
      - 32 clocks
    * - cavity input to DAC, amplitude/phase mode
      - 64 clocks
+   * - cavity phase to DAC, SEL
+     - 64 clocks
    * - trip source to DAC zero
      - 4 clocks, counting the start edge as the first
+
+In SEL the latency runs from the last ADC sample of a frame to the first DAC
+word whose phase depends on that frame's cavity phase, measured with an
+open-loop phase step on the cavity input.
 
 For an interlock input the start edge is the first edge at which the low input
 meets setup at the first synchronizer flop. For the collapse and forward
@@ -546,6 +642,41 @@ PLL state. After reset no channel is tripped.
   re-arm uses the latest forward frame.
 - ``CH_STATUS.trip`` is set at the same edge as ``CH_STATE.tripped``.
 
+Frequency tracker
+-----------------
+
+Each channel measures how fast its cavity phasor turns, in every loop mode. In
+a locked mode the phasor does not turn and the estimate stays near zero. In SEL
+it is the offset of the resonance from the channel frequency, and while the
+field rings down after a trip it is the cavity's own offset.
+
+- A frame is live when its cavity amplitude is above ``SEL_MIN_AMP``. An
+  amplitude equal to ``SEL_MIN_AMP`` is not live.
+- The window is cleared by reset, by a frame that is not live, by a trip (in
+  the clock that ends with the latch edge) and by every change of the active
+  ``CH_CTRL.mode`` (at the copy edge). A clear drops the partial sum and the
+  previous phase and clears the valid bit. It leaves ``SEL_FREQ`` as it was.
+- After a clear the first live frame gives the previous phase. Every later
+  live frame adds the wrapped difference
+  ``wrap(phi(m) - phi(m - 1))`` in ``[-2^17, 2^17)`` to the window sum S.
+- A window is ``2^SEL_AVG_LOG2`` differences, taking ``SEL_AVG_LOG2`` from the
+  active bank in the clock of its first difference. When it is complete,
+  ``SEL_FREQ = floor(S * 2^14 / 2^SEL_AVG_LOG2)``, which is exact for
+  ``SEL_AVG_LOG2`` up to 14, and the valid bit is set. The next window starts
+  with the next difference, so windows follow each other without a gap.
+- ``SEL_FREQ`` is signed, in 2^-32 turn per frame (about 4.66 mHz per LSB at
+  20 MS/s). A cavity resonating above the channel frequency gives a positive
+  value, the same sign as the tuner's phase error in a locked mode.
+- For a window whose last frame is m, ``SEL_FREQ`` and ``CH_STATE.sel_valid``
+  change at the edge that ends clock ``4m + 36``. A clear by frame m drops the
+  valid bit at the same edge, a trip at its latch edge + 1 and a mode change at
+  the copy edge + 1.
+- ``CH_STATE.sel_in_window`` is high while the valid bit is set and
+  ``|SEL_FREQ| <= SEL_WINDOW``. It follows one edge after the values it is
+  formed from, and its rising edge sets ``CH_STATUS.sel_in_window`` at the same
+  edge. After reset, and in every clock after a clear until a new window
+  completes, it reads 0 whatever ``SEL_FREQ`` holds.
+
 Capture
 -------
 
@@ -632,7 +763,7 @@ output of frame m, so its latency depends on the loop mode.
      - ``4m + 29``
      - 26 clocks
    * - drive
-     - amplitude/phase
+     - amplitude/phase or SEL
      - ``4m + 48``
      - ``4m + 49``
      - 46 clocks
@@ -661,7 +792,7 @@ A trip does not stop the drive source. The controller clears its pipeline on a
 trip and the DAC is held at zero, so the drive source offers a word for every
 frame that the trip leaves without a drive. Both loops present their drives in
 clocks ``4k`` only (clock ``4m + 28`` for frame m in I/Q mode and ``4m + 48`` in
-amplitude/phase mode), and these words take the same clocks. We write L for the
+amplitude/phase mode and SEL), and these words take the same clocks. We write L for the
 trip clock, which is the value of ``TRIP_TIME`` and ends with the latch edge,
 and R for the clock after an accepted ``REARM`` write completes, which ends
 with the edge that clears the trip.
@@ -674,12 +805,12 @@ with the edge that clears the trip.
   word, and it is zero.
 - The first new drive is that of the first frame m whose cavity DDC output
   (clock ``4m + 19``, I/Q mode) or cavity detector output (clock ``4m + 34``,
-  amplitude/phase mode) comes after clock R. It is presented in its own clock
+  amplitude/phase mode and SEL) comes after clock R. It is presented in its own clock
   ``4m + 28`` or ``4m + 48``, and the drives follow once per frame.
 - Every clock ``4k`` from L + 1 to the first new drive thus presents exactly one
   word, so no frame is written twice and none is missing. A word in clock
   ``4k`` stands for frame ``k - 7`` in I/Q mode and frame ``k - 12`` in
-  amplitude/phase mode, taking the mode active in that clock.
+  amplitude/phase mode and SEL, taking the mode active in that clock.
 - A loop-mode change while the channel is tripped, or before the first new
   drive, moves no word, because both loops use clocks ``4k``. It only decides
   which loop presents the first new drive.
@@ -767,6 +898,28 @@ example to set the motor position at a reference mark.
 - ``CH_STATE.tuner moving`` is high while a decision to step is not blocked,
   and while a pulse is high.
 
+Tuner in self-excited mode
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In SEL the cavity is driven at its own resonance, so the cavity-forward phase
+stays near zero whatever the detuning. While the active mode is SEL the tuner
+therefore takes the frequency estimate as its error instead of the phase
+windows.
+
+- The tuner decides once per completed tracker window, in the clock after
+  ``SEL_FREQ`` takes the window's value. It requests steps while
+  ``|SEL_FREQ| > SEL_TUNER_DEADBAND``, with ``tuner_dir_o`` high for a positive
+  estimate, so one motor direction convention serves both error sources. The
+  comparison uses the whole estimate, not a value rounded to a phase LSB.
+- The decision holds until the next completed window. A tracker clear, a trip,
+  ``TUNER_CTRL.enable`` low, a change of the active mode, and a completed
+  window while the latest cavity amplitude is below ``TUNER_MIN_AMP`` clear it.
+- The phase windows do not run in SEL. A change of the active mode clears the
+  phase window and the decision, so after a handover the first locked-mode
+  decision comes from a whole new phase window.
+- Pulse width and interval, direction set-up, limit switches, the trip and
+  amplitude stops and ``TUNER_STEPS`` behave as in the locked modes.
+
 Registers
 ---------
 
@@ -781,6 +934,11 @@ copies whole to its active bank at a slot boundary:
 - the control bank at the next slot boundary, whatever the hold state;
 - a channel bank whose ratio and alignment equal the active ones at the next
   slot boundary;
+- a channel bank whose ratio or alignment differ while the active or the
+  shadow ``CH_CTRL.mode`` is SEL is refused at the next slot boundary, whatever
+  the hold state: the pending bit clears, ``CH_STATUS.ratio_refused`` is set at
+  that edge, the active bank is unchanged and the synthesizer never sees the
+  load;
 - the synthesizer bank, and a channel bank whose ratio or alignment differ, at
   the boundary where the synthesizer applies them, which is deferred while hold
   is asserted with the PLL enabled.
@@ -811,6 +969,8 @@ change nothing and read as zero:
   windows beyond the build's counts and gaps between registers;
 - a write to a read-only register or a capture window;
 - a write whose ``pstrb_i`` is not all four lanes;
+- a write of ``CH_CTRL`` with the reserved mode value 3, which leaves the
+  shadow unchanged;
 - a shadow write to a bank whose commit is pending, outside its copy clock;
 - a ``COMMIT`` write that names a bank the build lacks or a channel whose
   shadow ratio is invalid;
@@ -833,7 +993,7 @@ clearing write wins, so the bit stays set. Reading ``TIMESTAMP_LO``,
 ``_HI`` register returns until the next low-word read. ``irq_o`` is the OR of
 ``STATUS & IRQ_ENABLE``, ``OVR_STATUS & OVR_IRQ_ENABLE`` and, per channel,
 ``CH_STATUS & CH_IRQ_ENABLE``, registered, so it changes at the same edge as
-the status and enable bits it depends on. ``CH_STATE.active mode`` is
+the status and enable bits it depends on. ``CH_STATE.active mode`` (bits 6 and 2) is
 ``CH_CTRL.mode`` of the active bank and ``PLL_STATE.enabled`` is
 ``CTRL.pll_enable`` of the active bank. ``CH_STATUS.ratio_refused`` is set in
 the clock after the synthesizer refuses the load. ``CAPTURE_CTRL.source`` value
@@ -887,7 +1047,7 @@ fields are sign-extended on reads. Unused bits read zero and ignore writes.
      - ``BUILD``
      - RO
      - build
-     - [7:0] channels, [15:8] inputs, [31:16] revision (1)
+     - [7:0] channels, [15:8] inputs, [31:16] revision (2)
    * - 0x008
      - ``COMMIT``
      - RW
@@ -1063,7 +1223,7 @@ fields are sign-extended on reads. Unused bits read zero and ignore writes.
    * - 0x000
      - ``CH_CTRL``
      - 0
-     - [0] mode, 0 I/Q, 1 amplitude/phase
+     - [1:0] mode, 0 I/Q, 1 amplitude/phase, 2 SEL, 3 reserved
    * - 0x004
      - ``SP_AMP``
      - 0
@@ -1157,6 +1317,30 @@ fields are sign-extended on reads. Unused bits read zero and ignore writes.
      - 0
      - [1:0] source (0 cavity, 1 forward, 2 drive), [7:4] decim_log2,
        [27:16] post_count
+   * - 0x098
+     - ``SEL_PHASE``
+     - 0
+     - [17:0] loop-phase offset, 2^18 per turn
+   * - 0x09C
+     - ``SEL_DELAY``
+     - 0
+     - [15:0] loop delay, 2^-8 frame
+   * - 0x0A0
+     - ``SEL_MIN_AMP``
+     - 0
+     - [17:0] detector units
+   * - 0x0A4
+     - ``SEL_AVG_LOG2``
+     - 0
+     - [3:0] tracker window of 2^n frame differences
+   * - 0x0A8
+     - ``SEL_WINDOW``
+     - 0
+     - unsigned 32-bit, ``SEL_FREQ`` units
+   * - 0x0AC
+     - ``SEL_TUNER_DEADBAND``
+     - 0
+     - unsigned 32-bit, ``SEL_FREQ`` units
 
 .. list-table:: Channel local registers (0x04100 + 0x400 k)
    :header-rows: 1
@@ -1169,7 +1353,7 @@ fields are sign-extended on reads. Unused bits read zero and ignore writes.
      - ``CH_STATUS``
      - W1C
      - [0] trip, [1] rearm_refused, [2] ratio_refused, [3] capture_frozen,
-       [4] tuner_limit
+       [4] tuner_limit, [5] sel_in_window
    * - 0x104
      - ``CH_IRQ_ENABLE``
      - RW
@@ -1177,8 +1361,9 @@ fields are sign-extended on reads. Unused bits read zero and ignore writes.
    * - 0x108
      - ``CH_STATE``
      - RO
-     - [0] tripped, [1] established, [2] active mode, [3] capture frozen,
-       [4] tuner moving, [5] ratio load pending
+     - [0] tripped, [1] established, [2] active mode bit 0, [3] capture
+       frozen, [4] tuner moving, [5] ratio load pending, [6] active mode bit 1,
+       [7] sel_valid, [8] sel_in_window
    * - 0x10C
      - ``TRIP_CAUSE``
      - RO
@@ -1220,6 +1405,10 @@ fields are sign-extended on reads. Unused bits read zero and ignore writes.
      - ``DRIVE_I``, ``DRIVE_Q``
      - RO
      - latest drive, signed 18-bit
+   * - 0x140
+     - ``SEL_FREQ``
+     - RO
+     - signed 32-bit frequency estimate, 2^-32 turn per frame
 
 All other reset values are zero. All RO and W1C values are zero after reset.
 
@@ -1298,6 +1487,15 @@ Where requests meet
      - see the ratio validity table
    * - commit of a bank already pending
      - no further effect
+   * - channel commit changing ratio or alignment while the active or the
+       shadow mode is SEL, also the commit that leaves SEL
+     - refused at the next slot boundary whatever the hold state,
+       ``ratio_refused`` set, the active bank unchanged
+   * - trip in the clock of a commit that enters or leaves SEL
+     - both take effect, the DAC stays at zero, and after re-arm the committed
+       mode runs from zero with the fresh SEL phase rules
+   * - ``CH_CTRL`` write of the reserved mode value
+     - refused with ``pslverr_o``, the shadow unchanged
    * - two synthesizer changes due at one boundary (word, load, step)
      - all apply at that boundary, the invariant holds
 
@@ -1349,7 +1547,7 @@ Bank handshake
    * - ``chan_load_req[k]``
      - register file
      - channel k pending with a ratio or alignment that differs from the
-       active one
+       active one, and neither its active nor its shadow mode is SEL
    * - ``synth_land``, ``chan_land[k]``
      - synthesizer
      - high in the last clock of a slot, the pending bank is accepted and
@@ -1367,3 +1565,33 @@ Bank handshake
 The register file copies the control bank and every pending channel bank
 without a ratio change at the end of each slot by itself. It copies the
 synthesizer bank and ratio-changing channel banks only on the land strobes.
+
+Frequency tracker outputs
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ub_freq_track`` sits in each ``ub_channel`` beside the controller and the
+tuner, and takes the cavity detector output, the channel's active bank and the
+fault manager's trip event.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - to
+     - meaning
+   * - ``freq_o``
+     - controller, tuner, register file
+     - ``SEL_FREQ``, signed, 2^-32 turn per frame
+   * - ``valid_o``
+     - tuner, register file
+     - ``CH_STATE.sel_valid``
+   * - ``done_o``
+     - tuner
+     - high for one clock, the first one in which ``freq_o`` and ``valid_o``
+       show a completed window
+   * - ``in_window_o``
+     - register file
+     - ``CH_STATE.sel_in_window``
+   * - ``in_window_event_o``
+     - register file
+     - high in the clock whose ending edge raises ``in_window_o``

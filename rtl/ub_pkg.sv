@@ -21,6 +21,9 @@ package ub_pkg;
   localparam int unsigned WRAP_W = 5;
   localparam int unsigned CAPTURE_DEPTH = 4096;
   localparam int unsigned CAPTURE_ADDR_W = 12;
+  localparam int unsigned SEL_FREQ_W = 32;  // frequency estimate, 2^-32 turn per frame
+  localparam int unsigned SEL_DELAY_W = 16;  // loop delay, 2^-8 frame
+  localparam int unsigned SEL_AVG_W = 4;  // window length exponent
 
   // TIMING
   localparam int unsigned FRAME_CLOCKS = 4;
@@ -71,9 +74,11 @@ package ub_pkg;
     sincos_t s0;
   } sincos_pair_t;
 
-  typedef enum logic {
-    MODE_IQ = 1'b0,
-    MODE_AP = 1'b1
+  typedef enum logic [1:0] {
+    MODE_IQ       = 2'd0,
+    MODE_AP       = 2'd1,
+    MODE_SEL      = 2'd2,  // self-excited
+    MODE_RESERVED = 2'd3   // refused by the register file
   } loop_mode_e;
 
   typedef struct packed {
@@ -186,6 +191,12 @@ package ub_pkg;
     capture_source_e          capture_source;
     logic [3:0]               capture_decim_log2;
     logic [CAPTURE_ADDR_W-1:0] capture_post_count;
+    logic [PHASE_W-1:0]       sel_phase;           // loop-phase offset
+    logic [SEL_DELAY_W-1:0]   sel_delay;           // 2^-8 frame
+    logic [AMP_W-1:0]         sel_min_amp;
+    logic [SEL_AVG_W-1:0]     sel_avg_log2;
+    logic [SEL_FREQ_W-1:0]    sel_window;          // unsigned, SEL_FREQ units
+    logic [SEL_FREQ_W-1:0]    sel_tuner_deadband;  // unsigned, SEL_FREQ units
   } chan_bank_t;
 
   // STATUS FROM UNITS
@@ -231,6 +242,9 @@ package ub_pkg;
     logic [CAPTURE_ADDR_W-1:0] capture_pointer;
     logic signed [31:0]        tuner_steps;
     logic                      tuner_moving;
+    logic signed [SEL_FREQ_W-1:0] sel_freq;
+    logic                      sel_valid;
+    logic                      sel_in_window;
   } chan_status_t;
 
   typedef struct packed {
@@ -239,6 +253,7 @@ package ub_pkg;
     logic ratio_refused;
     logic capture_frozen;
     logic tuner_limit;
+    logic sel_in_window;  // rising edge
   } chan_events_t;
 
   // Commands decoded from the action registers of one channel

@@ -5,7 +5,7 @@ package ub_reg_pkg;
   localparam int unsigned DATA_W = 32;
 
   localparam logic [31:0] ID_VALUE = 32'h5542_4C52;
-  localparam logic [15:0] REVISION = 16'h0001;
+  localparam logic [15:0] REVISION = 16'h0002;
 
   // REGION BASES
   localparam logic [ADDR_W-1:0] GLOBAL_BASE = 18'h0_0000;
@@ -106,6 +106,12 @@ package ub_reg_pkg;
   localparam logic [9:0] REG_TUNER_PULSE = 10'h08C;
   localparam logic [9:0] REG_TUNER_MIN_AMP = 10'h090;
   localparam logic [9:0] REG_CAPTURE_CTRL = 10'h094;
+  localparam logic [9:0] REG_SEL_PHASE = 10'h098;
+  localparam logic [9:0] REG_SEL_DELAY = 10'h09C;
+  localparam logic [9:0] REG_SEL_MIN_AMP = 10'h0A0;
+  localparam logic [9:0] REG_SEL_AVG_LOG2 = 10'h0A4;
+  localparam logic [9:0] REG_SEL_WINDOW = 10'h0A8;
+  localparam logic [9:0] REG_SEL_TUNER_DEADBAND = 10'h0AC;
 
   // CHANNEL LOCAL REGISTERS
   localparam logic [9:0] REG_CH_STATUS = 10'h100;
@@ -124,6 +130,7 @@ package ub_reg_pkg;
   localparam logic [9:0] REG_FWD_PHASE = 10'h134;
   localparam logic [9:0] REG_DRIVE_I = 10'h138;
   localparam logic [9:0] REG_DRIVE_Q = 10'h13C;
+  localparam logic [9:0] REG_SEL_FREQ = 10'h140;
 
   // CHANNEL STATUS BITS
   localparam int unsigned CH_STATUS_TRIP = 0;
@@ -131,7 +138,8 @@ package ub_reg_pkg;
   localparam int unsigned CH_STATUS_RATIO_REFUSED = 2;
   localparam int unsigned CH_STATUS_CAPTURE_FROZEN = 3;
   localparam int unsigned CH_STATUS_TUNER_LIMIT = 4;
-  localparam int unsigned CH_STATUS_W = 5;
+  localparam int unsigned CH_STATUS_SEL_IN_WINDOW = 5;
+  localparam int unsigned CH_STATUS_W = 6;
 
   // CHANNEL STATE BITS
   localparam int unsigned CH_STATE_TRIPPED = 0;
@@ -140,6 +148,9 @@ package ub_reg_pkg;
   localparam int unsigned CH_STATE_CAPTURE_FROZEN = 3;
   localparam int unsigned CH_STATE_TUNER_MOVING = 4;
   localparam int unsigned CH_STATE_RATIO_PENDING = 5;
+  localparam int unsigned CH_STATE_MODE_HIGH = 6;  // the active mode is {bit 6, bit 2}
+  localparam int unsigned CH_STATE_SEL_VALID = 7;
+  localparam int unsigned CH_STATE_SEL_IN_WINDOW = 8;
 
   // FIELD POSITIONS
   localparam int unsigned RATIO_P_LSB = 0;
@@ -161,6 +172,7 @@ package ub_reg_pkg;
   localparam int unsigned CTRL_PLL_ENABLE = 0;
   localparam int unsigned ROT_START_BIT = 0;
   localparam int unsigned CH_CTRL_MODE = 0;
+  localparam int unsigned CH_CTRL_MODE_W = 2;
   localparam int unsigned TUNER_ENABLE_BIT = 0;
   localparam int unsigned CAPTURE_SOURCE_LSB = 0;
   localparam int unsigned REARM_BIT = 0;
