@@ -59,7 +59,7 @@ ub_eq_job_lines = \
 # $(1) file list, $(2) top module, $(3) netlist, $(4) folder of the synthesis
 # run with its stages and run record, $(5) work folder, $(6) 1 if the unit
 # holds the capture RAM, $(7) 1 if a difference was planted
-define ub_eqcheck
+define ub_equiv
 	@rm -rf $(5)
 	@test -s $(3) || { echo "FAIL: eqcheck $(2): no netlist $(3)"; exit 1; }
 	@test -d $(4)/stages || { echo "FAIL: eqcheck $(2): no synthesis stages $(4)/stages"; exit 1; }
