@@ -63,6 +63,7 @@ help:
 	@echo "formal  proofs: $(words $(FORMAL_TARGETS)) targets"
 	@echo "synth   slow-corner synthesis of every build into $(BUILD)/syn"
 	@echo "pnr     layout of every unit at both corners, outside CI"
+	@echo "equiv   routed units proved equal to their RTL, outside CI"
 
 check-tools:
 	@missing=0; \

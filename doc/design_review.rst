@@ -199,7 +199,7 @@ Findings
        ``ub_ratio_nco`` and its two ``ub_sincos``). ``make pnr`` lays out 14
        units one at a time, the largest with 39,284 cells, and every one
        routes with no DRC violation and no negative slack at either corner.
-       ``make eqcheck`` proves each routed unit equal to its RTL.
+       ``make equiv`` proves each routed unit equal to its RTL.
    * - DR-12
      - medium
      - About 14 million top-level clocks (10 million for the ratio test and 50

@@ -3,7 +3,7 @@ Gate-level sign-off
 
 We sign off the netlists with three checks, all outside CI:
 
-- ``make eqcheck`` proves the routed netlist of every laid-out unit equal to
+- ``make equiv`` proves the routed netlist of every laid-out unit equal to
   its RTL, and then shows on a planted difference that the proof can fail.
 - ``make gate-sim`` runs two tests of the top-level testbench on the
   synthesized netlist of the small build.
@@ -20,7 +20,7 @@ Equivalence of the routed units
 -------------------------------
 
 Every unit that ``make pnr`` lays out on its own is checked by
-``make eqcheck-<unit>``. The reference is written from the RTL as synthesis
+``make equiv-<unit>``. The reference is written from the RTL as synthesis
 reads it, with the assertions dropped. The candidate is the router's netlist
 (``build/pnr/<unit>/final.v``), and the stages of the synthesis run whose
 netlist the router got guide the search. The capture unit is read with
@@ -42,7 +42,7 @@ The proof claims that the netlist can replace the RTL, with one clock
   if they were synchronous.
 
 Only an equivalent verdict with exit 0 passes. A difference, an undecided
-run, a refused input or a run past the limit fails, and ``make eqcheck`` lists
+run, a refused input or a run past the limit fails, and ``make equiv`` lists
 every unit with its verdict. A failed unit also lists the sources that
 changed since its layout's synthesis run, because a layout of older RTL cannot
 be proved against the RTL of today.
@@ -51,7 +51,7 @@ The routed netlists hold the clock tree, repair buffers, hold delay cells and
 tie cells, all of which the checker reads by their Liberty functions. The
 router writes no fill cells into them.
 
-``make eqcheck-probe`` shows that the check can fail. Once ``ub_fault_mgr`` is
+``make equiv-probe`` shows that the check can fail. Once ``ub_fault_mgr`` is
 proved, it changes one NAND2 of the routed netlist into a NOR2 in a copy, and
 passes only on a not-equivalent verdict.
 
@@ -113,11 +113,11 @@ The large build's simulation took 0.9 GB of memory.
      - result
      - run time
    * - routed units
-     - ``make eqcheck``
+     - ``make equiv``
      - 14 of 14 units proved
      - 4 min 46 s
    * - planted difference
-     - ``make eqcheck-probe``
+     - ``make equiv-probe``
      - not equivalent, as required
      - 1 s
    * - ``latency``, small build
@@ -137,7 +137,7 @@ The large build's simulation took 0.9 GB of memory.
      - passed, 6,020 clocks checked
      - 5 s
 
-Each unit of ``make eqcheck``, with the cell instances of its routed netlist
+Each unit of ``make equiv``, with the cell instances of its routed netlist
 (the SRAM macros included) and the checker's run time:
 
 .. list-table::

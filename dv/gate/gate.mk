@@ -8,7 +8,7 @@ GATE_BUILD := $(BUILD)/gate
 GATE_LAYOUT_DIR ?= $(BUILD)/pnr
 GATE_SEED ?= 1
 
-.PHONY: eqcheck eqcheck-probe gate-sim gate-xcheck
+.PHONY: equiv equiv-probe gate-sim gate-xcheck
 
 # EQUIVALENCE OF THE ROUTED UNITS
 # The router's netlist of each unit is compared with the RTL, guided by the
@@ -16,24 +16,24 @@ GATE_SEED ?= 1
 EQ_UNITS := $(LAYOUT_UNITS)
 EQ_SRAM_UNITS := $(filter $(SYNTH_SRAM_UNITS),$(EQ_UNITS))
 eq_list = $(call LAYOUT_LIST,$(1))
-EQ_TARGETS := $(addprefix eqcheck-,$(EQ_UNITS))
-EQ_BUILD := $(GATE_BUILD)/eqcheck
+EQ_TARGETS := $(addprefix equiv-,$(EQ_UNITS))
+EQ_BUILD := $(GATE_BUILD)/equiv
 
 .PHONY: $(EQ_TARGETS)
 
 # Every unit runs, then the probe below, and the verdicts are listed whatever
 # the outcome.
-eqcheck:
+equiv:
 	@status=0; \
-	$(SHELL) dv/scripts/run_targets.sh "$(MAKE)" $(EQ_BUILD)/eqcheck.log $(EQ_TARGETS) eqcheck-probe || status=1; \
+	$(SHELL) dv/scripts/run_targets.sh "$(MAKE)" $(EQ_BUILD)/equiv.log $(EQ_TARGETS) equiv-probe || status=1; \
 	echo "verdicts:"; \
 	for unit in $(EQ_UNITS) probe; do \
 	  echo "$$unit: $$(cat $(EQ_BUILD)/$$unit/verdict.txt 2>/dev/null || echo not run)"; \
 	done; \
 	exit $$status
 
-$(EQ_TARGETS): eqcheck-%:
-	$(call ub_eqcheck,$(call eq_list,$*),$*,$(GATE_LAYOUT_DIR)/$*/final.v,$(GATE_LAYOUT_DIR)/$*/synth,$(EQ_BUILD)/$*,$(if $(filter $*,$(EQ_SRAM_UNITS)),1,0))
+$(EQ_TARGETS): equiv-%:
+	$(call ub_equiv,$(call eq_list,$*),$*,$(GATE_LAYOUT_DIR)/$*/final.v,$(GATE_LAYOUT_DIR)/$*/synth,$(EQ_BUILD)/$*,$(if $(filter $*,$(EQ_SRAM_UNITS)),1,0))
 
 # The check must be able to fail: one NAND2 of a routed unit becomes a NOR2 in
 # a copy of its netlist, and only a not-equivalent verdict passes. The unit
@@ -41,14 +41,14 @@ $(EQ_TARGETS): eqcheck-%:
 EQ_PROBE_UNIT ?= ub_fault_mgr
 EQ_PROBE_NETLIST := $(EQ_BUILD)/probe_netlist/$(EQ_PROBE_UNIT).v
 
-eqcheck-probe: eqcheck-$(EQ_PROBE_UNIT)
+equiv-probe: equiv-$(EQ_PROBE_UNIT)
 	@test -s $(GATE_LAYOUT_DIR)/$(EQ_PROBE_UNIT)/final.v \
-	  || { echo "FAIL: eqcheck-probe: no netlist $(GATE_LAYOUT_DIR)/$(EQ_PROBE_UNIT)/final.v"; exit 1; }
+	  || { echo "FAIL: equiv-probe: no netlist $(GATE_LAYOUT_DIR)/$(EQ_PROBE_UNIT)/final.v"; exit 1; }
 	@mkdir -p $(dir $(EQ_PROBE_NETLIST))
 	@sed '0,/sg13g2_nand2_1 /s//sg13g2_nor2_1 /' $(GATE_LAYOUT_DIR)/$(EQ_PROBE_UNIT)/final.v > $(EQ_PROBE_NETLIST)
 	@! cmp -s $(GATE_LAYOUT_DIR)/$(EQ_PROBE_UNIT)/final.v $(EQ_PROBE_NETLIST) \
-	  || { echo "FAIL: eqcheck-probe: no NAND2 to change in $(EQ_PROBE_UNIT)"; exit 1; }
-	$(call ub_eqcheck,$(call eq_list,$(EQ_PROBE_UNIT)),$(EQ_PROBE_UNIT),$(EQ_PROBE_NETLIST),$(GATE_LAYOUT_DIR)/$(EQ_PROBE_UNIT)/synth,$(EQ_BUILD)/probe,0,1)
+	  || { echo "FAIL: equiv-probe: no NAND2 to change in $(EQ_PROBE_UNIT)"; exit 1; }
+	$(call ub_equiv,$(call eq_list,$(EQ_PROBE_UNIT)),$(EQ_PROBE_UNIT),$(EQ_PROBE_NETLIST),$(GATE_LAYOUT_DIR)/$(EQ_PROBE_UNIT)/synth,$(EQ_BUILD)/probe,0,1)
 
 # GATE-LEVEL TESTS OF THE SMALL BUILD
 # Two tests of the top-level bench run on the synthesized netlist with the

@@ -87,7 +87,7 @@ Each figure names the make target that measured it.
 | layout of 14 units: nets routed, router DRC violations | `make pnr` | all, 0 | all, 0 |
 | least setup slack after layout, slow / fast corner | same | 0 ns | +2.015 / +4.391 ns (`ub_regfile_large`) |
 | least hold slack after layout, slow / fast corner | same | 0 ns | +0.166 (`ub_capture`) / +0.169 ns (`ub_ratio_nco`) |
-| routed netlist of every laid-out unit equal to its RTL | `make eqcheck` | all | 14 of 14 proved |
+| routed netlist of every laid-out unit equal to its RTL | `make equiv` | all | 14 of 14 proved |
 | small build netlist, `latency` and `pll-lock` tests from unknown state | `make gate-sim` | pass | passed, 29 / 49 clocks |
 | outputs of the small / large build netlist known after reset from unknown state | `make gate-xcheck` | no unknown bit | none in 5,252 / 6,020 clocks |
 | line and branch coverage of `rtl/`, small build | `make coverage` | 90 % | 100.0 % lines, 99.5 % branches |
@@ -107,14 +107,15 @@ SymbiYosys proofs), `mutants` (the one-line faults of
 `dv/mutants/mutants.tsv`, each planted in a copy and run against its test)
 and `coverage` (line and branch coverage of `rtl/` in Verilator with the test
 plan's cover points). CI runs `bash .ci/run`, which installs NumPy and SciPy
-and calls the test command above. From a fresh clone with an empty HOME it
+into a virtual environment under `build/venv` and calls the test command above.
+From a fresh clone with an empty HOME it
 took 568 s to 613 s in three runs on eight cores, and 1,223 s on two (pinned with
 `taskset -c 0,1`, the other six cores busy with other work, on a tree that
 lacked the two `capture-window` targets and the syn/units lint).
 
 The release runs stay outside CI. `make synth` synthesizes both builds at the
 slow corner. `make pnr` lays out every unit to GDS at both corners,
-`make eqcheck` proves each routed unit equal to its RTL, and `make gate-sim`
+`make equiv` proves each routed unit equal to its RTL, and `make gate-sim`
 and `make gate-xcheck` run the synthesized netlists. The team's tools, their
 versions and which one runs each step are described in
 [tools/README.rst](tools/README.rst).
@@ -165,7 +166,7 @@ None of these is a loss of data, a hang or a missing feature.
   rounding could make that search fail (it fails with a message). The bench
   assumes a decision within 44 clocks of a window's last frame, which the
   specification does not give.
-- `make eqcheck` proves the laid-out units only, with registers matched
+- `make equiv` proves the laid-out units only, with registers matched
   freely and no clock crossing signed off, so `interlock_ni` and
   `tuner_limit_ni` are proved as if synchronous. The glue of `ub_channel` and
   `ub_llrf` is covered at gate level only by `make gate-sim`. A proof of the
