@@ -119,10 +119,17 @@ module ub_regfile
   logic [  NUM_CHANNELS-1:0]       tuner_load_q;
   logic [              31:0]       tuner_load_value_q;
 
+  // WRITE DATA CHECKS
+  logic                            setup_commit;
+  logic                            setup_mode;
+  logic                            mode_error;
+  logic                            data_error;
+  logic                            data_error_q;
+  logic                            mode_write;
+
   // COMMIT
   logic                            commit_write;
   logic                            commit_error;
-  logic                            commit_error_q;
   logic [              31:0]       pending_word;
   logic                            ctrl_request;
   logic                            synth_request;
@@ -150,28 +157,35 @@ module ub_regfile
   assign unused_inputs = ^{pprot_i, paddr_i[1:0], hold_i};
 
   // SETUP PHASE
-  // The address, direction, strobes and the COMMIT data check are registered in
-  // the setup phase, which APB4 holds through the access phase. The decode, the
-  // read select and the error then start from registers, while the data read
-  // stay those of the access clock. No write completes between the two phases,
-  // so the shadow ratios behind the COMMIT check cannot change. An access phase
-  // without its own setup phase, such as one cut by reset, completes at once
-  // with an error.
+  // The address, direction, strobes and the write data checks (COMMIT and the
+  // reserved CH_CTRL mode) are registered in the setup phase, which APB4 holds
+  // through the access phase. The decode, the read select and the error then
+  // start from registers, while the data read stay those of the access clock.
+  // No write completes between the two phases, so the shadow ratios behind the
+  // COMMIT check cannot change. An access phase without its own setup phase,
+  // such as one cut by reset, completes at once with an error.
   assign setup = psel_i & ~penable_i;
+
+  // The data checks decode the setup address themselves, so the access phase
+  // sees a single flag.
+  assign setup_commit = paddr_i[17:2] == {GLOBAL_BASE[17:12], REG_COMMIT[11:2]};
+  assign setup_mode = (paddr_i[17:14] == CHAN_BASE[17:14]) && (paddr_i[9:2] == REG_CH_CTRL[9:2]);
+  assign mode_error = loop_mode_e'(pwdata_i[CH_CTRL_MODE+:CH_CTRL_MODE_W]) == MODE_RESERVED;
+  assign data_error = (setup_commit & commit_error) | (setup_mode & mode_error);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      armed_q        <= 1'b0;
-      address_q      <= '0;
-      write_q        <= 1'b0;
-      full_strobe_q  <= 1'b0;
-      commit_error_q <= 1'b0;
+      armed_q       <= 1'b0;
+      address_q     <= '0;
+      write_q       <= 1'b0;
+      full_strobe_q <= 1'b0;
+      data_error_q  <= 1'b0;
     end else if (setup) begin
-      armed_q        <= 1'b1;
-      address_q      <= paddr_i[17:2];
-      write_q        <= pwrite_i;
-      full_strobe_q  <= &pstrb_i;
-      commit_error_q <= commit_error;
+      armed_q       <= 1'b1;
+      address_q     <= paddr_i[17:2];
+      write_q       <= pwrite_i;
+      full_strobe_q <= &pstrb_i;
+      data_error_q  <= data_error;
     end else if (pready_o) begin
       armed_q <= 1'b0;
     end
@@ -245,12 +259,13 @@ module ub_regfile
   end
 
   assign commit_write = global_sel & (address_q[11:2] == REG_COMMIT[11:2]);
+  assign mode_write   = chan_space & (address_q[9:2] == REG_CH_CTRL[9:2]);
 
   // A read fails on the address alone, so the write checks stay off the read data
   always_comb begin
     error = ~hit;
     if (write_q) begin
-      error = ~hit | read_only | ~full_strobe_q | ~writable | (commit_write & commit_error_q);
+      error = ~hit | read_only | ~full_strobe_q | ~writable | data_error_q;
     end
     if (!armed_q) begin
       error = 1'b1;
@@ -545,7 +560,7 @@ module ub_regfile
              access && armed_q |-> paddr_i[17:2] == address_q && pwrite_i == write_q)
   `UB_ASSERT(
     a_checks_held,
-    access && armed_q && write_q |-> &pstrb_i == full_strobe_q && commit_error == commit_error_q)
+    access && armed_q && write_q |-> &pstrb_i == full_strobe_q && data_error == data_error_q)
   `UB_ASSERT(a_unarmed_refused, access && !armed_q |-> pready_o && pslverr_o && !write_ok)
   `UB_ASSERT(a_read_error_zero, pready_o && pslverr_o && !write_q |-> prdata_o == '0)
   `UB_ASSERT(a_register_zero_wait, access && !window_sel_valid |-> pready_o)
@@ -555,6 +570,9 @@ module ub_regfile
   `UB_ASSERT_KNOWN(a_ready_known, pready_o)
   `UB_ASSERT(a_ignored_inputs_known, psel_i |-> !$isunknown(unused_inputs))
   `UB_COVER(c_window_read, read_ok && window_sel_valid)
-  `UB_COVER(c_commit_error, pready_o && commit_write && write_q && commit_error_q)
+  `UB_ASSERT(a_data_error_decoded,
+             data_error_q && armed_q && write_q |-> commit_write || mode_write)
+  `UB_COVER(c_commit_error, pready_o && commit_write && write_q && data_error_q)
+  `UB_COVER(c_reserved_mode_error, pready_o && mode_write && write_q && data_error_q)
 
 endmodule

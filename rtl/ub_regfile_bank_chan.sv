@@ -50,6 +50,9 @@ module ub_regfile_bank_chan
   logic                         local_read_only;
   logic       [           31:0] local_rdata;
   logic                         ratio_change;
+  logic                         sel_involved;
+  logic                         sel_refuse;
+  logic                         bank_refuse;
   logic                         boundary;
   logic       [CH_STATUS_W-1:0] status_q;
   logic       [CH_STATUS_W-1:0] status_d;
@@ -72,8 +75,8 @@ module ub_regfile_bank_chan
     bank_hit    = 1'b1;
     unique case (word_i)
       REG_CH_CTRL[9:2]: begin
-        bank_rdata[CH_CTRL_MODE] = shadow.mode;
-        shadow_next.mode         = loop_mode_e'(wdata_i[CH_CTRL_MODE]);
+        bank_rdata[CH_CTRL_MODE+:CH_CTRL_MODE_W] = shadow.mode;
+        shadow_next.mode = loop_mode_e'(wdata_i[CH_CTRL_MODE+:CH_CTRL_MODE_W]);
       end
       REG_SP_AMP[9:2]: begin
         bank_rdata         = 32'(shadow.sp_amp);
@@ -188,6 +191,30 @@ module ub_regfile_bank_chan
         shadow_next.capture_decim_log2 = wdata_i[CAPTURE_DECIM_LSB+:CAPTURE_DECIM_W];
         shadow_next.capture_post_count = wdata_i[CAPTURE_POST_LSB+:CAPTURE_ADDR_W];
       end
+      REG_SEL_PHASE[9:2]: begin
+        bank_rdata            = 32'(shadow.sel_phase);
+        shadow_next.sel_phase = wdata_i[PHASE_W-1:0];
+      end
+      REG_SEL_DELAY[9:2]: begin
+        bank_rdata            = 32'(shadow.sel_delay);
+        shadow_next.sel_delay = wdata_i[SEL_DELAY_W-1:0];
+      end
+      REG_SEL_MIN_AMP[9:2]: begin
+        bank_rdata              = 32'(shadow.sel_min_amp);
+        shadow_next.sel_min_amp = wdata_i[AMP_W-1:0];
+      end
+      REG_SEL_AVG_LOG2[9:2]: begin
+        bank_rdata               = 32'(shadow.sel_avg_log2);
+        shadow_next.sel_avg_log2 = wdata_i[SEL_AVG_W-1:0];
+      end
+      REG_SEL_WINDOW[9:2]: begin
+        bank_rdata             = shadow.sel_window;
+        shadow_next.sel_window = wdata_i;
+      end
+      REG_SEL_TUNER_DEADBAND[9:2]: begin
+        bank_rdata                     = shadow.sel_tuner_deadband;
+        shadow_next.sel_tuner_deadband = wdata_i;
+      end
       default: begin
         bank_hit = 1'b0;
       end
@@ -237,10 +264,13 @@ module ub_regfile_bank_chan
       REG_CH_STATE[9:2]: begin
         local_rdata[CH_STATE_TRIPPED]        = status_i.tripped;
         local_rdata[CH_STATE_ESTABLISHED]    = status_i.established;
-        local_rdata[CH_STATE_MODE]           = active.mode;
+        local_rdata[CH_STATE_MODE]           = active.mode[0];
         local_rdata[CH_STATE_CAPTURE_FROZEN] = status_i.capture_frozen;
         local_rdata[CH_STATE_TUNER_MOVING]   = status_i.tuner_moving;
         local_rdata[CH_STATE_RATIO_PENDING]  = load_req_o;
+        local_rdata[CH_STATE_MODE_HIGH]      = active.mode[1];
+        local_rdata[CH_STATE_SEL_VALID]      = status_i.sel_valid;
+        local_rdata[CH_STATE_SEL_IN_WINDOW]  = status_i.sel_in_window;
       end
       REG_TRIP_CAUSE[9:2]: begin
         local_rdata[TRIP_CAUSE_FIRST_LSB+:TRIP_CAUSE_W] = status_i.first_cause;
@@ -280,6 +310,9 @@ module ub_regfile_bank_chan
       REG_DRIVE_Q[9:2]: begin
         local_rdata = 32'(status_i.drive.q);
       end
+      REG_SEL_FREQ[9:2]: begin
+        local_rdata = 32'(status_i.sel_freq);
+      end
       default: begin
         local_hit = 1'b0;
       end
@@ -295,7 +328,13 @@ module ub_regfile_bank_chan
   assign ratio_valid_o = (shadow.ratio.p != '0) && (shadow.ratio.q != '0)
                          && (shadow.ratio.align < shadow.ratio.q);
   assign ratio_change = shadow.ratio != active.ratio;
-  assign load_req_o = pending_o & ratio_change;
+
+  // A ratio change into, out of or within SEL never reaches the synthesizer. It is
+  // refused here at the next slot boundary, whatever the hold state.
+  assign sel_involved = (shadow.mode == MODE_SEL) || (active.mode == MODE_SEL);
+  assign load_req_o = pending_o & ratio_change & ~sel_involved;
+  assign sel_refuse = pending_o & ratio_change & sel_involved & slot_last_i;
+  assign bank_refuse = (refuse_i & ratio_change) | sel_refuse;
   assign boundary = ratio_change ? land_i : slot_last_i;
 
   ub_regfile_bank #(
@@ -308,7 +347,7 @@ module ub_regfile_bank_chan
     .write_data_i(shadow_next),
     .request_i   (request_i),
     .boundary_i  (boundary),
-    .refuse_i    (refuse_i & ratio_change),
+    .refuse_i    (bank_refuse),
     .shadow_o    (shadow),
     .active_o    (active),
     .pending_o   (pending_o),
@@ -324,9 +363,10 @@ module ub_regfile_bank_chan
 
   assign status_event[CH_STATUS_TRIP]           = events_i.trip;
   assign status_event[CH_STATUS_REARM_REFUSED]  = events_i.rearm_refused;
-  assign status_event[CH_STATUS_RATIO_REFUSED]  = events_i.ratio_refused | refuse_i;
+  assign status_event[CH_STATUS_RATIO_REFUSED]  = events_i.ratio_refused | refuse_i | sel_refuse;
   assign status_event[CH_STATUS_CAPTURE_FROZEN] = events_i.capture_frozen;
   assign status_event[CH_STATUS_TUNER_LIMIT]    = events_i.tuner_limit;
+  assign status_event[CH_STATUS_SEL_IN_WINDOW]  = events_i.sel_in_window;
 
   always_comb begin
     status_clear   = '0;
@@ -389,7 +429,20 @@ module ub_regfile_bank_chan
   `UB_ASSERT(a_land_or_refuse, !(land_i && refuse_i))
   `UB_ASSERT(a_active_ratio_valid, (active.ratio.p != '0) && (active.ratio.q != '0))
   `UB_ASSERT(a_tuner_load_local, tuner_load_o |-> local_space && !read_only_o)
+  `UB_ASSERT(a_no_load_in_sel, sel_involved |-> !load_req_o)
+  `UB_ASSERT(a_sel_refuse_no_copy, sel_refuse |-> !boundary)
+  `UB_ASSERT(a_sel_refuse_keeps_active, $past(sel_refuse) |-> $stable(active) && !pending_o)
+  `UB_ASSERT(a_sel_refuse_flagged, $past(sel_refuse) |-> status_q[CH_STATUS_RATIO_REFUSED])
+  `UB_ASSERT(a_reserved_mode_refused, write_i |-> shadow_next.mode != MODE_RESERVED)
+  `UB_ASSERT(a_shadow_mode_defined, shadow.mode != MODE_RESERVED)
+  `UB_ASSERT(a_active_mode_defined, active.mode != MODE_RESERVED)
   `UB_COVER(c_ratio_load, land_i)
   `UB_COVER(c_ratio_refused, refuse_i)
+  `UB_COVER(c_sel_refuse_from_active,
+            sel_refuse && active.mode == MODE_SEL && shadow.mode != MODE_SEL)
+  `UB_COVER(c_sel_refuse_into_sel, sel_refuse && active.mode != MODE_SEL && shadow.mode == MODE_SEL)
+  `UB_COVER(c_sel_refuse_within_sel,
+            sel_refuse && active.mode == MODE_SEL && shadow.mode == MODE_SEL)
+  `UB_COVER(c_sel_commit_same_ratio, commit_o && active.mode == MODE_SEL)
 
 endmodule

@@ -3,7 +3,7 @@
 
 /* BLOCK */
 #define UB_ID_VALUE 0x55424C52u
-#define UB_REVISION 0x0001u
+#define UB_REVISION 0x0002u
 #define UB_CAPTURE_WAIT_STATES 2u
 #define UB_CAPTURE_WORDS 4096u
 
@@ -90,6 +90,12 @@
 #define UB_REG_TUNER_PULSE 0x08Cu
 #define UB_REG_TUNER_MIN_AMP 0x090u
 #define UB_REG_CAPTURE_CTRL 0x094u
+#define UB_REG_SEL_PHASE 0x098u
+#define UB_REG_SEL_DELAY 0x09Cu
+#define UB_REG_SEL_MIN_AMP 0x0A0u
+#define UB_REG_SEL_AVG_LOG2 0x0A4u
+#define UB_REG_SEL_WINDOW 0x0A8u
+#define UB_REG_SEL_TUNER_DEADBAND 0x0ACu
 
 /* CHANNEL LOCAL REGISTERS */
 #define UB_REG_CH_STATUS 0x100u
@@ -108,6 +114,7 @@
 #define UB_REG_FWD_PHASE 0x134u
 #define UB_REG_DRIVE_I 0x138u
 #define UB_REG_DRIVE_Q 0x13Cu
+#define UB_REG_SEL_FREQ 0x140u
 
 /* BUILD */
 #define UB_BUILD_CHANNELS_SHIFT 0u
@@ -152,7 +159,12 @@
 #define UB_ROT_START (1u << 0)
 
 /* CHANNEL BANK FIELDS */
-#define UB_CH_CTRL_MODE (1u << 0)
+/* Mode value 3 is reserved, and a CH_CTRL write carrying it is refused. */
+#define UB_CH_CTRL_MODE_SHIFT 0u
+#define UB_CH_CTRL_MODE_MASK 0x00000003u
+#define UB_CH_CTRL_MODE_IQ 0u
+#define UB_CH_CTRL_MODE_AP 1u
+#define UB_CH_CTRL_MODE_SEL 2u
 #define UB_RATIO_P_SHIFT 0u
 #define UB_RATIO_P_MASK 0x0000001Fu
 #define UB_RATIO_Q_SHIFT 8u
@@ -179,12 +191,17 @@
 #define UB_CH_STATUS_RATIO_REFUSED (1u << 2)
 #define UB_CH_STATUS_CAPTURE_FROZEN (1u << 3)
 #define UB_CH_STATUS_TUNER_LIMIT (1u << 4)
+#define UB_CH_STATUS_SEL_IN_WINDOW (1u << 5)
 #define UB_CH_STATE_TRIPPED (1u << 0)
 #define UB_CH_STATE_ESTABLISHED (1u << 1)
 #define UB_CH_STATE_MODE (1u << 2)
 #define UB_CH_STATE_CAPTURE_FROZEN (1u << 3)
 #define UB_CH_STATE_TUNER_MOVING (1u << 4)
 #define UB_CH_STATE_RATIO_PENDING (1u << 5)
+/* The active mode is the pair (UB_CH_STATE_MODE_HIGH, UB_CH_STATE_MODE), high bit first. */
+#define UB_CH_STATE_MODE_HIGH (1u << 6)
+#define UB_CH_STATE_SEL_VALID (1u << 7)
+#define UB_CH_STATE_SEL_IN_WINDOW (1u << 8)
 #define UB_TRIP_CAUSE_FIRST_SHIFT 0u
 #define UB_TRIP_CAUSE_FIRST_MASK 0x00000007u
 #define UB_TRIP_CAUSE_ALL_SHIFT 4u

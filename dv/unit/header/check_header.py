@@ -11,7 +11,7 @@ ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", "..")
 SIZED = re.compile(r"^(\d+)?'([hdbo])([0-9a-fA-F_xz]+)$")
 LOCALPARAM = re.compile(r"^\s*localparam\s+(?:int\s+unsigned|int|logic(?:\s*\[[^\]]+\])?)\s+"
                         r"(\w+)\s*=\s*([^;]+);")
-ENUM_ITEM = re.compile(r"^\s*(CAUSE_\w+)\s*=\s*([^,\s]+)\s*,?")
+ENUM_ITEM = re.compile(r"^\s*((?:CAUSE|MODE)_\w+)\s*=\s*([^,\s]+)\s*,?")
 DEFINE = re.compile(r"^#define\s+(\w+)(\((\w)\))?\s+(.+?)\s*$")
 
 ARG_RANGE = {"k": 6, "t": 3, "i": 13}
@@ -199,7 +199,10 @@ def expected_values(reg, base):
     e["UB_FREQ_HI_MASK"] = field(0, base["ACC_W"] - reg["DATA_W"])
     e["UB_ROT_START"] = bit(reg["ROT_START_BIT"])
 
-    e["UB_CH_CTRL_MODE"] = bit(reg["CH_CTRL_MODE"])
+    e["UB_CH_CTRL_MODE_SHIFT"] = reg["CH_CTRL_MODE"]
+    e["UB_CH_CTRL_MODE_MASK"] = field(reg["CH_CTRL_MODE"], reg["CH_CTRL_MODE_W"])
+    for name in ("IQ", "AP", "SEL"):
+        e["UB_CH_CTRL_MODE_" + name] = base["MODE_" + name]
     for name in ("P", "Q", "ALIGN"):
         e[f"UB_RATIO_{name}_SHIFT"] = reg[f"RATIO_{name}_LSB"]
         e[f"UB_RATIO_{name}_MASK"] = field(reg[f"RATIO_{name}_LSB"], base["RATIO_W"])
@@ -217,10 +220,11 @@ def expected_values(reg, base):
     e["UB_CAPTURE_CTRL_POST_SHIFT"] = reg["CAPTURE_POST_LSB"]
     e["UB_CAPTURE_CTRL_POST_MASK"] = field(reg["CAPTURE_POST_LSB"], base["CAPTURE_ADDR_W"])
 
-    for name in ("TRIP", "REARM_REFUSED", "RATIO_REFUSED", "CAPTURE_FROZEN", "TUNER_LIMIT"):
+    for name in ("TRIP", "REARM_REFUSED", "RATIO_REFUSED", "CAPTURE_FROZEN", "TUNER_LIMIT",
+                 "SEL_IN_WINDOW"):
         e["UB_CH_STATUS_" + name] = bit(reg["CH_STATUS_" + name])
     for name in ("TRIPPED", "ESTABLISHED", "MODE", "CAPTURE_FROZEN", "TUNER_MOVING",
-                 "RATIO_PENDING"):
+                 "RATIO_PENDING", "MODE_HIGH", "SEL_VALID", "SEL_IN_WINDOW"):
         e["UB_CH_STATE_" + name] = bit(reg["CH_STATE_" + name])
     e["UB_TRIP_CAUSE_FIRST_SHIFT"] = reg["TRIP_CAUSE_FIRST_LSB"]
     e["UB_TRIP_CAUSE_FIRST_MASK"] = field(reg["TRIP_CAUSE_FIRST_LSB"], reg["TRIP_CAUSE_W"])
@@ -252,8 +256,16 @@ def package_self_checks(reg, base):
         problems.append("FE_TRIM_RESET is not unity gain")
     if reg["RATIO_RESET"] != (1 << reg["RATIO_P_LSB"]) | (1 << reg["RATIO_Q_LSB"]):
         problems.append("RATIO_RESET is not 1/1")
-    if reg["STATUS_W"] != 5 or reg["CH_STATUS_W"] != 5:
-        problems.append("status widths differ from their bit lists")
+    for prefix in ("STATUS_", "CH_STATUS_"):
+        bits = sorted(value for name, value in reg.values.items()
+                      if name.startswith(prefix) and name != prefix + "W")
+        if bits != list(range(reg[prefix + "W"])):
+            problems.append(f"{prefix}W differs from its bit list")
+    modes = [base[name] for name in ("MODE_IQ", "MODE_AP", "MODE_SEL", "MODE_RESERVED")]
+    if modes != list(range(1 << reg["CH_CTRL_MODE_W"])):
+        problems.append("CH_CTRL_MODE_W does not hold exactly the loop modes")
+    if reg["CH_STATE_MODE_HIGH"] in (reg["CH_STATE_MODE"], reg["CH_STATE_RATIO_PENDING"]):
+        problems.append("CH_STATE mode bits overlap")
     if reg["CHAN_LOCAL_BASE"] >= reg["CHAN_STRIDE"]:
         problems.append("channel local registers outside the channel")
     for name in ("GLOBAL_BASE", "CTRL_BANK_BASE", "SYNTH_BANK_BASE", "CHAN_BASE", "CAPTURE_BASE"):
@@ -384,6 +396,10 @@ def check_spec(path, header):
             raise Failure(f"unknown region: {region}")
         checked += 1
 
+    field_problems, field_count = check_fields(tables, header)
+    problems += field_problems
+    checked += field_count
+
     header_registers = {re.sub(r"\(\d+\)$", "", name) for name in header
                         if name.startswith("UB_REG_")}
     for macro in sorted(header_registers - seen):
@@ -391,6 +407,90 @@ def check_spec(path, header):
     resets = {name for name in header if name.endswith("_RESET")}
     for macro in sorted(resets - resets_used):
         problems.append(f"{macro} has no non-zero reset in the specification")
+    return problems, checked
+
+
+# Bit positions in the field cells, by register and field text
+CH_STATE_FIELDS = {
+    "tripped": "UB_CH_STATE_TRIPPED",
+    "established": "UB_CH_STATE_ESTABLISHED",
+    "active mode bit 0": "UB_CH_STATE_MODE",
+    "capture frozen": "UB_CH_STATE_CAPTURE_FROZEN",
+    "tuner moving": "UB_CH_STATE_TUNER_MOVING",
+    "ratio load pending": "UB_CH_STATE_RATIO_PENDING",
+    "active mode bit 1": "UB_CH_STATE_MODE_HIGH",
+    "sel_valid": "UB_CH_STATE_SEL_VALID",
+    "sel_in_window": "UB_CH_STATE_SEL_IN_WINDOW",
+}
+CH_CTRL_MODES = {"I/Q": "UB_CH_CTRL_MODE_IQ", "amplitude/phase": "UB_CH_CTRL_MODE_AP",
+                 "SEL": "UB_CH_CTRL_MODE_SEL"}
+
+
+def bit_fields(cell):
+    """(bit, text) for every single-bit field of a cell such as "[0] trip, [1] hold"."""
+    return [(int(n), text.strip()) for n, text in re.findall(r"\[(\d+)\]\s*([^,\[]+)", cell)]
+
+
+def check_fields(tables, header):
+    """Compare the field cells of the status, state, mode and build registers."""
+    problems = []
+    checked = 0
+    rows = {}
+    for title in ("Global registers (0x00000)", "Channel bank (0x04000 + 0x400 k), type BANK",
+                  "Channel local registers (0x04100 + 0x400 k)"):
+        for row in tables[title][1:]:
+            for name, _ in names_of(row[1]):
+                rows[name] = row[-1]
+
+    revision = re.search(r"revision \((\d+)\)", rows.get("BUILD", ""))
+    if not revision:
+        raise Failure("BUILD revision not found in the specification")
+    if header["UB_REVISION"] != int(revision.group(1)):
+        problems.append(f"UB_REVISION is {header['UB_REVISION']}, "
+                        f"specification {revision.group(1)}")
+    checked += 1
+
+    for register, prefix in (("STATUS", "UB_STATUS_"), ("CH_STATUS", "UB_CH_STATUS_")):
+        fields = bit_fields(rows.get(register, ""))
+        if not fields:
+            raise Failure(f"{register} fields not found in the specification")
+        for position, text in fields:
+            macro = prefix + text.upper()
+            if macro not in header:
+                problems.append(f"{macro} missing for {register} bit {position}")
+            elif header[macro] != bit(position):
+                problems.append(f"{macro} is {header[macro]:#x}, specification bit {position}")
+            checked += 1
+        defined = {name for name in header if name.startswith(prefix)}
+        named = {prefix + text.upper() for _, text in fields}
+        for macro in sorted(defined - named):
+            problems.append(f"{macro} is not a {register} field of the specification")
+
+    fields = bit_fields(rows.get("CH_STATE", ""))
+    if len(fields) != len(CH_STATE_FIELDS):
+        raise Failure("CH_STATE fields in the specification differ from the known list")
+    for position, text in fields:
+        macro = CH_STATE_FIELDS.get(text)
+        if macro is None:
+            raise Failure(f"unknown CH_STATE field: {text}")
+        if header[macro] != bit(position):
+            problems.append(f"{macro} is {header[macro]:#x}, specification bit {position}")
+        checked += 1
+
+    mode = re.fullmatch(r"\[(\d+):(\d+)\] mode, (.+)", rows.get("CH_CTRL", ""))
+    if not mode:
+        raise Failure("CH_CTRL mode field not found in the specification")
+    high, low = int(mode.group(1)), int(mode.group(2))
+    if header["UB_CH_CTRL_MODE_SHIFT"] != low or \
+            header["UB_CH_CTRL_MODE_MASK"] != field(low, high - low + 1):
+        problems.append("UB_CH_CTRL_MODE field differs from the specification")
+    values = dict((text.strip(), int(n)) for n, text in re.findall(r"(\d+) ([^,]+)", mode.group(3)))
+    for text, macro in CH_CTRL_MODES.items():
+        if values.get(text) != header[macro]:
+            problems.append(f"{macro} is {header[macro]}, specification {values.get(text)}")
+        checked += 1
+    if values.get("reserved") != (1 << (high - low + 1)) - 1:
+        problems.append("the reserved mode is not the last value of the field")
     return problems, checked
 
 

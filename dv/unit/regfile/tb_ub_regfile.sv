@@ -131,7 +131,7 @@ module tb_ub_regfile;
   bit                            rot_start_clear;
   logic         [           4:0] status_m;
   logic         [NUM_INPUTS-1:0] ovr_m;
-  logic         [           4:0] chan_status_m                      [NUM_CHANNELS];
+  logic         [           5:0] chan_status_m                      [NUM_CHANNELS];
   logic         [          31:0] timestamp_hi_m;
   logic         [          15:0] freq_hi_m;
   logic         [          31:0] trip_time_hi_m                     [NUM_CHANNELS];
@@ -157,6 +157,9 @@ module tb_ub_regfile;
   pll_events_t                   force_pll_events;
   logic         [NUM_INPUTS-1:0] force_overrange;
   chan_events_t                  force_chan_events                  [NUM_CHANNELS];
+  bit                            fixed_status;  // unit status held at fixed_chan_status
+  chan_status_t                  fixed_chan_status                  [NUM_CHANNELS];
+  bit                            watch_load_req;  // no load request may rise
   bit                            window_pending                     [NUM_CHANNELS];
   logic         [          11:0] window_addr                        [NUM_CHANNELS];
   bit                            window_stage                       [NUM_CHANNELS];
@@ -184,6 +187,13 @@ module tb_ub_regfile;
   int                            n_no_setup;
   int                            n_no_setup_window;
   int                            n_no_setup_release;
+  int                            n_reserved_mode;
+  int                            n_sel_refuse_active;
+  int                            n_sel_refuse_shadow;
+  int                            n_sel_refuse_both;
+  int                            n_sel_refuse_hold;
+  int                            n_sel_copy;
+  int                            n_ratio_land;
 
   // CLOCK AND WATCHDOG
   initial begin
@@ -230,7 +240,7 @@ module tb_ub_regfile;
   function automatic void build_map();
     int c;
     logic [31:0] build;
-    build = {16'h0001, 8'(NUM_INPUTS), 8'(NUM_CHANNELS)};
+    build = {16'h0002, 8'(NUM_INPUTS), 8'(NUM_CHANNELS)};
     add('h000, "ID", KIND_CONST, 32'h5542_4C52, '1, -1, -1);
     add('h004, "BUILD", KIND_CONST, build, '1, -1, -1);
     add('h008, "COMMIT", KIND_COMMIT, 0, '1, -1, -1);
@@ -272,7 +282,7 @@ module tb_ub_regfile;
 
     for (int k = 0; k < NUM_CHANNELS; k++) begin
       c = 'h4000 + 'h400 * k;
-      add(c + 'h000, "CH_CTRL", KIND_BANK, 0, 32'h1, -1, 2 + k);
+      add(c + 'h000, "CH_CTRL", KIND_BANK, 0, 32'h3, -1, 2 + k);
       add(c + 'h004, "SP_AMP", KIND_BANK, 0, 32'h3_FFFF, -1, 2 + k);
       add(c + 'h008, "SP_PHASE", KIND_BANK, 0, 32'h3_FFFF, -1, 2 + k);
       add(c + 'h00C, "RAMP_AMP_STEP", KIND_BANK, 0, 32'h3_FFFF, -1, 2 + k);
@@ -300,9 +310,15 @@ module tb_ub_regfile;
       add(c + 'h08C, "TUNER_PULSE", KIND_BANK, 0, '1, -1, 2 + k);
       add(c + 'h090, "TUNER_MIN_AMP", KIND_BANK, 0, 32'h3_FFFF, -1, 2 + k);
       add(c + 'h094, "CAPTURE_CTRL", KIND_BANK, 0, 32'h0FFF_00F3, -1, 2 + k);
-      add(c + 'h100, "CH_STATUS", KIND_W1C, 0, 32'h1F, -1, -1);
-      add(c + 'h104, "CH_IRQ_ENABLE", KIND_RW, 0, 32'h1F, -1, -1);
-      add(c + 'h108, "CH_STATE", KIND_RO, 0, 32'h3F, -1, -1);
+      add(c + 'h098, "SEL_PHASE", KIND_BANK, 0, 32'h3_FFFF, -1, 2 + k);
+      add(c + 'h09C, "SEL_DELAY", KIND_BANK, 0, 32'hFFFF, -1, 2 + k);
+      add(c + 'h0A0, "SEL_MIN_AMP", KIND_BANK, 0, 32'h3_FFFF, -1, 2 + k);
+      add(c + 'h0A4, "SEL_AVG_LOG2", KIND_BANK, 0, 32'hF, -1, 2 + k);
+      add(c + 'h0A8, "SEL_WINDOW", KIND_BANK, 0, '1, -1, 2 + k);
+      add(c + 'h0AC, "SEL_TUNER_DEADBAND", KIND_BANK, 0, '1, -1, 2 + k);
+      add(c + 'h100, "CH_STATUS", KIND_W1C, 0, 32'h3F, -1, -1);
+      add(c + 'h104, "CH_IRQ_ENABLE", KIND_RW, 0, 32'h3F, -1, -1);
+      add(c + 'h108, "CH_STATE", KIND_RO, 0, 32'h1FF, -1, -1);
       add(c + 'h10C, "TRIP_CAUSE", KIND_RO, 0, 32'h77, -1, -1);
       add(c + 'h110, "TRIP_TIME_LO", KIND_RO, 0, '1, -1, -1);
       add(c + 'h114, "TRIP_TIME_HI", KIND_HI, 0, '1, -1, -1);
@@ -316,6 +332,7 @@ module tb_ub_regfile;
       add(c + 'h134, "FWD_PHASE", KIND_RO, 0, 32'h3_FFFF, -1, -1);
       add(c + 'h138, "DRIVE_I", KIND_RO, 0, '1, -1, -1);
       add(c + 'h13C, "DRIVE_Q", KIND_RO, 0, '1, -1, -1);
+      add(c + 'h140, "SEL_FREQ", KIND_RO, 0, '1, -1, -1);
     end
   endfunction
 
@@ -343,6 +360,21 @@ module tb_ub_regfile;
 
   function automatic bit ratio_change(int k);
     return shadow_m[chan_base(k)+'h03C] != active_m[chan_base(k)+'h03C];
+  endfunction
+
+  function automatic bit sel_mode(bit active, int k);
+    logic [31:0] w;
+    w = bank_word(active, chan_base(k));
+    return w[1:0] == 2'd2;
+  endfunction
+
+  // ratio load request as the synthesizer sees it, never with SEL active or committed
+  function automatic bit load_request(int k);
+    return pending_m[2+k] && ratio_change(k) && !sel_mode(1'b1, k) && !sel_mode(1'b0, k);
+  endfunction
+
+  function automatic bit ch_ctrl_word(int addr);
+    return addr >= 'h4000 && addr < 'h4000 + 'h400 * NUM_CHANNELS && (addr % 'h400) == 0;
   endfunction
 
   function automatic taps_t taps_pack(bit active, int base);
@@ -405,7 +437,7 @@ module tb_ub_regfile;
     int c;
     c = chan_base(k);
     w = bank_word(active, c + 'h000);
-    b.mode = loop_mode_e'(w[0]);
+    b.mode = loop_mode_e'(w[1:0]);
     w = bank_word(active, c + 'h004);
     b.sp_amp = w[17:0];
     w = bank_word(active, c + 'h008);
@@ -464,6 +496,16 @@ module tb_ub_regfile;
     b.capture_source = capture_source_e'(w[1:0]);
     b.capture_decim_log2 = w[7:4];
     b.capture_post_count = w[27:16];
+    w = bank_word(active, c + 'h098);
+    b.sel_phase = w[17:0];
+    w = bank_word(active, c + 'h09C);
+    b.sel_delay = w[15:0];
+    w = bank_word(active, c + 'h0A0);
+    b.sel_min_amp = w[17:0];
+    w = bank_word(active, c + 'h0A4);
+    b.sel_avg_log2 = w[3:0];
+    b.sel_window = bank_word(active, c + 'h0A8);
+    b.sel_tuner_deadband = bank_word(active, c + 'h0AC);
     return b;
   endfunction
 
@@ -542,7 +584,10 @@ module tb_ub_regfile;
           v[2] = active_m[chan_base(k)][0];
           v[3] = chan_status[k].capture_frozen;
           v[4] = chan_status[k].tuner_moving;
-          v[5] = pending_m[2+k] && ratio_change(k);
+          v[5] = load_request(k);
+          v[6] = active_m[chan_base(k)][1];
+          v[7] = chan_status[k].sel_valid;
+          v[8] = chan_status[k].sel_in_window;
         end
         'h10C:   v = {25'd0, chan_status[k].causes, 1'b0, chan_status[k].first_cause};
         'h110:   v = chan_status[k].trip_time[31:0];
@@ -554,6 +599,7 @@ module tb_ub_regfile;
         'h134:   v = {14'd0, chan_status[k].forward.phase};
         'h138:   v = {{14{chan_status[k].drive.i[17]}}, chan_status[k].drive.i};
         'h13C:   v = {{14{chan_status[k].drive.q[17]}}, chan_status[k].drive.q};
+        'h140:   v = chan_status[k].sel_freq;
         default: v = '0;
       endcase
     end
@@ -586,7 +632,7 @@ module tb_ub_regfile;
       KIND_W1C: begin
         if (e.addr == 'h010) return {27'd0, status_m};
         if (e.addr == 'h018) return 32'(ovr_m);
-        return {27'd0, chan_status_m[k]};
+        return {26'd0, chan_status_m[k]};
       end
       KIND_BANK: return extend(shadow_m[e.addr], e);
       KIND_COMMIT: return pending_word();
@@ -630,7 +676,7 @@ module tb_ub_regfile;
     logic   [           4:0] status_clear;
     logic   [           4:0] status_event;
     logic   [NUM_INPUTS-1:0] ovr_clear;
-    logic   [           4:0] chan_clear   [NUM_CHANNELS];
+    logic   [           5:0] chan_clear   [NUM_CHANNELS];
     bit                      irq_expect;
     bit                      load_expect  [NUM_CHANNELS];
 
@@ -671,8 +717,11 @@ module tb_ub_regfile;
       if (chan_shadow[j] !== chan_shadow_expect[j])
         fail($sformatf("channel %0d shadow differs", j));
       if (chan_commit[j] !== commit_expect[2+j]) fail($sformatf("chan_commit[%0d] differs", j));
-      if (chan_load_req[j] !== (pending_m[2+j] && ratio_change(j))) begin
-        fail($sformatf("chan_load_req[%0d] differs", j));
+      if (chan_load_req[j] !== load_request(j)) begin
+        fail($sformatf("chan_load_req[%0d] is %b, model %b", j, chan_load_req[j], load_request(j)));
+      end
+      if (watch_load_req && chan_load_req[j] !== 1'b0) begin
+        fail($sformatf("chan_load_req[%0d] raised with SEL active or committed", j));
       end
       if (chan_cmd[j] !== cmd_expect[j]) fail($sformatf("chan_cmd[%0d] differs", j));
     end
@@ -699,19 +748,32 @@ module tb_ub_regfile;
     // interrupt
     irq_expect = |(status_m & rw_m['h014][4:0]) || |(ovr_m & rw_m['h01C][NUM_INPUTS-1:0]);
     for (int j = 0; j < NUM_CHANNELS; j++) begin
-      irq_expect = irq_expect || |(chan_status_m[j] & rw_m[chan_base(j)+'h104][4:0]);
+      irq_expect = irq_expect || |(chan_status_m[j] & rw_m[chan_base(j)+'h104][5:0]);
     end
     if (irq !== irq_expect) fail($sformatf("irq %b, model %b", irq, irq_expect));
 
     // copies at this edge
     copy[0] = pending_m[0] && timing.slot_last;
     copy[1] = pending_m[1] && synth_land;
+    // a ratio change with SEL on either side is refused at the slot boundary, whatever the hold
     for (int j = 0; j < NUM_CHANNELS; j++) begin
+      bit sel_refuse;
       boundary  = ratio_change(j) ? chan_land[j] : timing.slot_last;
       copy[2+j] = pending_m[2+j] && boundary;
-      refuse[j] = pending_m[2+j] && ratio_change(j) && chan_refuse[j] && !chan_land[j];
-      if (chan_refuse[j] && !(pending_m[2+j] && ratio_change(j)))
-        fail("bench refused a channel without a load");
+      sel_refuse = pending_m[2+j] && ratio_change(j) && timing.slot_last
+                 && (sel_mode(1'b1, j) || sel_mode(1'b0, j));
+      refuse[j] = (pending_m[2+j] && ratio_change(j) && chan_refuse[j] && !chan_land[j])
+                || sel_refuse;
+      if ((chan_refuse[j] || chan_land[j]) && !load_request(j))
+        fail("bench landed or refused a channel without a load");
+      if (sel_refuse) begin
+        if (sel_mode(1'b1, j) && sel_mode(1'b0, j)) n_sel_refuse_both++;
+        else if (sel_mode(1'b1, j)) n_sel_refuse_active++;
+        else n_sel_refuse_shadow++;
+        if (hold && ctrl_active.pll_enable) n_sel_refuse_hold++;
+      end
+      if (copy[2+j] && (sel_mode(1'b1, j) || sel_mode(1'b0, j))) n_sel_copy++;
+      if (copy[2+j] && ratio_change(j)) n_ratio_land++;
     end
     if (pending_m[1] && timing.slot_last && !synth_land) n_deferred++;
 
@@ -796,7 +858,10 @@ module tb_ub_regfile;
               n_ro_write++;
             end
             KIND_BANK: begin
-              if (pending_m[e.bank] && !copy[e.bank]) begin
+              if (ch_ctrl_word(e.addr) && pwdata[1:0] == 2'd3) begin
+                err = 1'b1;
+                n_reserved_mode++;
+              end else if (pending_m[e.bank] && !copy[e.bank]) begin
                 err = 1'b1;
                 n_refused_write++;
               end else if (copy[e.bank]) begin
@@ -896,7 +961,7 @@ module tb_ub_regfile;
         KIND_W1C: begin
           if (e.addr == 'h010) status_clear = pwdata[4:0];
           else if (e.addr == 'h018) ovr_clear = pwdata[NUM_INPUTS-1:0];
-          else chan_clear[(e.addr-'h4000)/'h400] = pwdata[4:0];
+          else chan_clear[(e.addr-'h4000)/'h400] = pwdata[5:0];
         end
         KIND_ACT: begin
           k = (e.addr - 'h4000) / 'h400;
@@ -938,8 +1003,9 @@ module tb_ub_regfile;
     status_m = (status_m & ~status_clear) | status_event;
     ovr_m = (ovr_m & ~ovr_clear) | overrange;
     for (int j = 0; j < NUM_CHANNELS; j++) begin
-      logic [4:0] ev;
+      logic [5:0] ev;
       ev = {
+        chan_events[j].sel_in_window,
         chan_events[j].tuner_limit,
         chan_events[j].capture_frozen,
         chan_events[j].ratio_refused | refuse[j],
@@ -991,6 +1057,9 @@ module tb_ub_regfile;
       rot_status = '0;
       dropout_count = '0;
       chan_status = '0;
+      if (fixed_status && rst_n) begin
+        for (int k = 0; k < NUM_CHANNELS; k++) chan_status[k] = fixed_chan_status[k];
+      end
       pll_events = force_pll_events;
       overrange = force_overrange;
       for (int k = 0; k < NUM_CHANNELS; k++) chan_events[k] = force_chan_events[k];
@@ -1005,9 +1074,9 @@ module tb_ub_regfile;
       dropout_count = $urandom;
       for (int k = 0; k < NUM_CHANNELS; k++) begin
         chan_status[k] = {
-          $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+          $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
         };
-        chan_events[k] = chance(event_percent) ? 5'($urandom) : '0;
+        chan_events[k] = chance(event_percent) ? 6'($urandom) : '0;
         chan_events[k] = chan_events[k] | force_chan_events[k];
       end
       pll_events = (chance(event_percent) ? 5'($urandom) : '0) | force_pll_events;
@@ -1150,18 +1219,25 @@ module tb_ub_regfile;
   task automatic test_access_types();
     logic [31:0] data;
     logic [31:0] pattern;
+    logic [31:0] kept;
+    bit refused;
     bit err;
     quiet = 1'b1;
     foreach (map_q[i]) begin
       if (map_q[i].kind == KIND_COMMIT) continue;
+      kept = extend(map_q[i].reset, map_q[i]);
       for (int p = 0; p < 2; p++) begin
         pattern = p == 0 ? 32'hFFFF_FFFF : 32'h5A5A_A5A5 ^ 32'(i);
-        write(18'(map_q[i].addr), pattern, map_q[i].kind inside {KIND_CONST, KIND_RO, KIND_HI});
+        // the reserved mode value 3 is refused and leaves CH_CTRL as it was
+        refused = map_q[i].kind inside {KIND_CONST, KIND_RO, KIND_HI}
+                || (ch_ctrl_word(map_q[i].addr) && pattern[1:0] == 2'd3);
+        write(18'(map_q[i].addr), pattern, refused);
+        if (!refused) kept = extend(pattern, map_q[i]);
         read(18'(map_q[i].addr), data);
         case (map_q[i].kind)
           KIND_RW, KIND_BANK: begin
-            if (data !== extend(pattern, map_q[i]))
-              fail($sformatf("%s kept %h", map_name[map_q[i].addr>>2], data));
+            if (data !== kept) fail($sformatf("%s kept %h, expected %h", map_name[map_q[i].addr>>2],
+                                              data, kept));
           end
           KIND_W1C, KIND_ACT, KIND_LOAD: begin
             if (data !== '0) fail($sformatf("%s reads %h", map_name[map_q[i].addr>>2], data));
@@ -1196,8 +1272,9 @@ module tb_ub_regfile;
     write(18'h0_1028, 32'hFFFF_FFFF, 1'b1);
     write(18'h0_1080 + 18'(4 * NUM_INPUTS), 32'hFFFF_FFFF, 1'b1);
     write(18'h0_2018, 32'hFFFF_FFFF, 1'b1);
-    write(18'h0_4098, 32'hFFFF_FFFF, 1'b1);
-    write(18'h0_4140, 32'hFFFF_FFFF, 1'b1);
+    write(18'h0_40B0, 32'hFFFF_FFFF, 1'b1);
+    write(18'h0_4144, 32'hFFFF_FFFF, 1'b1);
+    write(18'h0_40FC, 32'h0000_0002, 1'b1);
     write(18'h0_4000 + 18'(NUM_CHANNELS * 'h400), 32'hFFFF_FFFF, 1'b1);
     for (int k = NUM_CHANNELS; k < 8; k++) begin
       read(18'h2_0000 + 18'(k * 'h4000), data, 1'b1);
@@ -1347,7 +1424,7 @@ module tb_ub_regfile;
     idle(2);
     write(18'h0_0010, 32'h1F);
     write(18'h0_0018, '1);
-    for (int k = 0; k < NUM_CHANNELS; k++) write(18'(chan_base(k) + 'h100), 32'h1F);
+    for (int k = 0; k < NUM_CHANNELS; k++) write(18'(chan_base(k) + 'h100), 32'h3F);
     read_expect(18'h0_0010, 32'h0);
     if (irq) fail("irq high with every status bit clear");
     write(18'h0_0014, 32'h1F);
@@ -1392,7 +1469,7 @@ module tb_ub_regfile;
       force_chan_events[k] = '0;
       next_clock();
       if (!irq) fail("channel irq");
-      write(18'(chan_base(k) + 'h100), 32'h1F);
+      write(18'(chan_base(k) + 'h100), 32'h3F);
       write(18'(chan_base(k) + 'h104), 32'h0);
     end
     write(18'h0_0014, 32'h0);
@@ -1539,6 +1616,201 @@ module tb_ub_regfile;
                      6 * targets.size()));
   endtask
 
+  // SELF-EXCITED MODE
+  task automatic test_reserved_mode();
+    logic [31:0] reserved[4] = '{32'h3, 32'h7, 32'hFFFF_FFFF, 32'h8000_0003};
+    logic [31:0] data;
+    bit err;
+    quiet = 1'b1;
+    land_percent = 100;
+    refuse_percent = 0;
+    for (int k = 0; k < NUM_CHANNELS; k++) begin
+      write(18'(chan_base(k)), 32'h1);
+      foreach (reserved[v]) begin
+        write(18'(chan_base(k)), reserved[v], 1'b1);
+        read_expect(18'(chan_base(k)), 32'h1);
+        if (chan_shadow[k].mode !== MODE_AP) fail("reserved mode reached the shadow");
+      end
+      read_expect(18'h0_0008, 32'h0);
+      // upper bits are ignored, so 6 is SEL
+      write(18'(chan_base(k)), 32'h6);
+      read_expect(18'(chan_base(k)), 32'h2);
+      // refused in the copy clock too, so the copy takes the shadow from before
+      write(18'h0_0008, 32'h100 << k);
+      to_phase(14);
+      write(18'(chan_base(k)), 32'h3, 1'b1);
+      if (chan_active[k].mode !== MODE_SEL) fail("SEL did not land");
+      read_expect(18'(chan_base(k)), 32'h2);
+      read_expect(18'h0_0008, 32'h0);
+      // without a setup phase
+      write(18'h0_0014, 32'h0);
+      apb_no_setup(1'b1, 18'(chan_base(k)), 32'h3, 4'hF, data, err);
+      if (!err) fail("reserved mode accepted without a setup phase");
+      read_expect(18'(chan_base(k)), 32'h2);
+      if (chan_shadow[k].mode !== MODE_SEL || chan_active[k].mode !== MODE_SEL)
+        fail("reserved mode write changed a bank");
+    end
+    reset_block(3);
+  endtask
+
+  task automatic test_sel_readback();
+    logic [31:0] state;
+    quiet = 1'b1;
+    fixed_status = 1'b1;
+    land_percent = 100;
+    refuse_percent = 0;
+    for (int k = 0; k < NUM_CHANNELS; k++) begin
+      fixed_chan_status[k] = '0;
+      fixed_chan_status[k].sel_freq = 32'sh8765_4321 + k;
+      fixed_chan_status[k].sel_valid = 1'b1;
+      fixed_chan_status[k].sel_in_window = k[0];
+      fixed_chan_status[k].established = 1'b1;
+    end
+    idle(2);
+    for (int k = 0; k < NUM_CHANNELS; k++) begin
+      read_expect(18'(chan_base(k) + 'h140), 32'h8765_4321 + k);
+      // I/Q, amplitude/phase and SEL as the active mode
+      state = 32'h82 | (32'(k[0]) << 8);
+      read_expect(18'(chan_base(k) + 'h108), state);
+      write(18'(chan_base(k)), 32'h1);
+      write(18'h0_0008, 32'h100 << k);
+      idle(18);
+      read_expect(18'(chan_base(k) + 'h108), state | 32'h4);
+      write(18'(chan_base(k)), 32'h2);
+      write(18'h0_0008, 32'h100 << k);
+      idle(18);
+      read_expect(18'(chan_base(k) + 'h108), state | 32'h40);
+      fixed_chan_status[k].sel_valid = 1'b0;
+      fixed_chan_status[k].sel_in_window = ~k[0];
+      fixed_chan_status[k].sel_freq = 32'sh0000_0001;
+      idle(2);
+      read_expect(18'(chan_base(k) + 'h108), k[0] ? 32'h42 : 32'h142);
+      read_expect(18'(chan_base(k) + 'h140), 32'h0000_0001);
+    end
+
+    // sel_in_window status, its enable and a clear that meets an event
+    for (int k = 0; k < NUM_CHANNELS; k++) begin
+      write(18'(chan_base(k) + 'h100), 32'h3F);
+      write(18'(chan_base(k) + 'h104), 32'h1F);
+      force_chan_events[k] = '{sel_in_window: 1'b1, default: 1'b0};
+      next_clock();
+      force_chan_events[k] = '0;
+      next_clock();
+      if (irq) fail("irq from sel_in_window with its enable low");
+      read_expect(18'(chan_base(k) + 'h100), 32'h20);
+      write(18'(chan_base(k) + 'h104), 32'h20);
+      if (!irq) fail("irq low with sel_in_window enabled");
+      read_expect(18'(chan_base(k) + 'h104), 32'h20);
+      psel = 1'b1;
+      penable = 1'b0;
+      pwrite = 1'b1;
+      paddr = 18'(chan_base(k) + 'h100);
+      pwdata = 32'h20;
+      pstrb = 4'hF;
+      next_clock();
+      penable = 1'b1;
+      force_chan_events[k] = '{sel_in_window: 1'b1, default: 1'b0};
+      next_clock();
+      psel = 1'b0;
+      penable = 1'b0;
+      force_chan_events[k] = '0;
+      n_w1c_event++;
+      read_expect(18'(chan_base(k) + 'h100), 32'h20);
+      if (!irq) fail("sel_in_window cleared by a write that met an event");
+      write(18'(chan_base(k) + 'h100), 32'h20);
+      read_expect(18'(chan_base(k) + 'h100), 32'h0);
+      if (irq) fail("irq stayed high after the sel_in_window clear");
+      write(18'(chan_base(k) + 'h104), 32'h0);
+    end
+    fixed_status = 1'b0;
+    reset_block(3);
+  endtask
+
+  // Commits a ratio change with SEL on one or both sides and checks the refusal edge by edge
+  task automatic sel_refusal(int k, logic [31:0] ch_ctrl, logic [31:0] ratio,
+                             logic [31:0] active_ctrl, string what);
+    logic [31:0] active_ratio;
+    logic [17:0] new_phase;
+    new_phase = ~chan_active[k].sel_phase;
+    active_ratio = {11'd0, chan_active[k].ratio.align, 3'd0, chan_active[k].ratio.q, 3'd0,
+                    chan_active[k].ratio.p};
+    watch_load_req = 1'b1;
+    write(18'(chan_base(k)), ch_ctrl);
+    write(18'(chan_base(k) + 'h03C), ratio);
+    write(18'(chan_base(k) + 'h098), 32'(new_phase));
+    to_phase(2);
+    write(18'h0_0008, 32'h100 << k);
+    read_expect(18'h0_0008, 32'h100 << k);
+    read_expect(18'(chan_base(k) + 'h108), {25'd0, active_ctrl[1], 3'b000, active_ctrl[0], 2'b00});
+    to_phase(12);
+    read_expect(18'(chan_base(k) + 'h100), 32'h0);
+    read_expect(18'h0_0008, 32'h100 << k);
+    read_expect(18'(chan_base(k) + 'h100), 32'h4);
+    read_expect(18'h0_0008, 32'h0);
+    if (chan_active[k].mode !== loop_mode_e'(active_ctrl[1:0]))
+      fail($sformatf("%s: active mode changed", what));
+    if ({11'd0, chan_active[k].ratio.align, 3'd0, chan_active[k].ratio.q, 3'd0,
+         chan_active[k].ratio.p} !== active_ratio)
+      fail($sformatf("%s: active ratio changed", what));
+    if (chan_active[k].sel_phase === new_phase) fail($sformatf("%s: bank copied", what));
+    read_expect(18'(chan_base(k) + 'h03C), ratio);
+    read_expect(18'(chan_base(k)), ch_ctrl);
+    write(18'(chan_base(k) + 'h100), 32'h4);
+    watch_load_req = 1'b0;
+  endtask
+
+  task automatic test_sel_refusal();
+    quiet = 1'b1;
+    land_percent = 100;
+    refuse_percent = 0;
+    hold = 1'b0;
+    write(18'h0_1000, 32'h1);
+    write(18'h0_0008, 32'h1);
+    idle(18);
+    for (int k = 0; k < NUM_CHANNELS; k++) begin
+      // into SEL at the same ratio, the bank lands with its SEL words
+      watch_load_req = 1'b1;
+      write(18'(chan_base(k)), 32'h2);
+      write(18'(chan_base(k) + 'h098), 32'h1_2345 + k);
+      write(18'(chan_base(k) + 'h0A8), 32'hFFFF_0000 + k);
+      write(18'h0_0008, 32'h100 << k);
+      idle(18);
+      watch_load_req = 1'b0;
+      if (chan_active[k].mode !== MODE_SEL || chan_active[k].sel_phase !== 18'h1_2345 + k
+          || chan_active[k].sel_window !== 32'hFFFF_0000 + k)
+        fail("same-ratio commit into SEL did not land");
+
+      // active and shadow SEL, then the commit that leaves SEL, in hold
+      sel_refusal(k, 32'h2, 32'h0001_0302, 32'h2, "within SEL");
+      hold = 1'b1;
+      sel_refusal(k, 32'h0, 32'h0001_0302, 32'h2, "leaving SEL in hold");
+
+      // leaving SEL at the same ratio lands in hold
+      watch_load_req = 1'b1;
+      write(18'(chan_base(k)), 32'h1);
+      write(18'(chan_base(k) + 'h03C), 32'h0000_0101);
+      write(18'h0_0008, 32'h100 << k);
+      idle(18);
+      watch_load_req = 1'b0;
+      hold = 1'b0;
+      if (chan_active[k].mode !== MODE_AP) fail("same-ratio commit out of SEL did not land");
+
+      // shadow SEL over an amplitude/phase bank
+      sel_refusal(k, 32'h2, 32'h0001_0302, 32'h1, "into SEL");
+
+      // without SEL the ratio change goes to the synthesizer
+      write(18'(chan_base(k)), 32'h1);
+      write(18'h0_0008, 32'h100 << k);
+      if (!chan_load_req[k]) fail("no load request for a ratio change outside SEL");
+      idle(18);
+      if (chan_active[k].ratio.q !== 5'd3 || chan_active[k].ratio.align !== 5'd1)
+        fail("ratio load outside SEL");
+    end
+    reset_block(3);
+    land_percent   = 70;
+    refuse_percent = 20;
+  endtask
+
   function automatic logic [31:0] random_data(int addr);
     logic [31:0] v;
     v = $urandom;
@@ -1547,6 +1819,7 @@ module tb_ub_regfile;
       v[12:8]  = 5'($urandom_range(1, 31));
       v[20:16] = 5'($urandom_range(0, v[12:8] - 1));
     end
+    if (ch_ctrl_word(addr) && chance(30)) v[1:0] = 2'd2;
     return v;
   endfunction
 
@@ -1567,8 +1840,10 @@ module tb_ub_regfile;
         addr = 18'(map_q[$urandom_range(0, map_q.size()-1)].addr);
       end else if (pick < 75) begin
         addr = 18'h0_0008;
-      end else if (pick < 85) begin
+      end else if (pick < 82) begin
         addr = 18'(chan_base($urandom_range(0, NUM_CHANNELS - 1)) + 'h03C);
+      end else if (pick < 85) begin
+        addr = 18'(chan_base($urandom_range(0, NUM_CHANNELS - 1)));
       end else if (pick < 92) begin
         addr = 18'($urandom_range(0, 'h1FFFF));
       end else begin
@@ -1604,8 +1879,11 @@ module tb_ub_regfile;
     hold = 1'b0;
     force_pll_events = '0;
     force_overrange = '0;
+    fixed_status = 1'b0;
+    watch_load_req = 1'b0;
     for (int k = 0; k < NUM_CHANNELS; k++) begin
       force_chan_events[k] = '0;
+      fixed_chan_status[k] = '0;
       window_pending[k] = 1'b0;
       window_stage[k] = 1'b0;
     end
@@ -1648,6 +1926,9 @@ module tb_ub_regfile;
     test_actions();
     test_reset_mid_transfer();
     test_no_setup();
+    test_reserved_mode();
+    test_sel_readback();
+    test_sel_refusal();
     test_random(RANDOM_TRANSFERS);
 
     // the run must have reached every case it claims to check
@@ -1665,6 +1946,12 @@ module tb_ub_regfile;
     if (n_deferred == 0) fail("no deferred synthesizer commit");
     if (n_no_setup_window == 0 || n_no_setup_release == 0)
       fail("no access phase without setup in a window or after the release");
+    if (n_reserved_mode == 0) fail("no reserved mode write");
+    if (n_sel_refuse_active == 0 || n_sel_refuse_shadow == 0 || n_sel_refuse_both == 0)
+      fail("a form of the SEL ratio refusal was not reached");
+    if (n_sel_refuse_hold == 0) fail("no SEL ratio refusal in hold");
+    if (n_sel_copy == 0) fail("no SEL bank copy");
+    if (n_ratio_land == 0) fail("no ratio load landed");
     $display("copies %0d %0d, refused writes %0d, writes in copy clock %0d, refused loads %0d",
              n_copy[0], n_copy[1], n_refused_write, n_write_in_copy, n_refuse);
     $display("commit errors %0d, window reads %0d, clears meeting events %0d, unmapped %0d",
@@ -1672,6 +1959,10 @@ module tb_ub_regfile;
     $display("access phases without setup %0d, in windows %0d, after the release %0d", n_no_setup,
              n_no_setup_window, n_no_setup_release);
     $display("TUNER_STEPS loads %0d", n_tuner_load);
+    $display("reserved mode writes %0d", n_reserved_mode);
+    $display("SEL refusals: active %0d, shadow %0d, both %0d, in hold %0d", n_sel_refuse_active,
+             n_sel_refuse_shadow, n_sel_refuse_both, n_sel_refuse_hold);
+    $display("ratio loads landed %0d, SEL bank copies %0d", n_ratio_land, n_sel_copy);
     $display("clocks %0d, errors %0d", cyc, errors);
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
