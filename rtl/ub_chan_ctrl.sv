@@ -2,20 +2,21 @@
 module ub_chan_ctrl
   import ub_pkg::*;
 (
-  input  logic       clk_i,
-  input  logic       rst_ni,
-  input  timing_t    timing_i,
-  input  chan_bank_t bank_i,
-  input  logic       commit_i,
-  input  logic       trip_i,
-  input  iq_t        cav_iq_i,
-  input  logic       cav_iq_valid_i,
-  input  polar_t     cav_polar_i,
-  input  logic       cav_polar_valid_i,
-  input  polar_t     drive_polar_i,
-  input  logic       drive_polar_valid_i,
-  output drive_t     drive_o,
-  output logic       drive_valid_o
+  input  logic                         clk_i,
+  input  logic                         rst_ni,
+  input  timing_t                      timing_i,
+  input  chan_bank_t                   bank_i,
+  input  logic                         commit_i,
+  input  logic                         trip_i,
+  input  iq_t                          cav_iq_i,
+  input  logic                         cav_iq_valid_i,
+  input  polar_t                       cav_polar_i,
+  input  logic                         cav_polar_valid_i,
+  input  polar_t                       drive_polar_i,
+  input  logic                         drive_polar_valid_i,
+  input  logic signed [SEL_FREQ_W-1:0] sel_freq_i,
+  output drive_t                       drive_o,
+  output logic                         drive_valid_o
 );
 
 `include "ub_assert.svh"
@@ -31,9 +32,25 @@ module ub_chan_ctrl
 
   logic iq_active;
   logic ap_active;
+  logic sel_active;
 
-  assign iq_active = (bank_i.mode == MODE_IQ);
-  assign ap_active = (bank_i.mode == MODE_AP);
+  assign iq_active  = (bank_i.mode == MODE_IQ);
+  assign ap_active  = (bank_i.mode == MODE_AP);
+  assign sel_active = (bank_i.mode == MODE_SEL);
+
+  // MODE SWITCH
+  loop_mode_e mode_q;
+  logic       mode_switch;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mode_q <= MODE_IQ;
+    end else begin
+      mode_q <= bank_i.mode;
+    end
+  end
+
+  assign mode_switch = (bank_i.mode != mode_q);
 
   // FRAME PHASE
   // A local copy, so the multiply schedule of the loops starts from a register
@@ -48,28 +65,34 @@ module ub_chan_ctrl
   end
 
   // SETPOINT RAMP
+  // In SEL the phase follows the cavity in live frames and holds otherwise
   polar_t target;
   polar_t ramp;
   logic   ramp_update;
+  logic   ramp_load;
 
   assign target.amp   = bank_i.sp_amp;
   assign target.phase = bank_i.sp_phase;
 
   ub_setpoint_ramp u_ramp (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .timing_i    (timing_i),
-    .trip_i      (trip_i),
-    .target_i    (target),
-    .amp_step_i  (bank_i.ramp_amp_step),
-    .phase_step_i(bank_i.ramp_phase_step),
-    .ramp_o      (ramp),
-    .update_o    (ramp_update)
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .timing_i          (timing_i),
+    .trip_i            (trip_i),
+    .target_i          (target),
+    .amp_step_i        (bank_i.ramp_amp_step),
+    .phase_step_i      (bank_i.ramp_phase_step),
+    .phase_hold_i      (sel_active),
+    .phase_load_i      (ramp_load),
+    .phase_load_value_i(cav_polar_i.phase),
+    .ramp_o            (ramp),
+    .update_o          (ramp_update)
   );
 
   // POLAR TO I/Q
-  // Shared by the setpoint in I/Q mode and the drive in amplitude/phase mode
+  // Shared by the setpoint in I/Q mode and the drive in amplitude/phase mode and SEL
   polar_t ap_drive;
+  logic   ap_drive_sel;
   logic   ap_drive_valid;
   polar_t convert_polar;
   logic   convert_valid;
@@ -105,19 +128,24 @@ module ub_chan_ctrl
   );
 
   // A trip drops every conversion in flight, drives and setpoints alike, so
-  // nothing computed before it lands after the re-arm
+  // nothing computed before it lands after the re-arm. A drive keeps the mode
+  // its frame entered in.
   logic [POLAR_TO_IQ_LATENCY-1:0] convert_drive_q;  // the conversion is a drive
+  logic [POLAR_TO_IQ_LATENCY-1:0] convert_sel_q;  // and a SEL drive
   logic [POLAR_TO_IQ_LATENCY-1:0] convert_setpoint_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       convert_drive_q    <= '0;
+      convert_sel_q      <= '0;
       convert_setpoint_q <= '0;
     end else if (trip_i) begin
       convert_drive_q    <= '0;
+      convert_sel_q      <= '0;
       convert_setpoint_q <= '0;
     end else begin
       convert_drive_q <= {convert_drive_q[POLAR_TO_IQ_LATENCY-2:0], ap_drive_valid};
+      convert_sel_q <= {convert_sel_q[POLAR_TO_IQ_LATENCY-2:0], ap_drive_valid && ap_drive_sel};
       convert_setpoint_q <= {
         convert_setpoint_q[POLAR_TO_IQ_LATENCY-2:0], setpoint_request && !ap_drive_valid
       };
@@ -217,12 +245,42 @@ module ub_chan_ctrl
     .valid_o       (iq_drive_valid)
   );
 
+  // SEL PHASE
+  // A frame of any mode that enters its loop ends the fresh start after a trip
+  logic [PHASE_W-1:0] sel_phase;
+  logic               frame_formed;
+
+  assign frame_formed = !trip_i && ((cav_iq_valid_i && iq_active)
+                                 || (cav_polar_valid_i && (ap_active || sel_active)));
+
+  ub_ctrl_sel u_ctrl_sel (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .trip_i           (trip_i),
+    .active_i         (sel_active),
+    .switch_i         (mode_switch),
+    .formed_i         (frame_formed),
+    .phase_i          (phase_q),
+    .freq_i           (sel_freq_i),
+    .delay_i          (bank_i.sel_delay),
+    .target_i         (bank_i.sel_phase),
+    .step_i           (bank_i.ramp_phase_step),
+    .min_amp_i        (bank_i.sel_min_amp),
+    .cav_polar_i      (cav_polar_i),
+    .cav_polar_valid_i(cav_polar_valid_i),
+    .drive_phase_i    (drive_polar_q.phase),
+    .phase_o          (sel_phase),
+    .ramp_load_o      (ramp_load)
+  );
+
   // AMPLITUDE/PHASE LOOP
   ub_ctrl_ap u_ctrl_ap (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
     .trip_i           (trip_i),
     .active_i         (ap_active),
+    .sel_active_i     (sel_active),
+    .switch_i         (mode_switch),
     .phase_i          (phase_q),
     .setpoint_i       (ramp),
     .cav_polar_i      (cav_polar_i),
@@ -234,6 +292,7 @@ module ub_chan_ctrl
     .int_limit_i      (bank_i.int_limit),
     .out_limit_i      (bank_i.out_limit),
     .load_i           (drive_polar_q),
+    .sel_phase_i      (sel_phase),
     .gain_a_o         (ap_gain_a),
     .value_a_o        (ap_value_a),
     .gain_b_o         (ap_gain_b),
@@ -241,12 +300,13 @@ module ub_chan_ctrl
     .product_a_i      (product_a),
     .product_b_i      (product_b),
     .drive_o          (ap_drive),
+    .sel_o            (ap_drive_sel),
     .valid_o          (ap_drive_valid)
   );
 
   // DRIVE OUTPUT
   // A drive whose mode is no longer selected is dropped here as in the
-  // upconverter, so the held drive is the one on the DAC. Both loops deliver
+  // upconverter, so the held drive is the one on the DAC. All modes deliver
   // in phase 0, so right after a switch the new mode's drive can meet an old
   // one, and the selected mode picks.
   drive_t candidate;
@@ -262,7 +322,7 @@ module ub_chan_ctrl
       candidate.iq    = iq_drive;
       candidate_valid = 1'b1;
     end else if (convert_drive_q[POLAR_TO_IQ_LATENCY-1]) begin
-      candidate.mode  = MODE_AP;
+      candidate.mode  = convert_sel_q[POLAR_TO_IQ_LATENCY-1] ? MODE_SEL : MODE_AP;
       candidate.iq    = convert_iq;
       candidate_valid = 1'b1;
     end
@@ -298,14 +358,29 @@ module ub_chan_ctrl
   `UB_ASSERT(a_drive_turn, ap_drive_valid |-> drive_turn_q)
   `UB_ASSERT(a_setpoint_turn, setpoint_request |-> !drive_turn_q)
   `UB_ASSERT(
-    a_conversion_tracked,
-    convert_done == (convert_drive_q[POLAR_TO_IQ_LATENCY-1] || convert_setpoint_q[POLAR_TO_IQ_LATENCY-1]))
+      a_conversion_tracked,
+      convert_done == (convert_drive_q[POLAR_TO_IQ_LATENCY-1] || convert_setpoint_q[POLAR_TO_IQ_LATENCY-1]))
   `UB_ASSERT(a_one_drive_per_frame, drive_valid_o |-> !$past(drive_valid_o, 1) && !$past
                                     (drive_valid_o, 2) && !$past(drive_valid_o, 3))
   `UB_ASSERT(a_tripped_drive_zero, trip_i && $past(trip_i) |-> drive_o.iq == '0)
   `UB_ASSERT(a_trip_drops_drives, $past(trip_i) |-> !drive_valid_o && drive_o.iq == '0)
   `UB_ASSERT(a_ramp_zero_after_trip, $past(trip_i) |-> ramp == '0)
+  `UB_ASSERT(a_switch_on_commit, mode_switch |-> commit_i)
+  `UB_ASSERT(a_sel_tag_is_drive, (convert_sel_q & ~convert_drive_q) == '0)
+  `UB_ASSERT(a_sel_drives_tagged, drive_valid_o && sel_active |-> drive_o.mode == MODE_SEL)
+  `UB_ASSERT(a_sel_drive_from_sel_frame, drive_valid_o && drive_o.mode == MODE_SEL |-> $past
+                                         (ap_drive_valid && ap_drive_sel, POLAR_TO_IQ_LATENCY))
+  `UB_ASSERT(a_sel_drive_clock,
+             drive_valid_o && drive_o.mode == MODE_SEL |-> timing_i.frame_phase == 2'd0)
+  `UB_ASSERT(a_sel_one_drive_per_frame, drive_valid_o && drive_o.mode == MODE_SEL |-> !$past
+                                        (drive_valid_o, 1) && !$past(drive_valid_o, 2) && !$past
+                                        (drive_valid_o, 3))
+  `UB_ASSERT(a_ramp_load_in_sel, ramp_load |-> sel_active)
   `UB_COVER(c_mode_switch, commit_i && bank_i.mode != $past(bank_i.mode))
+  `UB_COVER(c_sel_entry_from_iq, mode_switch && sel_active && mode_q == MODE_IQ)
+  `UB_COVER(c_sel_entry_from_ap, mode_switch && sel_active && mode_q == MODE_AP)
+  `UB_COVER(c_sel_exit_to_iq, mode_switch && iq_active && mode_q == MODE_SEL)
+  `UB_COVER(c_sel_exit_to_ap, mode_switch && ap_active && mode_q == MODE_SEL)
   `UB_COVER(c_candidates_meet, iq_drive_valid && convert_drive_q[POLAR_TO_IQ_LATENCY-1])
   `UB_COVER(c_ramp_update, ramp_update)
 

@@ -6,6 +6,8 @@ module ub_ctrl_ap
   input  logic                        rst_ni,
   input  logic                        trip_i,
   input  logic                        active_i,           // amplitude/phase mode selected
+  input  logic                        sel_active_i,       // SEL selected, amplitude path only
+  input  logic                        switch_i,           // first clock of a new mode
   input  logic        [          1:0] phase_i,            // frame phase, from a register
   input  polar_t                      setpoint_i,
   input  polar_t                      cav_polar_i,
@@ -17,6 +19,7 @@ module ub_ctrl_ap
   input  logic        [     IQ_W-2:0] int_limit_i,
   input  logic        [     IQ_W-2:0] out_limit_i,
   input  polar_t                      load_i,             // taken while the mode is not selected
+  input  logic        [  PHASE_W-1:0] sel_phase_i,        // SEL drive phase of the latest frame
   output logic signed [   GAIN_W-1:0] gain_a_o,           // operands of the shared multiplies
   output logic signed [       IQ_W:0] value_a_o,
   output logic signed [   GAIN_W-1:0] gain_b_o,
@@ -24,6 +27,7 @@ module ub_ctrl_ap
   input  logic signed [GAIN_W+IQ_W:0] product_a_i,        // three edges after the operands
   input  logic signed [GAIN_W+IQ_W:0] product_b_i,
   output polar_t                      drive_o,
+  output logic                        sel_o,              // the drive is a SEL drive
   output logic                        valid_o
 );
 
@@ -50,18 +54,23 @@ module ub_ctrl_ap
   `UB_STATIC_ASSERT(s_lane_width, ERROR_W == IQ_W + 1)
 
   // FRAME PIPELINE FLAGS
-  // A frame runs when it enters in amplitude/phase mode, and a trip stops every frame
-  // in flight, so none updates an integrator or presents a drive from data older
-  // than a re-arm
-  logic [AMP_WRITE:0] run_q;
+  // A frame runs when it enters in amplitude/phase mode or SEL, and a trip stops every
+  // frame in flight, so none updates an integrator or presents a drive from data older
+  // than a re-arm. A mode switch stops them too, so that no frame of the old mode
+  // writes an integrator after the bumpless load.
+  logic [  AMP_WRITE:0] run_q;
+  logic [PHASE_WRITE:0] sel_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       run_q <= '0;
-    end else if (trip_i) begin
+      sel_q <= '0;
+    end else if (trip_i || switch_i) begin
       run_q <= '0;
+      sel_q <= '0;
     end else begin
-      run_q <= {run_q[AMP_WRITE-1:0], cav_polar_valid_i && active_i};
+      run_q <= {run_q[AMP_WRITE-1:0], cav_polar_valid_i && (active_i || sel_active_i)};
+      sel_q <= {sel_q[PHASE_WRITE-1:0], cav_polar_valid_i && sel_active_i};
     end
   end
 
@@ -125,13 +134,31 @@ module ub_ctrl_ap
     end
   end
 
+  // The SEL phase is selected in the fifth clock before this one and changes
+  // again in the clock before it, so it is held here for one clock
+  logic [PHASE_W-1:0] sel_phase_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sel_phase_q <= '0;
+    end else begin
+      sel_phase_q <= sel_phase_i;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       drive_o <= '0;
+      sel_o   <= 1'b0;
       valid_o <= 1'b0;
     end else begin
-      valid_o       <= run_q[PHASE_WRITE] && !trip_i;
-      drive_o.phase <= phase_raw_q[FRAC_W+:PHASE_W];
+      valid_o <= run_q[PHASE_WRITE] && !trip_i;
+      sel_o   <= sel_q[PHASE_WRITE];
+      if (sel_q[PHASE_WRITE]) begin
+        drive_o.phase <= sel_phase_q;
+      end else begin
+        drive_o.phase <= phase_raw_q[FRAC_W+:PHASE_W];
+      end
       if (trip_i) begin
         drive_o.amp <= '0;
       end else begin
@@ -197,24 +224,37 @@ module ub_ctrl_ap
     end
   end
 
-  // Trip wins over the bumpless load, and the load over an update
+  // Trip wins over the bumpless load, and the load over an update. SEL runs
+  // the amplitude integrator only, and the phase integrator follows the drive
+  // there as in I/Q mode. Every switch loads both, which a switch from I/Q
+  // mode did already in the clock before it.
+  logic amp_load;
+  logic phase_load;
+
+  assign amp_load   = (!active_i && !sel_active_i) || switch_i;
+  assign phase_load = !active_i || switch_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      amp_integrator_q   <= $signed(INT_W'(HALF));
+      amp_integrator_q <= $signed(INT_W'(HALF));
+    end else if (trip_i) begin
+      amp_integrator_q <= $signed(INT_W'(HALF));
+    end else if (amp_load) begin
+      amp_integrator_q <= $signed(INT_W'({load_i.amp, HALF}));
+    end else if (run_q[AMP_WRITE]) begin
+      amp_integrator_q <= amp_next;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       phase_integrator_q <= PHASE_INT_W'(HALF);
     end else if (trip_i) begin
-      amp_integrator_q   <= $signed(INT_W'(HALF));
       phase_integrator_q <= PHASE_INT_W'(HALF);
-    end else if (!active_i) begin
-      amp_integrator_q   <= $signed(INT_W'({load_i.amp, HALF}));
+    end else if (phase_load) begin
       phase_integrator_q <= {load_i.phase, HALF};
-    end else begin
-      if (run_q[AMP_WRITE]) begin
-        amp_integrator_q <= amp_next;
-      end
-      if (phase_write_q) begin
-        phase_integrator_q <= phase_integrator_q + phase_increment_q;
-      end
+    end else if (phase_write_q) begin
+      phase_integrator_q <= phase_integrator_q + phase_increment_q;
     end
   end
 
@@ -234,5 +274,12 @@ module ub_ctrl_ap
              (!run_q[PHASE_WRITE] || phase_i == 2'd0) && (!run_q[AMP_WRITE] || phase_i == 2'd2))
   `UB_ASSERT(a_valid_latency, valid_o |-> $past(cav_polar_valid_i, LATENCY))
   `UB_ASSERT(a_phase_write_phase, phase_write_q |-> phase_i == 2'd1)
+  `UB_ASSERT(a_one_mode, !(active_i && sel_active_i))
+  `UB_ASSERT(a_sel_frame_runs, sel_q != '0 |-> (run_q[PHASE_WRITE:0] & sel_q) == sel_q)
+  `UB_ASSERT(a_sel_no_phase_write, phase_write_q |-> !sel_active_i)
+  `UB_ASSERT(a_sel_drive_tagged, valid_o |-> sel_o == $past(sel_active_i, LATENCY))
+  `UB_ASSERT(a_sel_drive_phase, valid_o && sel_o |-> drive_o.phase == $past(sel_phase_i, 2))
+  `UB_ASSERT(a_switch_stops_frames, $past(switch_i) |-> run_q[AMP_WRITE:1] == '0)
+  `UB_COVER(c_sel_drive, valid_o && sel_o)
 
 endmodule

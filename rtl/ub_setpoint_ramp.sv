@@ -2,15 +2,18 @@
 module ub_setpoint_ramp
   import ub_pkg::*;
 (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
-  input  timing_t               timing_i,
-  input  logic                  trip_i,
-  input  polar_t                target_i,
-  input  logic    [  AMP_W-1:0] amp_step_i,    // 0 follows the target at once
-  input  logic    [PHASE_W-1:0] phase_step_i,
-  output polar_t                ramp_o,
-  output logic                  update_o       // ramp_o changed at the edge before this clock
+  input logic clk_i,
+  input logic rst_ni,
+  input timing_t timing_i,
+  input logic trip_i,
+  input polar_t target_i,
+  input logic [AMP_W-1:0] amp_step_i,  // 0 follows the target at once
+  input logic [PHASE_W-1:0] phase_step_i,
+  input logic phase_hold_i,  // the phase takes no step
+  input logic phase_load_i,  // and is loaded instead, in the step clock
+  input logic [PHASE_W-1:0] phase_load_value_i,
+  output polar_t ramp_o,
+  output logic update_o  // ramp_o changed at the edge before this clock
 );
 
 `include "ub_assert.svh"
@@ -103,9 +106,13 @@ module ub_setpoint_ramp
           phase_move_q <= phase_move;
         end
         APPLY_PHASE: begin
-          ramp_q.amp   <= AMP_W'(AMP_DIFF_W'(ramp_q.amp) + amp_move_q);
-          ramp_q.phase <= ramp_q.phase + PHASE_W'(phase_move_q);
-          update_q     <= 1'b1;
+          ramp_q.amp <= AMP_W'(AMP_DIFF_W'(ramp_q.amp) + amp_move_q);
+          if (phase_load_i) begin
+            ramp_q.phase <= phase_load_value_i;
+          end else if (!phase_hold_i) begin
+            ramp_q.phase <= ramp_q.phase + PHASE_W'(phase_move_q);
+          end
+          update_q <= 1'b1;
         end
         default: begin
         end
@@ -123,6 +130,13 @@ module ub_setpoint_ramp
   `UB_ASSERT(a_amp_step_bounded, update_q && amp_step_i != '0 && !$past(trip_i) && $stable
                                  (amp_step_i) |-> ramp_q.amp - $past(ramp_q.amp)
                                  <= amp_step_i || $past(ramp_q.amp) - ramp_q.amp <= amp_step_i)
+  `UB_ASSERT(a_load_in_step_clock,
+             phase_load_i |-> phase_hold_i && timing_i.frame_phase == APPLY_PHASE)
+  `UB_ASSERT(a_phase_held, update_q && !$past(trip_i) && $past(phase_hold_i) && !$past
+                           (phase_load_i) |-> $stable(ramp_q.phase))
+  `UB_ASSERT(a_phase_loaded, update_q && !$past(trip_i) && $past(phase_load_i)
+                             |-> ramp_q.phase == $past(phase_load_value_i))
+  `UB_COVER(c_phase_load, phase_load_i)
   `UB_COVER(c_phase_half_turn, update_q && phase_diff_q == -$signed(PHASE_W'(2 ** (PHASE_W - 1)))
             && phase_step_i != '0)
 

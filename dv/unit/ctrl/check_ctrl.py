@@ -31,7 +31,10 @@ AP_LATENCY_LIMIT = 14
 
 BANK_NAMES = ["mode", "sp_amp", "sp_phase", "ramp_amp_step", "ramp_phase_step", "kp_re",
               "kp_im", "ki_re", "ki_im", "ap_kp_amp", "ap_kp_phase", "ap_ki_amp",
-              "ap_ki_phase", "int_limit", "out_limit"]
+              "ap_ki_phase", "int_limit", "out_limit", "sel_phase", "sel_delay", "sel_min_amp"]
+MODE_NAMES = {0: "I/Q", 1: "A/P", 2: "SEL"}
+SEL_SAMPLE_OFFSET = 4  # SEL_FREQ and the bank are taken four clocks before the detector output
+SEL_DELAY_SHIFT = 22
 
 
 class Dump:
@@ -63,6 +66,38 @@ class Dump:
     def trip_between(self, first, last):
         return any(self.tripped(clock) for clock in range(first, last + 1)) or any(
             first <= edge <= last for edge, _ in self.trips)
+
+    def tripped_between(self, first, last):
+        # Whether the trip input is high in any clock from first to last
+        return any(self.tripped(clock) for clock in range(first, last + 1))
+
+    def last_tripped(self, clock):
+        # The latest clock before this one with the trip input high, -1 for the reset
+        latest = -1
+        high_from = None
+        for edge, value in self.trips:
+            if edge >= clock:
+                break
+            if value:
+                high_from = edge
+            else:
+                if high_from is not None:
+                    latest = edge - 1
+                high_from = None
+        if high_from is not None:
+            latest = clock - 1
+        return latest
+
+    def freq(self, clock):
+        clocks = sorted(self.records["F"])
+        index = bisect_right(clocks, clock) - 1
+        return self.records["F"][clocks[index]][0] if index >= 0 else 0
+
+    def mode_switches(self):
+        # (clock, old mode, new mode) of every commit that changes the mode
+        return [(clock, self.banks[index - 1][1]["mode"], bank["mode"])
+                for index, (clock, bank) in enumerate(self.banks)
+                if index > 0 and bank["mode"] != self.banks[index - 1][1]["mode"]]
 
     def mode_change_between(self, first, last):
         return any(first <= clock <= last and index > 0
@@ -109,7 +144,16 @@ class Checker:
             ramp.step_amp = bank["ramp_amp_step"]
             ramp.step_phase = bank["ramp_phase_step"]
             ramp.target(bank["sp_amp"], bank["sp_phase"])
+            held = ramp.phase
             expected = ramp.step()
+            apply_bank = self.dump.bank(clock - 1)
+            if apply_bank["mode"] == 2:
+                # SEL: the phase takes the cavity phase in a live frame and holds otherwise
+                frame = self.dump.records["P"].get(clock - 1)
+                live = frame is not None and frame[0] > apply_bank["sel_min_amp"]
+                ramp.phase = frame[1] if live else held
+                expected = (expected[0], ramp.phase)
+                self.counts["SEL ramp loads" if live else "SEL ramp holds"] += 1
             if (amp, phase) != expected:
                 self.fail(f"ramp at clock {clock}: {(amp, phase)}, model {expected}")
                 ramp.amp, ramp.phase = amp, phase
@@ -196,7 +240,7 @@ class Checker:
         previous = None
         for clock in sorted(self.dump.records["P"]):
             amp, phase, ramp_amp, ramp_phase, mode = self.dump.records["P"][clock]
-            if mode != 1:
+            if mode not in (1, 2):
                 previous = None
                 continue
             bank = self.dump.bank(clock + 2)
@@ -218,7 +262,8 @@ class Checker:
             else:
                 model.kp_amp, model.kp_phase, model.ki_amp, model.ki_phase = gains
                 model.int_limit, model.out_limit = float(int_limit), float(out_limit)
-                phase_gap = abs(ctrl.wrap_phase(model.int_phase - int_phase))
+                # SEL leaves the phase integrator to follow the drive
+                phase_gap = abs(ctrl.wrap_phase(model.int_phase - int_phase)) if mode == 1 else 0.0
                 if abs(model.int_amp - int_amp) > 1e-9 or phase_gap > 1e-6:
                     self.fail(f"A/P integrators at clock {clock}: {(int_amp, int_phase)}, "
                               f"model {(model.int_amp, model.int_phase)}")
@@ -228,39 +273,47 @@ class Checker:
             out = self.dump.records["A"].get(clock + AP_LATENCY)
             if self.dump.trip_between(clock, clock + AP_LATENCY + POLAR_TO_IQ_LATENCY):
                 continue
-            if self.dump.bank(clock + 3)["mode"] != 1:
-                # Multiplied after a switch away from this mode, so only its drive is checked
+            name = MODE_NAMES[mode]
+            if self.dump.mode_change_between(clock + 1, clock + AP_LATENCY + POLAR_TO_IQ_LATENCY):
+                # Caught by a switch away from this mode, so its drive must be dropped. A
+                # switch stops the frame unless its output is already on the way.
                 drive = self.dump.records["D"].get(clock + AP_LATENCY + POLAR_TO_IQ_LATENCY)
-                self.counts["A/P frames caught by a switch"] += 1
-                if drive is not None and drive[0] == 1:
-                    self.fail(f"A/P drive in clock {clock + AP_LATENCY + POLAR_TO_IQ_LATENCY} "
-                              f"after the switch away from A/P mode")
+                self.counts[f"{name} frames caught by a switch"] += 1
+                stopped = self.dump.mode_change_between(clock + 1, clock + AP_LATENCY - 2)
+                if stopped and out is not None:
+                    self.fail(f"{name} output in clock {clock + AP_LATENCY} after a switch")
+                if drive is not None and drive[0] == mode:
+                    self.fail(f"{name} drive in clock {clock + AP_LATENCY + POLAR_TO_IQ_LATENCY} "
+                              f"after the switch away from {name} mode")
                 continue
             if out is None:
-                self.fail(f"no A/P output in clock {clock + AP_LATENCY}")
+                self.fail(f"no {name} output in clock {clock + AP_LATENCY}")
                 continue
+            if out[2] != (mode == 2):
+                self.fail(f"{name} output in clock {clock + AP_LATENCY} carries SEL flag {out[2]}")
             amp_error = abs(out[0] - ua)
-            phase_error = abs(ctrl.wrap_phase(out[1] - up))
-            self.counts["A/P outputs compared"] += 1
-            self.worst("A/P amplitude error", amp_error)
-            self.worst("A/P phase error", phase_error)
+            phase_error = abs(ctrl.wrap_phase(out[1] - up)) if mode == 1 else 0.0
+            self.counts[f"{name} outputs compared"] += 1
+            self.worst(f"{name} amplitude error", amp_error)
+            if mode == 1:
+                self.worst("A/P phase error", phase_error)
             if amp_error > ROUND_BOUND or phase_error > ROUND_BOUND:
-                self.fail(f"A/P output at clock {clock + AP_LATENCY}: {out}, model {(ua, up)}")
+                self.fail(f"{name} output at clock {clock + AP_LATENCY}: {out[:2]}, model {(ua, up)}")
             drive_clock = clock + AP_LATENCY + POLAR_TO_IQ_LATENCY
-            if drive_clock > self.last_clock or self.dump.bank(drive_clock)["mode"] != 1:
+            if drive_clock > self.last_clock:
                 continue
             drive = self.dump.records["D"].get(drive_clock)
-            if drive is None or drive[0] != 1:
-                self.fail(f"no A/P drive in clock {drive_clock}")
+            if drive is None or drive[0] != mode:
+                self.fail(f"no {name} drive in clock {drive_clock}")
                 continue
             expected = ctrl.polar_to_iq(out[0], out[1])
             expected = complex(np.clip(expected.real, -(1 << 17), FULL_SCALE),
                                np.clip(expected.imag, -(1 << 17), FULL_SCALE))
             error = max(abs(drive[1] - expected.real), abs(drive[2] - expected.imag))
-            self.counts["A/P drives compared"] += 1
-            self.worst("A/P drive conversion error", error)
+            self.counts[f"{name} drives compared"] += 1
+            self.worst(f"{name} drive conversion error", error)
             if error > CONVERT_BOUND:
-                self.fail(f"A/P drive at clock {drive_clock}: {drive[1:]}, model {expected:.2f}")
+                self.fail(f"{name} drive at clock {drive_clock}: {drive[1:]}, model {expected:.2f}")
 
     # MODE SWITCHES
     def check_bumpless(self):
@@ -280,17 +333,24 @@ class Checker:
                 sample = first_clock - IQ_LATENCY
                 hardware = self.dump.records["I"][sample + IQ_INTEGRATOR_OFFSET]
                 loaded = complex((hardware[0] - HALF) / FRAC, (hardware[1] - HALF) / FRAC)
-            else:
+            elif bank["mode"] == 1:
                 sample = first_clock - AP_LATENCY - POLAR_TO_IQ_LATENCY
                 hardware = self.dump.records["I"][sample + AP_INTEGRATOR_OFFSET]
                 loaded = ctrl.polar_to_iq((hardware[2] - HALF) / FRAC, (hardware[3] - HALF) / FRAC)
+            else:
+                # SEL has only the amplitude term, at the phase the first drive takes
+                sample = first_clock - AP_LATENCY - POLAR_TO_IQ_LATENCY
+                hardware = self.dump.records["I"][sample + AP_INTEGRATOR_OFFSET]
+                out = self.dump.records["A"][sample + AP_LATENCY]
+                loaded = ctrl.polar_to_iq((hardware[2] - HALF) / FRAC, out[1])
             proportional = abs(first - loaded)
             step = abs(first - last)
             bound = proportional + BUMPLESS_MARGIN
-            name = "I/Q to A/P" if bank["mode"] == 1 else "A/P to I/Q"
+            name = f"{MODE_NAMES[self.dump.banks[index - 1][1]['mode']]} to {MODE_NAMES[bank['mode']]}"
             print(f"switch {name} at clock {clock}: drive step {step:.1f}, "
                   f"proportional term {proportional:.1f}, bound {bound:.1f}")
             self.counts["bumpless switches"] += 1
+            self.counts[f"bumpless switches {name}"] += 1
             if step > bound:
                 self.fail(f"switch at clock {clock}: step {step:.1f} over {bound:.1f}")
 
@@ -359,7 +419,7 @@ class Checker:
         self.counts["re-arms"] += 1
         steps = [r for r in sorted(self.dump.records["R"]) if edge < r < end]
         for r in steps:
-            if r - 3 < edge and self.dump.records["R"][r] != [0, 0]:
+            if r - 3 < edge and self.dump.records["R"][r] != [0, self.sel_ramp_phase(r, 0)]:
                 self.fail(f"ramp step ending in clock {r} began before the re-arm in clock {edge} "
                           f"and moved to {self.dump.records['R'][r]}")
         full = [r for r in steps if r - 3 >= edge]
@@ -371,6 +431,7 @@ class Checker:
         ramp = ctrl.Ramp(step_bank["ramp_amp_step"], step_bank["ramp_phase_step"])
         ramp.target(step_bank["sp_amp"], step_bank["sp_phase"])
         expected = ramp.step()
+        expected = (expected[0], self.sel_ramp_phase(first, expected[1]))
         measured = tuple(self.dump.records["R"][first])
         if step_bank["ramp_amp_step"] == 0:
             self.counts["re-arms with a zero ramp step"] += 1
@@ -379,8 +440,11 @@ class Checker:
                       f"reached {measured}, a step from zero gives {expected}")
         if bank["mode"] == 0:
             kind, offset, parts, name = "Z", IQ_INTEGRATOR_OFFSET, (0, 1), "I/Q"
-        else:
+        elif bank["mode"] == 1:
             kind, offset, parts, name = "P", AP_INTEGRATOR_OFFSET, (2, 3), "A/P"
+        else:
+            # The phase integrator follows the drive detector output in SEL
+            kind, offset, parts, name = "P", AP_INTEGRATOR_OFFSET, (2,), "SEL amplitude"
         inputs = [c for c in sorted(self.dump.records[kind]) if edge <= c < end]
         if not inputs:
             self.fail(f"no {name} frame after the re-arm in clock {edge}")
@@ -396,6 +460,17 @@ class Checker:
                           f"{edge}, before the first frame after it could update them")
         print(f"re-arm in clock {edge} (frame phase {edge % 4}, mode {bank['mode']}): first full "
               f"ramp step {measured}, {name} integrators zero through clock {inputs[0] + offset}")
+
+    # A ramp step that applies in SEL loads the phase of a live frame and holds
+    # the phase otherwise, from zero after a re-arm
+    def sel_ramp_phase(self, update, stepped):
+        bank = self.dump.bank(update - 1)
+        if bank["mode"] != 2:
+            return stepped
+        frame = self.dump.records["P"].get(update - 1)
+        if frame is None or self.dump.tripped(update - 1) or frame[0] <= bank["sel_min_amp"]:
+            return 0
+        return frame[1]
 
     # HALF TURN
     def check_half_turn(self):
@@ -475,7 +550,8 @@ class Checker:
     # LATENCY
     def check_latency(self):
         for label, kind, limit in (("latency_iq_step", "Z", IQ_LATENCY_LIMIT),
-                                   ("latency_ap_step", "P", AP_LATENCY_LIMIT)):
+                                   ("latency_ap_step", "P", AP_LATENCY_LIMIT),
+                                   ("latency_sel_step", "P", AP_LATENCY_LIMIT)):
             start, end = self.segment_clocks(label)
             inputs = sorted(c for c in self.dump.records[kind] if c >= start)
             before = self.dump.records[kind][max(c for c in self.dump.records[kind] if c < start)]
@@ -484,16 +560,108 @@ class Checker:
             settled = [d for c, d in drives if c <= step_clock][-1]
             changed = next(c for c, d in drives if c > step_clock and d[1:] != settled[1:])
             latency = changed - step_clock
-            print(f"latency {label[8:10].upper()}: input valid in clock {step_clock}, "
+            print(f"latency {label[8:-5].upper()}: input valid in clock {step_clock}, "
                   f"first changed drive valid in clock {changed}, {latency} clocks (limit {limit})")
             self.counts[f"latency {label}"] = latency
             if latency > limit:
                 self.fail(f"{label}: latency {latency} over {limit}")
 
+    # SEL PHASE
+    # The drive phase of every SEL frame from the specification's equations: the
+    # delay term from SEL_FREQ and the bank of the sample clock, the offset and
+    # held phase from the fresh, entry or running rule, and the live test.
+    def formed_frames(self):
+        formed = [c for c, z in self.dump.records["Z"].items()
+                  if self.dump.bank(c)["mode"] == 0 and not self.dump.tripped(c)]
+        formed += [c for c, p in self.dump.records["P"].items()
+                   if self.dump.bank(c)["mode"] in (1, 2) and not self.dump.tripped(c)]
+        return sorted(formed)
+
+    def drive_detected(self, clock):
+        # The drive detector output held in the controller during this clock
+        clocks = [c for c in self.dump.records["Q"] if c < clock]
+        if not clocks:
+            return 0, 0
+        latest = max(clocks)
+        if self.dump.tripped_between(latest, clock - 1):
+            return 0, 0
+        return tuple(self.dump.records["Q"][latest])
+
+    def check_sel(self):
+        formed = self.formed_frames()
+        switches = self.dump.mode_switches()
+        offset = None
+        previous_up = None
+        last_sel_frame = -1
+        for clock in sorted(self.dump.records["P"]):
+            amp, phase, _, _, mode = self.dump.records["P"][clock]
+            if mode != 2:
+                continue
+            sel_frame_before = last_sel_frame
+            last_sel_frame = clock
+            if self.dump.tripped(clock):
+                continue
+            sample = clock - SEL_SAMPLE_OFFSET
+            bank = self.dump.bank(sample)
+            target, step = bank["sel_phase"], bank["ramp_phase_step"]
+            delay = ((self.dump.freq(sample) * bank["sel_delay"]) >> SEL_DELAY_SHIFT) % TURN
+            last_trip = self.dump.last_tripped(clock)
+            fresh = bisect_right(formed, last_trip) == bisect_right(formed, clock - 1)
+            switch = max(c for c, _, new in switches if c <= clock)
+            first_sel = sel_frame_before < switch
+            entry = not fresh and first_sel and not self.dump.tripped_between(switch, clock - 1)
+            if fresh:
+                offset, held, kind = target, target, "fresh"
+            elif entry:
+                drive_phase = self.drive_detected(switch)[1]
+                offset, held, kind = (drive_phase - phase) % TURN, drive_phase, "entry"
+            else:
+                if offset is None or previous_up is None:
+                    self.fail(f"SEL frame in clock {clock} has no frame before it")
+                    continue
+                move = ctrl.wrap_phase(target - offset)
+                if step:
+                    move = max(-step, min(step, move))
+                offset, held, kind = (offset + move) % TURN, previous_up, "running"
+                if move:
+                    self.counts["SEL frames with a moving offset"] += 1
+            live = amp > self.dump.bank(clock)["sel_min_amp"]
+            up = (phase + offset + delay) % TURN if live else held
+            previous_up = up
+            self.counts[f"SEL {kind} frames"] += 1
+            self.counts["SEL live frames" if live else "SEL frames not live"] += 1
+            if live and delay:
+                self.counts["SEL frames with a nonzero delay term"] += 1
+            out = self.dump.records["A"].get(clock + AP_LATENCY)
+            if (self.dump.tripped_between(clock, clock + AP_LATENCY)
+                    or self.dump.mode_change_between(clock + 1, clock + AP_LATENCY)):
+                continue
+            if out is None:
+                continue  # reported by the amplitude check
+            self.counts["SEL phases compared"] += 1
+            if out[1] != up:
+                self.fail(f"SEL {kind} frame in clock {clock} ({'live' if live else 'not live'}): "
+                          f"drive phase {out[1]}, model {up} (offset {offset}, delay term {delay})")
+
+    # Every switch into amplitude/phase mode or SEL loads the amplitude/phase
+    # integrators with the drive detector output held in the switch clock
+    def check_switch_loads(self):
+        for clock, old, new in self.dump.mode_switches():
+            if new == 0 or self.dump.tripped_between(clock - 1, clock):
+                continue
+            amp, phase = self.drive_detected(clock)
+            values = self.dump.records["I"].get(clock + 1)
+            expected = [amp * FRAC + HALF, phase * FRAC + HALF]
+            self.counts["switch loads"] += 1
+            if values is None or values[2:] != expected:
+                self.fail(f"switch to {MODE_NAMES[new]} at clock {clock}: amplitude/phase "
+                          f"integrators {values[2:] if values else None}, expected {expected}")
+
     def run(self):
         for check in (self.check_ramp, self.check_setpoint, self.check_iq, self.check_ap,
                       self.check_bumpless, self.check_trip, self.check_half_turn,
-                      self.check_windup, self.check_latency):
+                      self.check_windup, self.check_latency, self.check_sel,
+                      self.check_switch_loads):
             try:
                 check()
             except Exception as error:  # a crash in a check is a failure
@@ -507,6 +675,14 @@ class Checker:
                    "A/P drives compared": 100, "bumpless switches": 3, "re-arms": 6,
                    "re-arms with a zero ramp step": 4,
                    "trips of one clock, mode 0": 4, "trips of one clock, mode 1": 6,
+                   "trips of one clock, mode 2": 6, "SEL outputs compared": 500,
+                   "SEL drives compared": 500, "SEL phases compared": 500,
+                   "SEL live frames": 200, "SEL frames not live": 40, "SEL entry frames": 4,
+                   "SEL fresh frames": 1, "SEL frames with a moving offset": 30,
+                   "SEL frames with a nonzero delay term": 100, "SEL ramp loads": 200,
+                   "SEL ramp holds": 40, "switch loads": 6,
+                   "bumpless switches A/P to SEL": 2, "bumpless switches I/Q to SEL": 1,
+                   "bumpless switches SEL to I/Q": 2, "bumpless switches SEL to A/P": 1,
                    "tripped integrator samples": 10, "setpoints converted": 100}
         for key, count in minimum.items():
             if self.counts.get(key, 0) < count:

@@ -26,7 +26,7 @@ CAV_IQ_OFFSET = 19  # clock of the cavity sample of frame m is 4m + 19
 CAV_POLAR_OFFSET = 34  # and of its detector output 4m + 34
 LOOP_DELAY = 7  # frames from a cavity sample to the first cavity sample its drive reaches
 TRIP_REACH = 8  # clocks before a detector output in which a trip still clears the loop
-REAL_FIELDS = {"gain_re", "gain_im", "rate"}
+REAL_FIELDS = {"gain_re", "gain_im", "rate", "detune"}
 
 
 def read_stimulus(path):
@@ -262,7 +262,7 @@ class PhaseWrapChecker:
 
     def check_clamp(self):
         clamped = 0
-        for clock, (amp, _) in sorted(self.dump.records["A"].items()):
+        for clock, (amp, _, _) in sorted(self.dump.records["A"].items()):
             limit = self.dump.bank(clock)["out_limit"]
             clamped += amp == limit
             if amp > limit:

@@ -7,6 +7,7 @@
 ../../../rtl/ub_ctrl_gain.sv
 ../../../rtl/ub_ctrl_iq.sv
 ../../../rtl/ub_ctrl_ap.sv
+../../../rtl/ub_ctrl_sel.sv
 ../../../rtl/ub_chan_ctrl.sv
 ../../../rtl/ub_upconv.sv
 tb_ub_chan_ctrl.sv

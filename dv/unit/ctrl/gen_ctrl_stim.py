@@ -1,16 +1,22 @@
 #!/usr/bin/env python3
 import argparse
+import math
 from pathlib import Path
 
 HALF_TURN = 1 << 17
+TURN = 1 << 18
 FULL = (1 << 17) - 1
 
 # Columns in the order the testbench reads them
 BANK_FIELDS = ["mode", "sp_amp", "sp_phase", "ramp_amp_step", "ramp_phase_step",
                "kp_re", "kp_im", "ki_re", "ki_im", "ap_kp_amp", "ap_kp_phase",
-               "ap_ki_amp", "ap_ki_phase", "int_limit", "out_limit"]
+               "ap_ki_amp", "ap_ki_phase", "int_limit", "out_limit",
+               "sel_phase", "sel_delay", "sel_min_amp"]
 PLANT_FIELDS = ["trip_set", "trip_clear", "gain_re", "gain_im", "rate", "open_loop",
-                "value_re", "value_im"]
+                "value_re", "value_im", "detune", "sel_freq", "freq_random"]
+# Defaults of the fields that only SEL reads, shared with the other stimulus generators
+SEL_DEFAULTS = {"sel_phase": 0, "sel_delay": 0, "sel_min_amp": 2000, "detune": 0.0,
+                "sel_freq": 0, "freq_random": 0}
 
 
 def default_slot():
@@ -22,6 +28,7 @@ def default_slot():
         "trip_set": -1, "trip_clear": -1,
         "gain_re": 0.75, "gain_im": 0.25, "rate": 0.3, "open_loop": 0,
         "value_re": 0, "value_im": 0,
+        **SEL_DEFAULTS,
     }
 
 
@@ -60,6 +67,60 @@ def blip_segments():
     return segments
 
 
+def sel_blip_segments():
+    # Trips of one clock in SEL, some while a SEL drive is in the conversion
+    segments = [("to_sel_blips", 30, {"mode": 2})]
+    for offset in (3, 4, 5, 6, 8, 13):
+        segments += [
+            (f"blip_sel_{offset}", 1, {"trip_set": offset, "trip_clear": offset + 1}),
+            (f"after_blip_sel_{offset}", 8, {}),
+        ]
+    return segments
+
+
+def sel_segments():
+    # The plant turns the phase by its gain's angle, so this offset holds the
+    # self-excited loop still
+    still = round(-math.atan2(0.25, 0.75) * TURN / (2 * math.pi)) % TURN
+    return [
+        # Open-loop phase step for the latency, as in the locked modes
+        ("latency_sel", 8, {"mode": 2, "ramp_phase_step": 0, "sel_phase": 0}),
+        ("latency_sel_step", 6, {"value_re": 5000, "value_im": 40000}),
+        ("sel_prep_ap", 60, {"mode": 1, "open_loop": 0, "value_re": 0, "value_im": 0,
+                             "ki_re": 3000, "ki_im": 500, "ap_ki_amp": 2500,
+                             "ap_ki_phase": 2000, "sp_amp": 60000, "sp_phase": 20000,
+                             "ramp_phase_step": 800, "sel_phase": still}),
+        ("ap_to_sel", 40, {"mode": 2}),
+        ("sel_offset_ramp", 30, {"sel_phase": (still + 30000) % TURN}),
+        ("sel_delay_term", 20, {"sel_freq": 1234567, "sel_delay": 3000}),
+        ("sel_negative_freq", 10, {"sel_freq": -987654321, "sel_delay": 65535}),
+        ("sel_random_freq", 20, {"freq_random": 1, "sel_delay": 40000}),
+        ("sel_not_live", 15, {"sel_min_amp": 250000}),
+        ("sel_live_again", 30, {"sel_min_amp": 2000, "freq_random": 0, "sel_freq": 0,
+                                "sel_delay": 0, "sel_phase": still}),
+        ("sel_jump", 20, {"ramp_phase_step": 0, "sel_phase": (still - 5000) % TURN}),
+        ("sel_back", 30, {"ramp_phase_step": 800, "sel_phase": still}),
+        ("sel_to_iq", 60, {"mode": 0}),
+        ("iq_to_sel", 30, {"mode": 2}),
+        # The plant turns by 0.15 rad per frame, so the locked cavity sits about 27
+        # degrees off resonance when SEL takes over
+        ("sel_to_ap", 60, {"mode": 1, "detune": 0.15}),
+        ("ap_to_sel_again", 30, {"mode": 2}),
+        # A start from zero field after a trip, first below the live threshold
+        ("sel_trip", 1, {"trip_set": 2, "sel_phase": 100000, "sel_min_amp": 20000,
+                         "detune": 0.0}),
+        ("sel_tripped", 6, {}),
+        ("sel_rearm", 1, {"trip_clear": 9}),
+        ("sel_after_rearm", 40, {}),
+        *sel_blip_segments(),
+        ("sel_to_iq_before_end", 60, {"mode": 0, "sel_phase": still, "sel_min_amp": 2000}),
+        # An entry frame that is not live takes the drive's phase and holds it
+        ("iq_to_sel_not_live", 10, {"mode": 2, "sel_min_amp": 250000}),
+        ("sel_live_end", 20, {"sel_min_amp": 2000}),
+        ("sel_to_iq_end", 25, {"mode": 0}),
+    ]
+
+
 def scenario():
     # Each segment is (label, number of slots, changes from the previous slot)
     segments = [
@@ -89,6 +150,7 @@ def scenario():
         ("latency_iq_step", 6, {"value_re": 30000}),
         ("latency_ap", 8, {"mode": 1, "ap_ki_amp": 0, "ap_ki_phase": 0}),
         ("latency_ap_step", 6, {"value_re": 40000}),
+        *sel_segments(),
     ]
     slot = default_slot()
     rows = []
@@ -108,6 +170,11 @@ def scenario():
     return rows, labels
 
 
+def column(value):
+    # The testbench reads reals with %f, so never write an exponent
+    return f"{value:.9f}" if isinstance(value, float) else str(value)
+
+
 def main():
     parser = argparse.ArgumentParser(description="Write the controller unit stimulus.")
     parser.add_argument("-o", "--output", type=Path, required=True)
@@ -115,7 +182,7 @@ def main():
     rows, labels = scenario()
     lines = []
     for row, label in zip(rows, labels):
-        values = [str(row[name]) for name in BANK_FIELDS + PLANT_FIELDS]
+        values = [column(row[name]) for name in BANK_FIELDS + PLANT_FIELDS]
         lines.append(" ".join(values))
     args.output.parent.mkdir(parents=True, exist_ok=True)
     args.output.write_text("\n".join(lines) + "\n")

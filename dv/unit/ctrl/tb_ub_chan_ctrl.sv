@@ -28,6 +28,8 @@ module tb_ub_chan_ctrl;
   sincos_pair_t carrier;
   sample_pair_t dac;
 
+  logic signed [SEL_FREQ_W-1:0] sel_freq;
+
   // TIMING
   longint       count;
 
@@ -61,6 +63,7 @@ module tb_ub_chan_ctrl;
     .cav_polar_valid_i  (cav_polar_valid),
     .drive_polar_i      (drive_polar),
     .drive_polar_valid_i(drive_polar_valid),
+    .sel_freq_i         (sel_freq),
     .drive_o            (drive),
     .drive_valid_o      (drive_valid)
   );
@@ -81,7 +84,8 @@ module tb_ub_chan_ctrl;
 
   // STIMULUS
   // One line per slot: bank fields, trip clock offset (-1 none), trip release,
-  // plant gain, plant rate, open loop flag and the open loop or disturbance value
+  // plant gain, plant rate, open loop flag, the open loop or disturbance value,
+  // the plant's turn per frame (radians) and SEL_FREQ, constant or new in every clock
   typedef struct {
     int  mode;
     int  sp_amp;
@@ -98,6 +102,9 @@ module tb_ub_chan_ctrl;
     int  ap_ki_phase;
     int  int_limit;
     int  out_limit;
+    int  sel_phase;
+    int  sel_delay;
+    int  sel_min_amp;
     int  trip_set;
     int  trip_clear;
     real gain_re;
@@ -106,6 +113,9 @@ module tb_ub_chan_ctrl;
     int  open_loop;
     int  value_re;
     int  value_im;
+    real detune;
+    int  sel_freq;
+    int  freq_random;
   } slot_t;
 
   slot_t       slots     [MAX_SLOTS];
@@ -138,7 +148,7 @@ module tb_ub_chan_ctrl;
       slot_t s;
       fields = $fscanf(
         stim_fd,
-        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %f %f %f %d %d %d\n",
+        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %f %f %f %d %d %d %f %d %d\n",
         s.mode,
         s.sp_amp,
         s.sp_phase,
@@ -154,6 +164,9 @@ module tb_ub_chan_ctrl;
         s.ap_ki_phase,
         s.int_limit,
         s.out_limit,
+        s.sel_phase,
+        s.sel_delay,
+        s.sel_min_amp,
         s.trip_set,
         s.trip_clear,
         s.gain_re,
@@ -161,9 +174,12 @@ module tb_ub_chan_ctrl;
         s.rate,
         s.open_loop,
         s.value_re,
-        s.value_im
+        s.value_im,
+        s.detune,
+        s.sel_freq,
+        s.freq_random
       );
-      if (fields == 23) begin
+      if (fields == 29) begin
         slots[num_slots] = s;
         num_slots++;
       end else if (fields > 0) begin
@@ -200,6 +216,9 @@ module tb_ub_chan_ctrl;
     b.ap_ki_phase     = GAIN_W'(s.ap_ki_phase);
     b.int_limit       = (IQ_W - 1)'(s.int_limit);
     b.out_limit       = (IQ_W - 1)'(s.out_limit);
+    b.sel_phase       = PHASE_W'(s.sel_phase);
+    b.sel_delay       = SEL_DELAY_W'(s.sel_delay);
+    b.sel_min_amp     = AMP_W'(s.sel_min_amp);
     return b;
   endfunction
 
@@ -274,6 +293,7 @@ module tb_ub_chan_ctrl;
     cav_polar_valid   = 1'b0;
     drive_polar       = '0;
     drive_polar_valid = 1'b0;
+    sel_freq          = '0;
     carrier           = '0;
     cav_re            = 0.0;
     cav_im            = 0.0;
@@ -308,14 +328,25 @@ module tb_ub_chan_ctrl;
         commit = (next != bank) || (clock == 0);
         bank   = next;
         if (commit) begin
-          $fdisplay(dump_fd, "B %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+          $fdisplay(dump_fd,
+                    "B %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
                     clock, current.mode, current.sp_amp, current.sp_phase, current.ramp_amp_step,
                     current.ramp_phase_step, current.kp_re, current.kp_im, current.ki_re,
                     current.ki_im, current.ap_kp_amp, current.ap_kp_phase, current.ap_ki_amp,
-                    current.ap_ki_phase, current.int_limit, current.out_limit);
+                    current.ap_ki_phase, current.int_limit, current.out_limit, current.sel_phase,
+                    current.sel_delay, current.sel_min_amp);
         end
       end else begin
         commit = 1'b0;
+      end
+      // SEL_FREQ, logged whenever it changes
+      begin
+        logic signed [SEL_FREQ_W-1:0] freq;
+        freq = (current.freq_random != 0) ? $urandom() : SEL_FREQ_W'(current.sel_freq);
+        if (freq != sel_freq || clock == 0) begin
+          $fdisplay(dump_fd, "F %0d %0d", clock, int'(freq));
+        end
+        sel_freq = freq;
       end
       if (current.trip_set >= 0 && clock % SLOT_CLOCKS == current.trip_set && !trip) begin
         trip = 1'b1;
@@ -345,6 +376,12 @@ module tb_ub_chan_ctrl;
                     + real'(current.value_im);
           cav_re = cav_re + current.rate * (target_re - cav_re);
           cav_im = cav_im + current.rate * (target_im - cav_im);
+          if (current.detune != 0.0) begin
+            real turned_re;
+            turned_re = cav_re * $cos(current.detune) - cav_im * $sin(current.detune);
+            cav_im    = cav_re * $sin(current.detune) + cav_im * $cos(current.detune);
+            cav_re    = turned_re;
+          end
         end
         cav_iq.i = IQ_W'(sat18(cav_re));
         cav_iq.q = IQ_W'(sat18(cav_im));
@@ -388,7 +425,8 @@ module tb_ub_chan_ctrl;
                   int'(drive.iq.q));
       end
       if (u_dut.ap_drive_valid) begin
-        $fdisplay(dump_fd, "A %0d %0d %0d", clock, u_dut.ap_drive.amp, u_dut.ap_drive.phase);
+        $fdisplay(dump_fd, "A %0d %0d %0d %0d", clock, u_dut.ap_drive.amp, u_dut.ap_drive.phase,
+                  u_dut.ap_drive_sel);
       end
       if (u_dut.ramp_update) begin
         $fdisplay(dump_fd, "R %0d %0d %0d", clock, u_dut.ramp.amp, u_dut.ramp.phase);
