@@ -352,6 +352,32 @@ switch rules above. Entering SEL loads the amplitude integrator from the
 amplitude of the latest drive detector output, as entering amplitude/phase
 mode does, and an amplitude/phase to SEL switch does the same.
 
+The following rules fix what the equations above leave open.
+
+- ``SEL_PHASE`` and ``RAMP_PHASE_STEP`` for the offset of frame m, and the
+  ``SEL_PHASE`` that a fresh frame takes, are read in clock ``4m + 30`` with
+  ``SEL_FREQ`` and ``SEL_DELAY``. ``SEL_MIN_AMP`` is read in the clock of the
+  frame's cavity detector output, ``4m + 34``.
+- ``p_drive`` is the drive detector output held in the first clock of the new
+  mode, so it is exactly the value that the amplitude/phase integrators take at
+  the switch. A drive detector output between the switch and the entry frame
+  does not replace it.
+- A frame forms a drive, and so ends the fresh state, when it enters the loop
+  of the selected mode with the trip input low. That is a cavity DDC output in
+  I/Q mode and a cavity detector output in amplitude/phase mode and SEL. A
+  fresh first frame of SEL uses up the entry, so no entry frame follows it.
+- Every commit that changes the mode loads both amplitude/phase integrators
+  in the first clock of the new mode, and frames of the old mode still in the
+  amplitude/phase loop stop there. None of them writes an integrator after the
+  load or presents a drive.
+- The ramped phase setpoint is loaded at the edge that ends clock ``4m + 34``,
+  where a step would apply, so it reads ``phi(m)`` from the next clock on.
+
+The SEL drive of frame m is presented in clock ``4m + 48``, the clock of an
+amplitude/phase drive, so both modes have the same latency and capture source
+timing. A trip restarts SEL fresh, and the offset, the held phase and every
+SEL drive in flight are dropped with the other loop state.
+
 The self-excited loop is held to these targets. The test cavity for them has
 a half-bandwidth of 10 kHz, so 40 half-bandwidths are 400 kHz.
 
@@ -659,6 +685,8 @@ field rings down after a trip it is the cavity's own offset.
 - After a clear the first live frame gives the previous phase. Every later
   live frame adds the wrapped difference
   ``wrap(phi(m) - phi(m - 1))`` in ``[-2^17, 2^17)`` to the window sum S.
+- A frame belongs to the clock of its cavity detector output (``4m + 34``),
+  and its live test uses ``SEL_MIN_AMP`` of the active bank in that clock.
 - A window is ``2^SEL_AVG_LOG2`` differences, taking ``SEL_AVG_LOG2`` from the
   active bank in the clock of its first difference. When it is complete,
   ``SEL_FREQ = floor(S * 2^14 / 2^SEL_AVG_LOG2)``, which is exact for
@@ -671,11 +699,23 @@ field rings down after a trip it is the cavity's own offset.
   change at the edge that ends clock ``4m + 36``. A clear by frame m drops the
   valid bit at the same edge, a trip at its latch edge + 1 and a mode change at
   the copy edge + 1.
-- ``CH_STATE.sel_in_window`` is high while the valid bit is set and
-  ``|SEL_FREQ| <= SEL_WINDOW``. It follows one edge after the values it is
-  formed from, and its rising edge sets ``CH_STATUS.sel_in_window`` at the same
-  edge. After reset, and in every clock after a clear until a new window
-  completes, it reads 0 whatever ``SEL_FREQ`` holds.
+- Frame m takes effect at the edge that ends clock ``4m + 36``, and a trip or
+  mode change at the edge where it drops the valid bit. A frame that takes
+  effect at an earlier edge counts as usual. A frame that would take effect at
+  that same edge is dropped with the window, so its window never completes
+  and ``SEL_FREQ`` keeps its value. A mode change therefore drops the frame
+  that comes in the clock before its copy clock, and a trip drops a frame
+  that comes in the clock before the trip clock. A frame that comes in the
+  trip clock itself is the first frame after the clear and gives the previous
+  phase.
+- ``CH_STATE.sel_in_window`` is high while the active mode is SEL, the valid
+  bit is set and ``|SEL_FREQ| <= SEL_WINDOW``. The locked modes leave it low,
+  so the estimate near zero there never sets ``CH_STATUS.sel_in_window``. It
+  follows one edge after the values it is formed from, and its rising edge sets ``CH_STATUS.sel_in_window`` at the same
+  edge. After reset, and from the edge at which a clear drops the valid bit
+  until a new window completes, it reads 0 whatever ``SEL_FREQ`` holds. An
+  estimate from a locked mode therefore never raises it at the change into
+  SEL, and the first rise after that change comes with the first SEL window.
 
 Capture
 -------
@@ -916,7 +956,10 @@ windows.
   window while the latest cavity amplitude is below ``TUNER_MIN_AMP`` clear it.
 - The phase windows do not run in SEL. A change of the active mode clears the
   phase window and the decision, so after a handover the first locked-mode
-  decision comes from a whole new phase window.
+  decision comes from a whole new phase window. This holds for a change
+  between the two locked modes as well.
+- A tracker clear, a trip or ``TUNER_CTRL.enable`` low blocks a new pulse in
+  the clock in which it shows, as the other stop conditions do.
 - Pulse width and interval, direction set-up, limit switches, the trip and
   amplitude stops and ``TUNER_STEPS`` behave as in the locked modes.
 

@@ -31,6 +31,7 @@ module ub_channel
     output logic                 trip_o,
     output logic                 trip_event_o,
     output logic                 rearm_refused_o,
+    output logic                 sel_in_window_event_o,
     output sample_pair_t         dac_o,
     output logic          [ 1:0] overrange_o,             // cavity, forward
     output logic                 refuse_o,
@@ -196,6 +197,26 @@ module ub_channel
   assign trip_o       = trip;
   assign trip_event_o = trip_event;
 
+  // FREQUENCY TRACKER
+  logic signed [SEL_FREQ_W-1:0] sel_freq;
+  logic                         sel_valid;
+  logic                         sel_done;
+  logic                         sel_in_window;
+
+  ub_freq_track u_freq_track (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .bank_i           (bank_i),
+      .cav_polar_i      (polar),
+      .cav_valid_i      (cav_polar_valid),
+      .trip_event_i     (trip_event),
+      .freq_o           (sel_freq),
+      .valid_o          (sel_valid),
+      .done_o           (sel_done),
+      .in_window_o      (sel_in_window),
+      .in_window_event_o(sel_in_window_event_o)
+  );
+
   // CONTROLLER
   ub_chan_ctrl u_ctrl (
       .clk_i              (clk_i),
@@ -210,6 +231,7 @@ module ub_channel
       .cav_polar_valid_i  (cav_polar_valid),
       .drive_polar_i      (polar),
       .drive_polar_valid_i(drive_polar_valid),
+      .sel_freq_i         (sel_freq),
       .drive_o            (drive),
       .drive_valid_o      (drive_valid)
   );
@@ -288,6 +310,9 @@ module ub_channel
       .cav_valid_i (cav_polar_valid),
       .fwd_phase_i (polar.phase),
       .fwd_valid_i (fwd_polar_valid),
+      .sel_freq_i  (sel_freq),
+      .sel_valid_i (sel_valid),
+      .sel_done_i  (sel_done),
       .trip_i      (trip),
       .limit_ni    (tuner_limit_ni),
       .load_i      (tuner_load_i),
@@ -330,6 +355,9 @@ module ub_channel
     status_o.capture_pointer = capture_pointer;
     status_o.tuner_steps     = tuner_steps;
     status_o.tuner_moving    = tuner_moving;
+    status_o.sel_freq        = sel_freq;
+    status_o.sel_valid       = sel_valid;
+    status_o.sel_in_window   = sel_in_window;
   end
 
   // ASSERTIONS

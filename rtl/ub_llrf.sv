@@ -255,6 +255,7 @@ module ub_llrf
     logic       chan_trip_event;
     logic       chan_rearm_refused;
     logic       chan_capture_frozen;
+    logic       chan_sel_in_window;
     logic [1:0] limit_n;
 
     ub_channel #(
@@ -286,6 +287,7 @@ module ub_llrf
         .trip_o                (trip_o[k]),
         .trip_event_o          (chan_trip_event),
         .rearm_refused_o       (chan_rearm_refused),
+        .sel_in_window_event_o (chan_sel_in_window),
         .dac_o                 (dac_data_o[k]),
         .overrange_o           (chan_overrange),
         .refuse_o              (chan_refuse[k]),
@@ -312,6 +314,7 @@ module ub_llrf
       chan_events[k].trip           = chan_trip_event;
       chan_events[k].rearm_refused  = chan_rearm_refused;
       chan_events[k].capture_frozen = chan_capture_frozen;
+      chan_events[k].sel_in_window  = chan_sel_in_window;
     end
   end
 

@@ -12,11 +12,13 @@ ub_cic_decim.sv
 ub_comp_fir.sv
 ub_cordic_vec.sv
 ub_ctrl_ap.sv
+ub_ctrl_sel.sv
 ub_ctrl_gain.sv
 ub_ctrl_iq.sv
 ub_ddc.sv
 ub_divider.sv
 ub_fault_mgr.sv
+ub_freq_track.sv
 ub_frontend.sv
 ub_mixer.sv
 ub_phase_rotator.sv

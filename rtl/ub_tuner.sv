@@ -1,22 +1,25 @@
-// Cavity tuner controller of one channel, stepping the motor from the averaged phase error
+// Cavity tuner controller of one channel, stepping the motor from the averaged phase error or, in SEL, the frequency estimate
 module ub_tuner
   import ub_pkg::*;
 (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  chan_bank_t                bank_i,
-    input  polar_t                    cav_polar_i,
-    input  logic                      cav_valid_i,
-    input  logic        [PHASE_W-1:0] fwd_phase_i,
-    input  logic                      fwd_valid_i,
-    input  logic                      trip_i,
-    input  logic        [        1:0] limit_ni,      // synchronized, 0 lower, 1 upper
-    input  logic                      load_i,
-    input  logic signed [       31:0] load_value_i,
-    output logic                      step_o,
-    output logic                      dir_o,
-    output logic                      moving_o,
-    output logic signed [       31:0] steps_o
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  chan_bank_t                   bank_i,
+    input  polar_t                       cav_polar_i,
+    input  logic                         cav_valid_i,
+    input  logic        [   PHASE_W-1:0] fwd_phase_i,
+    input  logic                         fwd_valid_i,
+    input  logic signed [SEL_FREQ_W-1:0] sel_freq_i,
+    input  logic                         sel_valid_i,
+    input  logic                         sel_done_i,
+    input  logic                         trip_i,
+    input  logic        [           1:0] limit_ni,      // synchronized, 0 lower, 1 upper
+    input  logic                         load_i,
+    input  logic signed [          31:0] load_value_i,
+    output logic                         step_o,
+    output logic                         dir_o,
+    output logic                         moving_o,
+    output logic signed [          31:0] steps_o
 );
 
   `include "ub_assert.svh"
@@ -35,8 +38,26 @@ module ub_tuner
   typedef logic [PERIOD_W-1:0] period_t;
 
   logic enable;
+  logic sel_mode;
 
-  assign enable = bank_i.tuner_enable;
+  assign enable   = bank_i.tuner_enable;
+  assign sel_mode = bank_i.mode == MODE_SEL;
+
+  // MODE CHANGE
+  // Seen in the clock after the copy edge. It empties the phase window and
+  // its pipeline and clears both decisions.
+  loop_mode_e mode_q;
+  logic       mode_change;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mode_q <= MODE_IQ;
+    end else begin
+      mode_q <= bank_i.mode;
+    end
+  end
+
+  assign mode_change = bank_i.mode != mode_q;
 
   // PHASE ERROR
   // The forward detector output follows the cavity one of the same frame by a
@@ -118,7 +139,7 @@ module ub_tuner
   logic         [ LOG2_W-1:0] window_shift_q;
   logic                       window_done_q;
 
-  assign frame_enabled = enable && error_enable_q;
+  assign frame_enabled = enable && error_enable_q && !sel_mode && !mode_change;
   assign first_frame   = frame_index_q == '0;
   assign window_last   = frame_index_q == frame_index_t'((1 << window_log2_q) - 1);
   assign low_next      = {1'b0, first_frame ? low_t'(0) : low_q} + {1'b0, error_q[LOW_W-1:0]};
@@ -173,12 +194,12 @@ module ub_tuner
       window_done_q  <= 1'b0;
     end else begin
       window_done_q <= 1'b0;
-      if (high_valid_q) begin
+      if (high_valid_q && !mode_change) begin
         high_q <= high_next;
         if (high_last_q) begin
           window_sum_q   <= {high_next, low_q};
           window_shift_q <= high_shift_q;
-          window_done_q  <= enable;
+          window_done_q  <= enable && !mode_change;
         end
       end
     end
@@ -197,7 +218,7 @@ module ub_tuner
       average_q       <= '0;
       average_valid_q <= 1'b0;
     end else begin
-      average_valid_q <= window_done_q && enable;
+      average_valid_q <= window_done_q && enable && !mode_change;
       if (window_done_q) begin
         average_q <= error_t'(window_sum_q >>> window_shift_q);
       end
@@ -210,7 +231,7 @@ module ub_tuner
     if (!rst_ni) begin
       request_q    <= 1'b0;
       request_up_q <= 1'b0;
-    end else if (!enable || stopped) begin
+    end else if (!enable || stopped || sel_mode || mode_change) begin
       request_q <= 1'b0;
     end else if (average_valid_q) begin
       request_q    <= average_magnitude > window_deadband_q;
@@ -218,9 +239,48 @@ module ub_tuner
     end
   end
 
+  // SEL DECISION
+  // Taken in the clock of the tracker's done strobe, which is the first to
+  // show the new estimate, against the whole 32-bit magnitude. A tracker
+  // clear acts in the clock it shows, before the register follows it, and
+  // leaving SEL clears it through the mode test.
+  // |freq| > deadband is formed as one compare per sign to keep the negation
+  // off the path. A negative estimate tests deadband + freq < 0.
+  logic [SEL_FREQ_W:0] deadband_plus_freq;
+  logic                outside_positive;
+  logic                outside_negative;
+  logic                sel_outside;
+  logic                sel_clear;
+  logic                sel_request_q;
+  logic                sel_request_up_q;
+
+  assign deadband_plus_freq = {1'b0, bank_i.sel_tuner_deadband}
+                            + {sel_freq_i[SEL_FREQ_W-1], sel_freq_i};
+  assign outside_positive = $unsigned(sel_freq_i) > bank_i.sel_tuner_deadband;
+  assign outside_negative = deadband_plus_freq[SEL_FREQ_W];
+  assign sel_outside = sel_freq_i[SEL_FREQ_W-1] ? outside_negative : outside_positive;
+  assign sel_clear = !enable || trip_i || !sel_mode || !sel_valid_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sel_request_q    <= 1'b0;
+      sel_request_up_q <= 1'b0;
+    end else if (sel_clear) begin
+      sel_request_q <= 1'b0;
+    end else if (sel_done_i) begin
+      sel_request_q    <= amp_ok_q && sel_outside;
+      sel_request_up_q <= !sel_freq_i[SEL_FREQ_W-1];
+    end
+  end
+
   // STOP CONDITIONS
+  logic request;
+  logic request_up;
   logic limit_ahead;
   logic go;
+
+  assign request    = sel_mode ? sel_request_q && !sel_clear : request_q && !mode_change;
+  assign request_up = sel_mode ? sel_request_up_q : request_up_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -230,8 +290,8 @@ module ub_tuner
     end
   end
 
-  assign limit_ahead = request_up_q ? !limit_ni[UPPER] : !limit_ni[LOWER];
-  assign go = request_q && enable && !trip_i && !limit_ahead && amp_ok_q;
+  assign limit_ahead = request_up ? !limit_ni[UPPER] : !limit_ni[LOWER];
+  assign go = request && enable && !trip_i && !limit_ahead && amp_ok_q;
 
   // STEP PULSES
   // Pulses run to their full width once started. The interval is counted
@@ -252,8 +312,8 @@ module ub_tuner
   assign period = (PERIOD_W'(bank_i.tuner_interval) > PERIOD_W'(width))
                 ? PERIOD_W'(bank_i.tuner_interval) : PERIOD_W'(width) + PERIOD_W'(1);
   assign ready = wait_q == '0;
-  assign turn = go && ready && (request_up_q != dir_q);
-  assign fire = go && ready && (request_up_q == dir_q);
+  assign turn = go && ready && (request_up != dir_q);
+  assign fire = go && ready && (request_up == dir_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -272,7 +332,7 @@ module ub_tuner
       end
 
       if (turn) begin
-        dir_q <= request_up_q;
+        dir_q <= request_up;
       end
 
       if (fire) begin
@@ -340,6 +400,16 @@ module ub_tuner
              error_valid_q && first_frame && frame_enabled && !stopped |->
              window_log2_q == $past(bank_i.tuner_avg_log2)
              && window_deadband_q == $past(bank_i.tuner_deadband))
+  `UB_ASSERT_KNOWN(a_sel_known, {sel_valid_i, sel_done_i})
+  `UB_ASSERT(a_sel_done_valid, sel_done_i |-> sel_valid_i)
+  `UB_ASSERT(a_sel_decision_at_done,
+             $rose(sel_request_q) || $changed(sel_request_up_q) |-> $past(sel_done_i))
+  `UB_ASSERT(a_sel_request_only_in_sel, !sel_mode && !mode_change |-> !sel_request_q)
+  `UB_ASSERT(a_phase_request_not_in_sel, sel_mode && !mode_change |-> !request_q)
+  `UB_ASSERT(a_sel_clear_stops, sel_mode && sel_clear |-> !go)
+  `UB_ASSERT(a_mode_change_clears, mode_change |=> !request_q && !sel_request_q && frame_index_q == '0
+             && !high_valid_q && !window_done_q && !average_valid_q)
+  `UB_ASSERT(a_no_phase_window_in_sel, sel_mode |=> frame_index_q == '0 && !high_valid_q)
   `UB_COVER(c_turn, turn)
   `UB_COVER(c_step_up, fire && dir_q)
   `UB_COVER(c_step_down, fire && !dir_q)
@@ -347,5 +417,12 @@ module ub_tuner
   `UB_COVER(c_frame_before_enable, error_valid_q && enable && !error_enable_q)
   `UB_COVER(c_load_meets_step_up, load_i && counted_q && dir_q)
   `UB_COVER(c_load_meets_step_down, load_i && counted_q && !dir_q)
+  `UB_COVER(c_sel_step_up, sel_mode && fire && dir_q)
+  `UB_COVER(c_sel_step_down, sel_mode && fire && !dir_q)
+  `UB_COVER(c_sel_turn, sel_mode && turn)
+  `UB_COVER(c_sel_done_low_amp, sel_done_i && !sel_clear && sel_request_q && !amp_ok_q)
+  `UB_COVER(c_sel_cleared_by_tracker, sel_mode && enable && sel_request_q && !sel_valid_i)
+  `UB_COVER(c_mode_change_clears_sel, mode_change && sel_request_q)
+  `UB_COVER(c_mode_change_clears_phase, mode_change && request_q)
 
 endmodule

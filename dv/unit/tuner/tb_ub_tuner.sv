@@ -1,24 +1,27 @@
-// Tuner steps against the phase error, deadband, pulse timing, stop conditions and count loads
+// Tuner steps against the phase error or the SEL estimate, deadband, pulse timing, stop conditions and count loads
 module tb_ub_tuner;
   import ub_pkg::*;
 
   localparam int unsigned WATCHDOG_CLOCKS = 2000000;
 
-  logic                      clk = 1'b0;
-  logic                      rst_n = 1'b0;
-  chan_bank_t                bank;
-  polar_t                    cav_polar;
-  logic                      cav_valid;
-  logic        [PHASE_W-1:0] fwd_phase;
-  logic                      fwd_valid;
-  logic                      trip;
-  logic        [        1:0] limit_n;
-  logic                      load;
-  logic signed [       31:0] load_value;
-  logic                      step;
-  logic                      dir;
-  logic                      moving;
-  logic signed [       31:0] steps;
+  logic                         clk = 1'b0;
+  logic                         rst_n = 1'b0;
+  chan_bank_t                   bank;
+  polar_t                       cav_polar;
+  logic                         cav_valid;
+  logic        [   PHASE_W-1:0] fwd_phase;
+  logic                         fwd_valid;
+  logic signed [SEL_FREQ_W-1:0] sel_freq;
+  logic                         sel_valid;
+  logic                         sel_done;
+  logic                         trip;
+  logic        [           1:0] limit_n;
+  logic                         load;
+  logic signed [          31:0] load_value;
+  logic                         step;
+  logic                         dir;
+  logic                         moving;
+  logic signed [          31:0] steps;
 
   always #5 clk = ~clk;
 
@@ -30,6 +33,9 @@ module tb_ub_tuner;
       .cav_valid_i (cav_valid),
       .fwd_phase_i (fwd_phase),
       .fwd_valid_i (fwd_valid),
+      .sel_freq_i  (sel_freq),
+      .sel_valid_i (sel_valid),
+      .sel_done_i  (sel_done),
       .trip_i      (trip),
       .limit_ni    (limit_n),
       .load_i      (load),
@@ -62,10 +68,26 @@ module tb_ub_tuner;
 
   // DETECTOR FRAMES
   // The cavity frame comes at phase 1 and the forward frame of the same frame at phase 2.
-  logic        [PHASE_W-1:0] cav_phase_next;
-  logic        [PHASE_W-1:0] fwd_phase_next;
-  logic        [  AMP_W-1:0] cav_amp_next;
-  int unsigned               phase;
+  logic        [   PHASE_W-1:0] cav_phase_next;
+  logic        [   PHASE_W-1:0] fwd_phase_next;
+  logic        [     AMP_W-1:0] cav_amp_next;
+  int unsigned                  phase;
+
+  // The tracker's estimate changes only with its done strobe. Between strobes
+  // the estimate port carries noise, which the tuner must ignore.
+  logic signed [SEL_FREQ_W-1:0] sel_freq_next;
+  logic                         sel_done_next = 1'b0;
+
+  always @(negedge clk) begin
+    if (!rst_n || !sel_done_next) begin
+      sel_freq <= SEL_FREQ_W'($urandom());
+      sel_done <= 1'b0;
+    end else begin
+      sel_freq <= sel_freq_next;
+      sel_done <= 1'b1;
+      sel_done_next = 1'b0;
+    end
+  end
 
   always @(negedge clk) begin
     if (!rst_n) begin
@@ -290,6 +312,29 @@ module tb_ub_tuner;
                                        expected));
   endtask
 
+  // SEL ESTIMATES
+  // A completed tracker window: the estimate and the done strobe for one clock,
+  // with the valid bit high. Returns once the edge ending the done clock has passed.
+  task automatic sel_window(input logic signed [SEL_FREQ_W-1:0] value);
+    sel_valid     = 1'b1;
+    sel_freq_next = value;
+    sel_done_next = 1'b1;
+    wait (!sel_done_next);
+    @(posedge clk);
+    @(negedge clk);
+  endtask
+
+  // Counts the pulses over n frames, starting two clocks after the call so
+  // that a pulse already decided does not count.
+  task automatic expect_sel_pulses(input int unsigned n, input int unsigned low,
+                                   input int unsigned high, input string what);
+    int unsigned earlier;
+    repeat (2) @(negedge clk);
+    earlier = pulses;
+    frames(n);
+    expect_pulses(earlier, low, high, what);
+  endtask
+
   task automatic expect_pulses(input int unsigned earlier, input int unsigned low,
                                input int unsigned high, input string what);
     scenarios++;
@@ -314,6 +359,7 @@ module tb_ub_tuner;
     bank.tuner_min_amp     = AMP_W'(1000);
     cav_amp_next           = AMP_W'(5000);
     trip                   = 1'b0;
+    sel_valid              = 1'b0;
     limit_n                = 2'b11;
     load                   = 1'b0;
     load_value             = '0;
@@ -610,6 +656,174 @@ module tb_ub_tuner;
     frames(40);
     expect_pulses(earlier, 0, 0, "error of a frame in the last clock of a trip");
     check(!moving && dir, "turned or moving after a trip with the error back at 0");
+
+    // SELF-EXCITED MODE
+    // The estimate replaces the phase windows. The phase error is held far
+    // outside the phase deadband, so any step that the phase windows caused
+    // would show. With an interval of 20 clocks, 100 frames hold 20 pulse starts.
+    bank.mode               = MODE_SEL;
+    bank.tuner_enable       = 1'b1;
+    bank.tuner_avg_log2     = 4'd2;
+    bank.tuner_deadband     = PHASE_W'(100);
+    bank.tuner_pulse_width  = 16'd3;
+    bank.tuner_interval     = 16'd20;
+    bank.tuner_min_amp      = AMP_W'(1000);
+    bank.sel_tuner_deadband = 32'd1000;
+    cav_amp_next            = AMP_W'(5000);
+    trip                    = 1'b0;
+    limit_n                 = 2'b11;
+    sel_valid               = 1'b1;
+    set_error(-5000);
+    expect_sel_pulses(100, 0, 0, "SEL with no window, phase error outside the deadband");
+
+    // Deadband edges in both signs
+    sel_window(32'sd1000);
+    expect_sel_pulses(100, 0, 0, "SEL estimate at the deadband");
+    check(!moving, "moving with the SEL estimate at the deadband");
+    sel_window(32'sd1001);
+    expect_sel_pulses(100, 19, 21, "SEL estimate one above the deadband");
+    check(dir && moving, "positive SEL estimate did not step up");
+    sel_window(-32'sd1000);
+    expect_sel_pulses(100, 0, 0, "SEL estimate at minus the deadband");
+    sel_window(-32'sd1001);
+    earlier_up = pulses_up;
+    expect_sel_pulses(100, 18, 21, "SEL estimate one below minus the deadband");
+    check(!dir && pulses_up == earlier_up, "negative SEL estimate did not step down");
+    sel_window(32'sd0);
+    expect_sel_pulses(100, 0, 0, "SEL estimate of zero");
+
+    // Whole 32-bit compare. A phase LSB is 2^14 estimate LSB, so these pairs
+    // differ by far less than one.
+    bank.sel_tuner_deadband = 32'h0001_2345;
+    sel_window(32'sh0001_2345);
+    expect_sel_pulses(50, 0, 0, "SEL estimate equal to a deadband between phase LSBs");
+    sel_window(32'sh0001_2346);
+    expect_sel_pulses(50, 9, 11, "SEL estimate one above a deadband between phase LSBs");
+    sel_window(-32'sh0001_2346);
+    expect_sel_pulses(50, 8, 11, "SEL estimate one below minus a deadband between phase LSBs");
+    check(!dir, "SEL full-resolution case did not step down");
+    bank.sel_tuner_deadband = 32'h8000_0000;
+    sel_window(32'sh8000_0000);
+    expect_sel_pulses(50, 0, 0, "SEL estimate of -2^31 against a deadband of 2^31");
+    bank.sel_tuner_deadband = 32'h7FFF_FFFF;
+    sel_window(32'sh8000_0000);
+    expect_sel_pulses(50, 9, 11, "SEL estimate of -2^31 against a deadband of 2^31 - 1");
+    sel_window(32'sh7FFF_FFFF);
+    expect_sel_pulses(50, 0, 0, "SEL estimate of 2^31 - 1 against a deadband of 2^31 - 1");
+    bank.sel_tuner_deadband = 32'hFFFF_FFFF;
+    sel_window(32'sh8000_0000);
+    expect_sel_pulses(50, 0, 0, "SEL estimate of -2^31 against the largest deadband");
+    bank.sel_tuner_deadband = 32'd1000;
+
+    // One decision per window. The estimate port changes between done strobes
+    // all the time, and the decision holds until the next strobe.
+    sel_window(32'sd50000);
+    expect_sel_pulses(100, 18, 21, "SEL decision up");
+    sel_freq_next = -32'sd50000;
+    expect_sel_pulses(100, 19, 21, "SEL decision holds between windows");
+    check(dir, "SEL direction changed without a window");
+    sel_window(32'sd10);
+    expect_sel_pulses(100, 0, 0, "SEL window inside the deadband ends the decision");
+
+    // A new deadband applies to the next decision, not to the one in force.
+    sel_window(32'sd1500);
+    bank.sel_tuner_deadband = 32'd2000;
+    expect_sel_pulses(50, 9, 11, "SEL decision keeps its deadband until the next window");
+    sel_window(32'sd1500);
+    expect_sel_pulses(50, 0, 0, "SEL window under the raised deadband");
+    bank.sel_tuner_deadband = 32'd1000;
+
+    // Clears: the tracker's valid bit, a trip, the enable and a low amplitude
+    // at a window each end the decision, so no step follows until a new window.
+    for (int kind = 0; kind < 3; kind++) begin
+      string name;
+      name = (kind == 0) ? "tracker clear" : (kind == 1) ? "trip" : "disable";
+      sel_window(32'sd50000);
+      frames(10);
+      check(moving, $sformatf("not moving before the %s", name));
+      case (kind)
+        0: sel_valid = 1'b0;
+        1: trip = 1'b1;
+        default: bank.tuner_enable = 1'b0;
+      endcase
+      expect_sel_pulses(20, 0, 0, $sformatf("SEL during a %s", name));
+      sel_valid         = 1'b1;
+      trip              = 1'b0;
+      bank.tuner_enable = 1'b1;
+      expect_sel_pulses(100, 0, 0, $sformatf("SEL after a %s, no new window", name));
+      check(!moving, $sformatf("moving after a %s with no new window", name));
+      sel_window(32'sd50000);
+      expect_sel_pulses(50, 9, 11, $sformatf("SEL window after a %s", name));
+    end
+
+    // A low amplitude stops the steps and keeps the decision, as in the
+    // locked modes. A window that completes while it is low clears the decision.
+    cav_amp_next = AMP_W'(999);
+    expect_sel_pulses(50, 0, 0, "SEL with the amplitude below the minimum");
+    cav_amp_next = AMP_W'(1000);
+    expect_sel_pulses(50, 9, 11, "SEL decision back with the amplitude at the minimum");
+    cav_amp_next = AMP_W'(999);
+    frames(3);
+    sel_window(32'sd50000);
+    cav_amp_next = AMP_W'(1000);
+    expect_sel_pulses(100, 0, 0, "SEL after a window with the amplitude below the minimum");
+    frames(3);
+    sel_window(32'sd50000);
+    expect_sel_pulses(50, 9, 11, "SEL window with the amplitude at the minimum");
+
+    // Limit switches in SEL
+    limit_n[1] = 1'b0;
+    expect_sel_pulses(50, 0, 0, "SEL towards the low upper limit");
+    check(!moving, "SEL moving into the upper limit");
+    limit_n = 2'b10;
+    expect_sel_pulses(50, 9, 11, "SEL up with the lower limit low");
+    sel_window(-32'sd50000);
+    expect_sel_pulses(50, 0, 0, "SEL towards the low lower limit");
+    check(!moving, "SEL moving into the lower limit");
+    limit_n = 2'b11;
+    expect_sel_pulses(50, 8, 11, "SEL down with the limits released");
+
+    // No SEL decision outside SEL, and a mode change clears the SEL decision.
+    sel_window(32'sd50000);
+    frames(10);
+    frame_edge();
+    bank.mode = MODE_AP;
+    set_error(0);
+    expect_sel_pulses(100, 0, 0, "SEL decision after leaving SEL");
+    sel_window(32'sd50000);
+    expect_sel_pulses(100, 0, 0, "SEL window in amplitude/phase mode");
+    bank.mode = MODE_SEL;
+    expect_sel_pulses(100, 0, 0, "SEL re-entered, no new window");
+    sel_window(32'sd50000);
+    expect_sel_pulses(50, 9, 11, "SEL re-entered, new window");
+
+    // A handover to a locked mode starts a whole new phase window, and a
+    // phase decision from before SEL does not come back. Windows of 16
+    // frames give the first phase decision 16 frames after the change.
+    bank.mode = MODE_IQ;
+    bank.tuner_avg_log2 = 4'd4;
+    frame_edge();
+    set_error(-5000);
+    earlier = pulses;
+    frames(15);
+    expect_pulses(earlier, 0, 0, "first phase window after SEL");
+    frames(20);
+    expect_pulses(earlier, 1, 4, "phase window after SEL");
+    check(!dir, "phase window after SEL did not step down");
+
+    // Every change of the active mode clears the phase window and decision,
+    // also between the locked modes.
+    bank.mode = MODE_AP;
+    earlier = pulses;
+    frames(15);
+    expect_pulses(earlier, 0, 1, "first phase window after a locked mode change");
+    frames(20);
+    expect_pulses(earlier, 1, 5, "phase window after a locked mode change");
+
+    // Entering SEL ends a phase decision at once.
+    bank.mode = MODE_SEL;
+    expect_sel_pulses(100, 0, 0, "phase decision after entering SEL");
+    sel_valid = 1'b0;
 
     $display("pulses %0d (%0d up, %0d down), loads %0d", pulses, pulses_up, pulses_down, loads);
     $display("scenarios %0d", scenarios);
