@@ -73,6 +73,8 @@ module ub_top_tb;
   real            forward_gain;
   real            forward_scale[NUM_CHANNELS];  // extra gain on one channel's forward sample
   real            forward_tone[NUM_CHANNELS];   // carrier amplitude added to the forward sample
+  real            pickup_tone[NUM_CHANNELS];    // amplitude of a tone added to the cavity pickup
+  real            pickup_tone_hz[NUM_CHANNELS]; // its offset from the bench carrier
   bit             tuner_coupled[NUM_CHANNELS];  // motor position detunes the cavity
   int             tuner_position_seen[NUM_CHANNELS];
 
@@ -101,6 +103,8 @@ module ub_top_tb;
   real            env_amp[longint];
   real            env_phase[longint];
   bit             record_envelope;
+  real            env_amp_all[NUM_CHANNELS][longint];  // field amplitude of every channel
+  bit             record_all_envelopes;
 
   // DAC, trip_o and irq_o records, indexed by the edge that loaded the value
   sample_pair_t   dac_log[NUM_CHANNELS][longint];
@@ -118,6 +122,8 @@ module ub_top_tb;
       detune_clock[ch] = -1;
       forward_scale[ch] = 1.0;
       forward_tone[ch] = 0.0;
+      pickup_tone[ch] = 0.0;
+      pickup_tone_hz[ch] = 0.0;
       tuner_coupled[ch] = 1'b0;
       tuner_position_seen[ch] = 0;
     end
@@ -191,6 +197,10 @@ module ub_top_tb;
                                         + beam_phase[ch]);
           end
           pickup[s] = cavity[ch].step(x[s]);
+          if (pickup_tone[ch] != 0.0) begin
+            pickup[s] += pickup_tone[ch] * $cos(2.0 * PI * wrap_turns(
+                (LOOP_CARRIER_TURNS + pickup_tone_hz[ch] / SAMPLE_RATE) * real'(n0 + s)));
+          end
         end
         word.s0 = adc[1+2*ch].convert(pickup[0]);
         word.s1 = adc[1+2*ch].convert(pickup[1]);
@@ -215,6 +225,7 @@ module ub_top_tb;
             env_amp[k] = hypot(env_re, env_im);
             env_phase[k] = $atan2(env_im, env_re);
           end
+          if (record_all_envelopes) env_amp_all[ch][k] = hypot(env_re, env_im);
           if (k >= ref_start && k < ref_end) begin
             ref_sum_re[ch] += env_re;
             ref_sum_im[ch] += env_im;
@@ -306,6 +317,7 @@ module ub_top_tb;
     plant_on = 1'b0;
     record_dac = 1'b0;
     record_envelope = 1'b0;
+    record_all_envelopes = 1'b0;
     plant_reset();
     if (!$value$plusargs("test=%s", test_name)) test_name = "apb";
     budget = test_budget(test_name);

@@ -27,6 +27,10 @@
         if (capture_budget(name, group_budget)) return group_budget;
         if (tuner_budget(name, group_budget)) return group_budget;
         if (tuner_steps_budget(name, group_budget)) return group_budget;
+        if (sel_loop_budget(name, group_budget)) return group_budget;
+        if (sel_pull_budget(name, group_budget)) return group_budget;
+        if (sel_host_budget(name, group_budget)) return group_budget;
+        if (sel_trip_budget(name, group_budget)) return group_budget;
         return 1000;
       end
     endcase
@@ -58,6 +62,10 @@
         if (!known) run_capture_test(name, known);
         if (!known) run_tuner_test(name, known);
         if (!known) run_tuner_steps_test(name, known);
+        if (!known) run_sel_loop_test(name, known);
+        if (!known) run_sel_pull_test(name, known);
+        if (!known) run_sel_host_test(name, known);
+        if (!known) run_sel_trip_test(name, known);
         if (!known) check(1'b0, $sformatf("unknown test %s", name));
       end
     endcase
@@ -101,3 +109,7 @@
   `include "ub_top_tests_capture.svh"
   `include "ub_top_tests_tuner.svh"
   `include "ub_top_tests_tuner_steps.svh"
+  `include "ub_top_tests_sel_loop.svh"
+  `include "ub_top_tests_sel_pull.svh"
+  `include "ub_top_tests_sel_host.svh"
+  `include "ub_top_tests_sel_trip.svh"

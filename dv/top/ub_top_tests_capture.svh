@@ -910,7 +910,10 @@
           $sformatf("window read set up in clock 0 completed in clock %0d", clock_count - 1));
     capture_check_window_reads("first access after the reset");
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
-      expect_read(chan_addr(ch, REG_CH_STATE), 32'h0, $sformatf("channel %0d CH_STATE after the reset", ch));
+      // The tracker runs in every mode and may have completed a window since the release.
+      read_chan(ch, REG_CH_STATE, value);
+      check((value & ~(32'h1 << CH_STATE_SEL_VALID)) == 32'h0,
+            $sformatf("channel %0d CH_STATE %h after the reset, sel_valid left out", ch, value));
       expect_read(chan_addr(ch, REG_CH_STATUS), 32'h0, $sformatf("channel %0d CH_STATUS after the reset", ch));
       expect_read(chan_addr(ch, REG_CAPTURE_POINTER), 32'h0, $sformatf("channel %0d CAPTURE_POINTER after the reset", ch));
       expect_read(chan_addr(ch, REG_CAPTURE_CTRL), 32'h0, $sformatf("channel %0d CAPTURE_CTRL after the reset", ch));

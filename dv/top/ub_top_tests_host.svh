@@ -94,8 +94,8 @@
     expect_error(1'b0, ctrl_addr(12'h028), 4'h0, "gap in the control bank");
     expect_error(1'b0, ctrl_addr(REG_FE_TRIM + 12'(4 * NUM_INPUTS)), 4'h0, "input beyond the build");
     expect_error(1'b0, synth_addr(12'h018), 4'h0, "past the synthesizer bank");
-    expect_error(1'b0, chan_addr(0, 10'h098), 4'h0, "past the channel bank");
-    expect_error(1'b0, chan_addr(0, 10'h140), 4'h0, "past the channel registers");
+    expect_error(1'b0, chan_addr(0, 10'h0B0), 4'h0, "past the channel bank");
+    expect_error(1'b0, chan_addr(0, 10'h144), 4'h0, "past the channel registers");
     expect_error(1'b0, chan_addr(NUM_CHANNELS, REG_CH_CTRL), 4'h0, "channel beyond the build");
     expect_error(1'b0, CAPTURE_BASE + 18'(NUM_CHANNELS) * CAPTURE_STRIDE, 4'h0,
                  "capture window beyond the build");
@@ -298,7 +298,7 @@
 
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
       bit_chan = COMMIT_CHAN_BIT + ch;
-      add_reg(chan_addr(ch, REG_CH_CTRL), 32'h1, 0, 0, bit_chan);
+      add_reg(chan_addr(ch, REG_CH_CTRL), 32'h3, 0, 0, bit_chan);
       add_reg(chan_addr(ch, REG_SP_AMP), 32'h3_FFFF, 0, 0, bit_chan);
       add_reg(chan_addr(ch, REG_SP_PHASE), 32'h3_FFFF, 0, 0, bit_chan);
       add_reg(chan_addr(ch, REG_RAMP_AMP_STEP), 32'h3_FFFF, 0, 0, bit_chan);
@@ -321,7 +321,13 @@
       add_reg(chan_addr(ch, REG_TUNER_PULSE), 32'hFFFF_FFFF, 0, 0, bit_chan);
       add_reg(chan_addr(ch, REG_TUNER_MIN_AMP), 32'h3_FFFF, 0, 0, bit_chan);
       add_reg(chan_addr(ch, REG_CAPTURE_CTRL), 32'h0FFF_00F3, 0, 0, bit_chan);
-      add_reg(chan_addr(ch, REG_CH_IRQ_ENABLE), 32'h1F, 0, 0, -1);
+      add_reg(chan_addr(ch, REG_SEL_PHASE), 32'h3_FFFF, 0, 0, bit_chan);
+      add_reg(chan_addr(ch, REG_SEL_DELAY), 32'hFFFF, 0, 0, bit_chan);
+      add_reg(chan_addr(ch, REG_SEL_MIN_AMP), 32'h3_FFFF, 0, 0, bit_chan);
+      add_reg(chan_addr(ch, REG_SEL_AVG_LOG2), 32'hF, 0, 0, bit_chan);
+      add_reg(chan_addr(ch, REG_SEL_WINDOW), 32'hFFFF_FFFF, 0, 0, bit_chan);
+      add_reg(chan_addr(ch, REG_SEL_TUNER_DEADBAND), 32'hFFFF_FFFF, 0, 0, bit_chan);
+      add_reg(chan_addr(ch, REG_CH_IRQ_ENABLE), 32'h3F, 0, 0, -1);
     end
   endfunction
 
@@ -391,7 +397,7 @@
         end
         data = legal_data(entry, data);
         strb = ($urandom_range(4, 0) == 0) ? 4'($urandom_range(14, 0)) : 4'hF;
-        expect_err = strb != 4'hF;
+        expect_err = strb != 4'hF || (entry.addr >= CHAN_BASE && entry.addr[9:0] == REG_CH_CTRL && data[1:0] == 2'd3);
         apb.transfer(1'b1, entry.addr, data, strb, value, err);
         check(err == expect_err, $sformatf("write %h strobes %h: pslverr %0d", entry.addr, strb, err));
         if (!expect_err) reg_shadow[entry.addr] = data;
@@ -407,7 +413,7 @@
           0: data = 32'(global_addr(12'h04C + 12'(4 * $urandom_range(900, 0))));
           1: data = 32'(ctrl_addr(REG_FE_TRIM + 12'(4 * (NUM_INPUTS + $urandom_range(20, 0)))));
           2: data = 32'(chan_addr(NUM_CHANNELS + $urandom_range(MAX_CHANNELS - NUM_CHANNELS, 0) % 8, 10'($urandom_range(255, 0) * 4)));
-          3: data = 32'(chan_addr($urandom_range(NUM_CHANNELS - 1, 0), 10'h140 + 10'(4 * $urandom_range(47, 0))));
+          3: data = 32'(chan_addr($urandom_range(NUM_CHANNELS - 1, 0), 10'h144 + 10'(4 * $urandom_range(46, 0))));
           default: data = 32'(synth_addr(12'h018 + 12'(4 * $urandom_range(1000, 0))));
         endcase
         if (data[17:0] >= chan_addr(MAX_CHANNELS, 0) && data[17:0] < CAPTURE_BASE) data = 32'(18'h1_F000);
