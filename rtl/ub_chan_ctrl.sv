@@ -15,6 +15,7 @@ module ub_chan_ctrl
   input  polar_t                       drive_polar_i,
   input  logic                         drive_polar_valid_i,
   input  logic signed [SEL_FREQ_W-1:0] sel_freq_i,
+  input  logic                         sel_valid_i,
   output drive_t                       drive_o,
   output logic                         drive_valid_o
 );
@@ -253,6 +254,12 @@ module ub_chan_ctrl
   assign frame_formed = !trip_i && ((cav_iq_valid_i && iq_active)
                                  || (cav_polar_valid_i && (ap_active || sel_active)));
 
+  // The delay term rests on a valid estimate only, never on one left over from
+  // another mode or from noise before the field rose
+  logic signed [SEL_FREQ_W-1:0] sel_delay_freq;
+
+  assign sel_delay_freq = sel_valid_i ? sel_freq_i : '0;
+
   ub_ctrl_sel u_ctrl_sel (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
@@ -261,7 +268,7 @@ module ub_chan_ctrl
     .switch_i         (mode_switch),
     .formed_i         (frame_formed),
     .phase_i          (phase_q),
-    .freq_i           (sel_freq_i),
+    .freq_i           (sel_delay_freq),
     .delay_i          (bank_i.sel_delay),
     .target_i         (bank_i.sel_phase),
     .step_i           (bank_i.ramp_phase_step),

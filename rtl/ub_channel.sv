@@ -232,6 +232,7 @@ module ub_channel
       .drive_polar_i      (polar),
       .drive_polar_valid_i(drive_polar_valid),
       .sel_freq_i         (sel_freq),
+      .sel_valid_i        (sel_valid),
       .drive_o            (drive),
       .drive_valid_o      (drive_valid)
   );

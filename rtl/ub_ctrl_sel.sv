@@ -154,6 +154,8 @@ module ub_ctrl_sel
   end
 
   // FRESH AND ENTRY
+  // An entry frame without field has no cavity phase to continue from, so it
+  // starts like a fresh one
   logic fresh_q;
   logic entry_q;
 
@@ -209,8 +211,8 @@ module ub_ctrl_sel
       entry_offset_q <= '0;
     end else if (cav_polar_valid_i) begin
       live_q         <= live;
-      frame_fresh_q  <= fresh_q;
-      frame_entry_q  <= entry_q && !fresh_q;
+      frame_fresh_q  <= fresh_q || (entry_q && !live);
+      frame_entry_q  <= entry_q && !fresh_q && live;
       frame_target_q <= target_q;
       frame_step_q   <= step_q;
       live_sum_q     <= cav_polar_i.phase + (fresh_q ? fresh_sum_q : offset_sum_q);

@@ -64,6 +64,7 @@ module tb_ub_chan_ctrl;
     .drive_polar_i      (drive_polar),
     .drive_polar_valid_i(drive_polar_valid),
     .sel_freq_i         (sel_freq),
+    .sel_valid_i        (1'b1),  // the stimulus gives a valid estimate; the gate runs at the top level
     .drive_o            (drive),
     .drive_valid_o      (drive_valid)
   );
