@@ -316,8 +316,11 @@ The delay term ``d(m) = floor(SEL_FREQ * SEL_DELAY / 2^22) mod 2^18`` turns the
 latest frequency estimate (2^-32 turn per frame) and the loop delay (2^-8
 frame) into the phase the cavity advances while a drive travels round the
 loop. It uses ``SEL_FREQ`` and ``SEL_DELAY`` as they are in clock ``4m + 30``,
-four clocks before the frame's cavity detector output. ``SEL_FREQ`` keeps its
-value when the estimate is cleared, so the delay term does too. The drive is
+four clocks before the frame's cavity detector output. While
+``CH_STATE.sel_valid`` is clear in that clock the delay term is zero, so an
+estimate left over from before a clear (from a locked mode, from noise on an
+empty cavity or from a ring-down) never turns the drive. The first SEL windows
+therefore run without it. The drive is
 ``ub_polar_to_iq(ua(m), up(m))`` and carries the SEL tag.
 
 The loop-phase offset ``o(m)`` and the held phase ``h(m)`` start from one of
@@ -325,12 +328,14 @@ three values, decided at the frame in this order:
 
 1. After reset and after every trip, until the first frame that forms a drive
    in any mode, the channel is fresh: ``o`` and ``h`` take ``SEL_PHASE``.
-2. The first frame of SEL after a mode change (the entry frame) takes
-   ``o(m) = p_drive - phi(m)`` and ``h(m) = p_drive``, where ``p_drive`` is the
+2. The first frame of SEL after a mode change (the entry frame), when it is
+   live, takes ``o(m) = p_drive - phi(m)`` and ``h(m) = p_drive``. An entry
+   frame that is not live has no cavity phase to continue from and takes
+   ``SEL_PHASE`` for both, as a fresh frame does. ``p_drive`` is the
    phase of the latest drive detector output, the same value that loads the
    amplitude/phase integrator at a mode change. The first SEL drive thus
-   continues the last drive of the old mode, apart from the delay term, which
-   is near zero in a locked mode because the cavity phasor does not turn.
+   continues the last drive of the old mode, because the mode change cleared
+   the valid bit and with it the delay term.
 3. Every other frame starts from ``o(m - 1)`` and takes ``h(m) = up(m - 1)``.
 
 In every SEL frame except the entry frame and the fresh ones, the offset then
@@ -422,6 +427,17 @@ re-arm reaches them. That drive is formed from the first frame whose cavity DDC
 output (I/Q mode) or cavity detector output (amplitude/phase mode and SEL)
 comes after the clock that ends with the edge clearing the trip. A trip that lasts a single
 clock obeys the same rule.
+
+That first drive is formed from the setpoints that the frame sees, and they may
+still be zero. With R the clock that ends with the edge clearing the trip, the
+ramped setpoint takes its first step at the edge that ends clock ``c + 2``,
+where c is the first clock after R with frame phase 0. In amplitude/phase mode
+and SEL a frame uses the ramped setpoint of the clock of its cavity detector
+output, so a step at the edge ending clock ``4k + 2`` is first used by the
+frame whose detector output comes in clock ``4k + 6``. In I/Q mode the setpoint
+passes the polar-to-I/Q conversion first, and the same step is first used by
+the frame whose cavity DDC output comes in clock ``4k + 11``. With no field in
+the cavity, the drives before those frames are zero.
 
 Upconverter
 ~~~~~~~~~~~
