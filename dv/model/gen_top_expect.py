@@ -9,7 +9,7 @@ from pathlib import Path
 import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
-from ub_model import ddc, loop, pll, tuner  # noqa: E402
+from ub_model import ddc, loop, pll, sel, sel_pull, tuner  # noqa: E402
 
 TURN = 1 << 48
 # Latencies the bounds are taken over, from the budget of each mode to its limit
@@ -199,6 +199,12 @@ def main():
     tuner_lines, tuner_summary = tuner.top_lines()
     lines += tuner_lines
     print(tuner_summary)
+
+    # Self-excited mode: start-up, tracking and tuner pull-in cases
+    for group in (sel, sel_pull):
+        group_lines, group_summary = group.top_lines()
+        lines += group_lines
+        print(group_summary)
 
     (out / "top_expect.json").write_text(json.dumps(results, indent=1, default=float))
     (out / "top_expect.svh").write_text("\n".join(lines) + "\n")

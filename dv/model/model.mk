@@ -13,7 +13,8 @@ test-model:
 	@mkdir -p $(MODEL_BUILD)
 	$(PYTHON) $(MODEL_DIR)/test_model.py
 
-$(MODEL_BUILD)/top_expect.svh: $(MODEL_DIR)/gen_top_expect.py $(MODEL_SOURCES) dv/tests/cases/top_loop.json
+$(MODEL_BUILD)/top_expect.svh: $(MODEL_DIR)/gen_top_expect.py $(MODEL_SOURCES) dv/tests/cases/top_loop.json \
+  dv/tests/cases/top_sel.json
 	@mkdir -p $(MODEL_BUILD)
 	$(PYTHON) $(MODEL_DIR)/gen_top_expect.py dv/tests/cases/top_loop.json $(MODEL_BUILD)
 

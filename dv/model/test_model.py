@@ -8,7 +8,7 @@ import numpy as np
 from scipy import signal
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
-from ub_model import ctrl, ddc, loop, pll, synth  # noqa: E402
+from ub_model import ctrl, ddc, loop, pll, sel, synth  # noqa: E402
 
 
 class FrontendTest(unittest.TestCase):
@@ -284,6 +284,134 @@ class LoopTest(unittest.TestCase):
     def test_loop_phase(self):
         # The transmit lag and the two-sample plant delay rotate the drive.
         self.assertAlmostEqual(loop.loop_phase_turns(0.25), -5.0)
+
+
+class SelTrackerTest(unittest.TestCase):
+    def feed(self, tracker, rate, frames, amp=1000.0, start=12345.0):
+        values = []
+        for m in range(frames):
+            result = tracker.frame(amp, (start + rate * m * 2 ** 18) % 2 ** 18)
+            if result is not None:
+                values.append(result)
+        return values
+
+    def test_turning_phasor(self):
+        # 0.05 turn per frame is 1 MHz at 20 MS/s, and the differences wrap
+        for rate in (0.05, -0.05, 0.0213, -0.0001, 0.3):
+            tracker = sel.Tracker(min_amp=100, avg_log2=6)
+            values = self.feed(tracker, rate, 1 + 3 * 64)
+            self.assertEqual(len(values), 3)
+            for value in values:
+                self.assertLessEqual(abs(value - rate * 2 ** 32), 1)
+            self.assertTrue(tracker.valid)
+
+    def test_floor_of_the_window_sum(self):
+        tracker = sel.Tracker(min_amp=0, avg_log2=2)
+        for phase in (0, 1, 2, 3, 3):
+            result = tracker.frame(1.0, phase)
+        self.assertEqual(result, 3 * 2 ** 14 // 4)
+        tracker = sel.Tracker(min_amp=0, avg_log2=2)
+        for phase in (5, 4, 4, 4, 4):
+            result = tracker.frame(1.0, phase)
+        self.assertEqual(result, -(2 ** 12))
+        tracker = sel.Tracker(min_amp=0, avg_log2=3)
+        for phase in (0, 0, 0, 0, 0, 0, 0, 0, 1):
+            result = tracker.frame(1.0, phase)
+        self.assertEqual(result, 2 ** 11)
+
+    def test_clear_keeps_the_estimate(self):
+        tracker = sel.Tracker(min_amp=100, avg_log2=3)
+        self.feed(tracker, 0.01, 9)
+        kept = tracker.freq
+        self.assertIsNone(tracker.frame(100.0, 0.0))  # equal to the minimum is not live
+        self.assertFalse(tracker.valid)
+        self.assertEqual(tracker.freq, kept)
+        # The first live frame after a clear only gives the previous phase.
+        self.assertEqual(self.feed(tracker, -0.01, 8), [])
+        self.assertEqual(len(self.feed(tracker, -0.01, 2)), 1)
+
+    def test_window_size_from_its_first_difference(self):
+        tracker = sel.Tracker(min_amp=0, avg_log2=2)
+        tracker.frame(1.0, 0.0)
+        tracker.frame(1.0, 10.0)
+        tracker.avg_log2 = 4
+        results = [tracker.frame(1.0, 10.0 * k) for k in range(2, 5)]
+        self.assertEqual(results[-1], 10 * 2 ** 14)
+        self.assertEqual(tracker.window_log2, 2)
+
+
+class SelPhaseTest(unittest.TestCase):
+    def test_delay_term(self):
+        self.assertEqual(sel.delay_term(1 << 22, 1), 1)
+        self.assertEqual(sel.delay_term(-1, 1), 2 ** 18 - 1)
+        self.assertEqual(sel.delay_term(-(1 << 22), 3), 2 ** 18 - 3)
+        # 0.02 turn per frame over 15.125 frames is 0.3025 turn
+        freq = round(0.02 * 2 ** 32)
+        self.assertAlmostEqual(sel.delay_term(freq, 3872) / 2 ** 18, 0.3025, places=5)
+        self.assertEqual(sel.delay_term(2 ** 31 - 1, 65535), ((2 ** 31 - 1) * 65535 >> 22) % 2 ** 18)
+
+    def test_offset_moves_like_the_ramp(self):
+        self.assertEqual(sel.phase_step_towards(0, 5000, 1000), 1000)
+        self.assertEqual(sel.phase_step_towards(100, 2 ** 18 - 1500, 1000), 2 ** 18 - 900)
+        self.assertEqual(sel.phase_step_towards(0, 2 ** 17, 1000), 2 ** 18 - 1000)
+        self.assertEqual(sel.phase_step_towards(700, 123456, 0), 123456)
+
+    def test_loop_constants(self):
+        self.assertEqual(sel.sel_phase_word(0.25), 0)
+        self.assertEqual(sel.sel_phase_word(0.01), round(0.2 * 2 ** 18))
+        self.assertEqual(sel.loop_delay_frames(49), 15.125)
+        self.assertEqual(sel.sel_delay_word(49), 3872)
+        self.assertAlmostEqual(sel.freq_to_hz(sel.hz_to_freq(-400e3)), -400e3)
+
+
+class SelLoopTest(unittest.TestCase):
+    spec = sel.load_cases()
+
+    def run_case(self, detune, delay_error_frames=0.0, clocks=5000, **extra):
+        case = sel.base_case(self.spec, 49, detune, 6, clocks)
+        case["sel_delay"] += int(round(256 * delay_error_frames))
+        case.update(extra)
+        return case, sel.simulate(case, {"iq": 29, "ap": 49, "sel": 49}, seed=3)
+
+    def test_settles_on_the_resonance(self):
+        for detune in (-1e6, 400e3):
+            _, result = self.run_case(detune)
+            self.assertLess(abs(sel.freq_to_hz(result["windows"][-1][2]) - detune), 100.0)
+            self.assertLess(abs(result["amp"][-50:] - 64000).max(), 0.005 * 64000)
+
+    def test_delay_error_pulls_off_the_resonance(self):
+        # With the delay term one frame too long the cavity must take up 2 pi f of
+        # phase, so the loop settles at f0 + fh tan(2 pi f x 1 frame).
+        detune = 400e3
+        _, result = self.run_case(detune, delay_error_frames=1.0)
+        rate = detune / sel.FRAME_RATE
+        expected = detune + 10e3 * np.tan(2 * np.pi * rate)
+        offset = sel.freq_to_hz(result["windows"][-1][2])
+        self.assertLess(abs((offset - detune) / (expected - detune) - 1.0), 0.05)
+
+    def test_start_is_bumpless_at_the_first_live_frame(self):
+        # A field rising from zero is in phase with its drive, so phi + SEL_PHASE
+        # continues the held phase.
+        case, result = self.run_case(400e3, clocks=700)
+        first = int(np.argmax(result["live"] & (result["clock"] > case["loop_start_clock"])))
+        held = ctrl.iq_to_polar(result["drive"][first - 1])[1]
+        live = ctrl.iq_to_polar(result["drive"][first])[1]
+        self.assertLess(abs(ctrl.wrap_phase(live - held)), 2 ** 18 / 360)
+
+    def test_fresh_and_entry_phases(self):
+        case, result = self.run_case(400e3, clocks=500, fresh=True)
+        held = [ctrl.iq_to_polar(u)[1] for u, live, mode in
+                zip(result["drive"], result["live"], result["mode"]) if mode == "sel" and not live]
+        np.testing.assert_allclose(held, case["sel_phase"], atol=1e-6)
+        _, result = self.run_case(400e3, clocks=500)
+        held = [ctrl.iq_to_polar(u)[1] for u, live, mode in
+                zip(result["drive"], result["live"], result["mode"]) if mode == "sel" and not live]
+        np.testing.assert_allclose(held, 0.0, atol=1e-6)
+
+    def test_iq_mode_stays_low(self):
+        case, result = self.run_case(400e3, clocks=3000, mode="iq")
+        self.assertLess(result["field"].max(), 0.1 * case["sp_amp"])
+        self.assertGreater(result["field"].max(), 0.02 * case["sp_amp"])
 
 
 if __name__ == "__main__":
