@@ -35,6 +35,7 @@ ub_regfile_bank.sv
 ub_regfile_bank_chan.sv
 ub_regfile_bank_ctrl.sv
 ub_regfile_bank_synth.sv
+ub_regfile_core.sv
 ub_rx_mult.sv
 ub_setpoint_ramp.sv
 ub_sincos.sv

@@ -5,6 +5,7 @@
 ../../rtl/ub_regfile_bank_chan.sv
 ../../rtl/ub_regfile_bank_ctrl.sv
 ../../rtl/ub_regfile_bank_synth.sv
+../../rtl/ub_regfile_core.sv
 ../../rtl/ub_regfile.sv
 // Read only for the SRAM switch that every synthesis run defines
 ../../rtl/ub_ram_sp.sv

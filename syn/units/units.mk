@@ -2,14 +2,19 @@
 
 SYNTH_UNITS := ub_channel ub_rational_synth ub_ref_pll ub_regfile_large ub_llrf_small
 
+# The two parts of the large register file that are laid out
+SYNTH_UNITS += ub_regfile_core_large ub_regfile_bank_chan
+
 # Parts of the channel, so each one's worst path shows
-SYNTH_UNITS += ub_frontend ub_ratio_nco ub_ddc ub_cordic_vec ub_chan_ctrl ub_upconv ub_sincos
+SYNTH_UNITS += ub_frontend ub_ratio_nco ub_ddc ub_cordic_vec ub_chan_ctrl ub_upconv ub_sincos \
+  ub_freq_track
 
 SYNTH_UNIT_DIR := $(BUILD)/synth_units
 SYNTH_UNIT_TARGETS := $(addprefix synth-unit-,$(SYNTH_UNITS))
 
-# Every unit but the large register file reads the small build's list
-SYNTH_UNIT_LIST = $(if $(filter ub_regfile_large,$(1)),syn/units/ub_regfile_large.f,rtl/ub_llrf_small.f)
+# A unit with a top of its own in syn/units reads that list, every other unit
+# the small build's list
+SYNTH_UNIT_LIST = $(if $(wildcard syn/units/$(1).f),syn/units/$(1).f,rtl/ub_llrf_small.f)
 
 .PHONY: synth-units $(SYNTH_UNIT_TARGETS)
 

@@ -1,0 +1,105 @@
+// Register file core of the large build, as a synthesis and layout top of its own
+module ub_regfile_core_large
+  import ub_pkg::*;
+#(
+    localparam int unsigned NUM_CHANNELS = 6,
+    localparam int unsigned NUM_INPUTS   = 13
+) (
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  logic                                   psel_i,
+    input  logic                                   penable_i,
+    input  logic                                   pwrite_i,
+    input  logic          [            17:0]       paddr_i,
+    input  logic          [            31:0]       pwdata_i,
+    input  logic          [             3:0]       pstrb_i,
+    input  logic          [             2:0]       pprot_i,
+    output logic          [            31:0]       prdata_o,
+    output logic                                   pready_o,
+    output logic                                   pslverr_o,
+    output logic                                   irq_o,
+    input  timing_t                                timing_i,
+    output ctrl_bank_t                             ctrl_active_o,
+    output logic                                   ctrl_commit_o,
+    output synth_bank_t                            synth_active_o,
+    output synth_bank_t                            synth_shadow_o,
+    output logic                                   synth_pending_o,
+    output logic                                   synth_commit_o,
+    input  logic                                   synth_land_i,
+    input  logic                                   hold_i,
+    output logic          [             7:0]       chan_word_o,
+    output logic          [NUM_CHANNELS-1:0]       chan_write_o,
+    output logic          [NUM_CHANNELS-1:0]       chan_read_o,
+    output logic          [NUM_CHANNELS-1:0]       chan_request_o,
+    input  logic          [NUM_CHANNELS-1:0][31:0] chan_rdata_i,
+    input  logic          [NUM_CHANNELS-1:0]       chan_hit_i,
+    input  logic          [NUM_CHANNELS-1:0]       chan_read_only_i,
+    input  logic          [NUM_CHANNELS-1:0]       chan_writable_i,
+    input  logic          [NUM_CHANNELS-1:0]       chan_ratio_valid_i,
+    input  logic          [NUM_CHANNELS-1:0]       chan_pending_i,
+    input  logic          [NUM_CHANNELS-1:0]       chan_tuner_load_i,
+    input  logic          [NUM_CHANNELS-1:0]       chan_irq_i,
+    input  pll_status_t                            pll_status_i,
+    input  pll_events_t                            pll_events_i,
+    input  rot_status_t                            rot_status_i,
+    input  logic          [            31:0]       dropout_count_i,
+    input  logic          [  NUM_INPUTS-1:0]       overrange_i,
+    output logic          [NUM_CHANNELS-1:0]       tuner_load_o,
+    output logic signed   [            31:0]       tuner_load_value_o,
+    output capture_read_t [NUM_CHANNELS-1:0]       capture_read_o,
+    input  logic          [NUM_CHANNELS-1:0][31:0] capture_rdata_i
+);
+
+  `include "ub_assert.svh"
+
+ub_regfile_core #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_core (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .psel_i            (psel_i),
+      .penable_i         (penable_i),
+      .pwrite_i          (pwrite_i),
+      .paddr_i           (paddr_i),
+      .pwdata_i          (pwdata_i),
+      .pstrb_i           (pstrb_i),
+      .pprot_i           (pprot_i),
+      .prdata_o          (prdata_o),
+      .pready_o          (pready_o),
+      .pslverr_o         (pslverr_o),
+      .irq_o             (irq_o),
+      .timing_i          (timing_i),
+      .ctrl_active_o     (ctrl_active_o),
+      .ctrl_commit_o     (ctrl_commit_o),
+      .synth_active_o    (synth_active_o),
+      .synth_shadow_o    (synth_shadow_o),
+      .synth_pending_o   (synth_pending_o),
+      .synth_commit_o    (synth_commit_o),
+      .synth_land_i      (synth_land_i),
+      .hold_i            (hold_i),
+      .chan_word_o       (chan_word_o),
+      .chan_write_o      (chan_write_o),
+      .chan_read_o       (chan_read_o),
+      .chan_request_o    (chan_request_o),
+      .chan_rdata_i      (chan_rdata_i),
+      .chan_hit_i        (chan_hit_i),
+      .chan_read_only_i  (chan_read_only_i),
+      .chan_writable_i   (chan_writable_i),
+      .chan_ratio_valid_i(chan_ratio_valid_i),
+      .chan_pending_i    (chan_pending_i),
+      .chan_tuner_load_i (chan_tuner_load_i),
+      .chan_irq_i        (chan_irq_i),
+      .pll_status_i      (pll_status_i),
+      .pll_events_i      (pll_events_i),
+      .rot_status_i      (rot_status_i),
+      .dropout_count_i   (dropout_count_i),
+      .overrange_i       (overrange_i),
+      .tuner_load_o      (tuner_load_o),
+      .tuner_load_value_o(tuner_load_value_o),
+      .capture_read_o    (capture_read_o),
+      .capture_rdata_i   (capture_rdata_i)
+  );
+
+  `UB_STATIC_ASSERT(s_large_build, NUM_INPUTS == 2 * NUM_CHANNELS + 1)
+
+endmodule
