@@ -264,26 +264,58 @@
   endtask
 
   // FRESH RESTART CHECKS
-  // The first new drive comes from the first frame whose cavity output (DDC in
-  // I/Q mode, detector otherwise) is after the clock that ends with the edge
-  // clearing the trip. The DAC stays zero to its presentation clock and shows
-  // it within the latency limit.
+  // R is the clock that ends with the edge clearing the trip. The first new
+  // drive is that of the first frame whose cavity output (DDC in I/Q mode,
+  // detector otherwise) comes after R, but the ramped setpoint takes its first
+  // step only at the edge ending c + 2, c the first clock after R in frame
+  // phase 0. With no field the drives before the frame that first uses the step
+  // are zero, so this frame gives the first nonzero DAC word.
+  function automatic longint sel_trip_ramp_frame(input logic [1:0] mode, input longint rearm_clock);
+    longint step_edge;
+    step_edge = 4 * (rearm_clock / 4 + 1) + 2;
+    if (mode == MODE_IQ) return (step_edge + 9 - SEL_TRIP_CAVITY_OUT_IQ) / 4;
+    return (step_edge + 4 - SEL_TRIP_CAVITY_OUT) / 4;
+  endfunction
+
+  function automatic longint sel_trip_new_frame(input logic [1:0] mode, input longint rearm_clock);
+    if (mode == MODE_IQ) return (rearm_clock - SEL_TRIP_CAVITY_OUT_IQ) / 4 + 1;
+    return (rearm_clock - SEL_TRIP_CAVITY_OUT) / 4 + 1;
+  endfunction
+
+  // First nonzero DAC words of A/P and SEL restarts that wait for the DAC
+  // offset of the SEL drive, which the capture finds
+  longint sel_trip_pending_frame[$];
+  longint sel_trip_pending_edge[$];
+  string  sel_trip_pending_what[$];
+
+  function automatic void sel_trip_check_offset(input longint frame, input longint resumed, input string what);
+    check(resumed == 4 * frame + sel_trip_dac_offset,
+          $sformatf("%s: first nonzero DAC word at edge %0d, the drive of frame %0d reaches the DAC at edge %0d", what,
+                    resumed, frame, 4 * frame + sel_trip_dac_offset));
+  endfunction
+
+  // The DAC stays zero to the presentation of the first ramped drive and shows
+  // it within the latency limit, at the DAC offset of the SEL drive outside
+  // I/Q mode.
   task automatic sel_trip_first_drive(input int unsigned ch, input logic [1:0] mode, input longint zero_from,
                                       input longint rearm_done, input string what);
+    longint new_frame;
     longint first_frame;
     longint first_drive;
     longint limit;
     longint resumed;
     int nonzero;
+    new_frame = sel_trip_new_frame(mode, rearm_done + 1);
+    first_frame = sel_trip_ramp_frame(mode, rearm_done + 1);
     if (mode == MODE_IQ) begin
-      first_frame = (rearm_done + 1 - SEL_TRIP_CAVITY_OUT_IQ) / 4 + 1;
       first_drive = 4 * first_frame + SEL_TRIP_DRIVE_OUT_IQ;
       limit = 4 * first_frame + 3 + SEL_TRIP_LATENCY_IQ;
     end else begin
-      first_frame = (rearm_done + 1 - SEL_TRIP_CAVITY_OUT) / 4 + 1;
       first_drive = 4 * first_frame + SEL_TRIP_DRIVE_OUT;
       limit = 4 * first_frame + 3 + SEL_TRIP_LATENCY_SEL;
     end
+    check(first_frame >= new_frame, $sformatf("%s: first ramped frame %0d before the first new drive %0d", what,
+                                              first_frame, new_frame));
     nonzero = 0;
     resumed = -1;
     for (longint e = zero_from; e <= limit; e++) begin
@@ -294,12 +326,20 @@
       if (e <= first_drive + 1 && dac_log[ch][e] !== '0) nonzero++;
       if (e > first_drive + 1 && resumed < 0 && dac_log[ch][e] !== '0) resumed = e;
     end
-    note($sformatf("%s: re-arm in clock %0d, first new drive from frame %0d presented in clock %0d, DAC back at edge %0d",
-                   what, rearm_done, first_frame, first_drive, resumed));
-    check(nonzero == 0, $sformatf("%s: %0d nonzero DAC words from edge %0d to the first new drive in clock %0d", what,
-                                  nonzero, zero_from, first_drive));
+    note($sformatf("%s: re-arm in clock %0d, first new drive from frame %0d, first ramped drive from frame %0d presented in clock %0d, DAC back at edge %0d",
+                   what, rearm_done, new_frame, first_frame, first_drive, resumed));
+    check(nonzero == 0, $sformatf("%s: %0d nonzero DAC words from edge %0d to the first ramped drive in clock %0d",
+                                  what, nonzero, zero_from, first_drive));
     check(resumed > 0, $sformatf("%s: DAC still zero at edge %0d, the latency limit for frame %0d", what, limit,
                                  first_frame));
+    if (mode == MODE_IQ || resumed < 0) return;
+    if (sel_trip_dac_offset >= 0) begin
+      sel_trip_check_offset(first_frame, resumed, what);
+    end else begin
+      sel_trip_pending_frame.push_back(first_frame);
+      sel_trip_pending_edge.push_back(resumed);
+      sel_trip_pending_what.push_back(what);
+    end
   endtask
 
   // With the cavity input at zero no frame is live, so every drive after the
@@ -602,6 +642,7 @@
 
   task automatic test_sel_trip();
     longint trip_time;
+    sel_trip_dac_offset = -1;
     sel_trip_start(NUM_CHANNELS, 1'b1, 1'b1);
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
       apb.write_ok(chan_addr(ch, REG_CH_IRQ_ENABLE), 32'h1 << CH_STATUS_TRIP);
@@ -621,6 +662,7 @@
       expect_read(chan_addr(ch, REG_CH_STATUS), 32'h0, $sformatf("CH_STATUS of untouched channel %0d", ch));
       sel_trip_expect_running(ch, 1'b1, $sformatf("untouched channel %0d", ch));
     end
+    sel_trip_check_pending();
   endtask
 
   // TRIP ON THE COPY EDGE OF A COMMIT INTO OR OUT OF SEL
@@ -712,6 +754,7 @@
 
   task automatic test_sel_trip_commit();
     int latch_offset;
+    sel_trip_dac_offset = -1;
     sel_trip_start(1, 1'b1, 1'b1);
     sel_trip_measure_latch(latch_offset);
     wait_clocks(SEL_TRIP_SETTLE_CLOCKS);
@@ -720,6 +763,7 @@
     sel_trip_copy_case(MODE_SEL, latch_offset);
     sel_trip_copy_case(MODE_IQ, latch_offset);
     sel_trip_copy_case(MODE_SEL, latch_offset);
+    sel_trip_check_pending();
   endtask
 
   // REFERENCE DROPOUT IN SEL
@@ -1013,8 +1057,11 @@
     int trigger_address;
     int bad;
     int hidden;
+    int ramped;
     bit ok;
     bit word_ok[$];
+    real measured;
+    real expected;
     real expected_re;
     real expected_im;
     expected_pointer = frames.size() - 1;
@@ -1056,16 +1103,37 @@
     check(bad == 0, $sformatf("%s: %0d of %0d words from address 0 differ from the drive (%0d extrapolated)", what, bad,
                               expected_pointer + 1, hidden));
 
-    // With no field the first new drive is AP_KP_AMP RAMP_AMP_STEP / 2^10 at
-    // SEL_PHASE, never zero.
+    // With no field the first ramped drive is AP_KP_AMP RAMP_AMP_STEP / 2^10 at
+    // SEL_PHASE, never zero, and each later frame adds one ramp step.
     for (int a = 0; a <= expected_pointer; a++) begin
       if (frames[a] >= resume) begin
         check(words[a] !== 32'h0,
-              $sformatf("%s: first new drive word, frame %0d at address %0d, is zero, the words from it have magnitudes %s",
+              $sformatf("%s: first ramped drive word, frame %0d at address %0d, is zero, the words from it have magnitudes %s",
                         what, frames[a], a, sel_capture_magnitudes(words, a, 4)));
         break;
       end
     end
+    open_loop_model(1'b1, real'(SEL_TRIP_RAMP_STEP), 0.0, real'(HOLD_IQ_SP_AMP), 0.0);
+    bad = 0;
+    ramped = 0;
+    for (int a = 0; a <= expected_pointer; a++) begin
+      if (frames[a] < resume || frames[a] - resume >= RAMP_CHECK_FRAMES) continue;
+      ramped++;
+      measured = hypot(4.0 * real'($signed(words[a][15:0])) + 1.5, 4.0 * real'($signed(words[a][31:16])) + 1.5);
+      expected = hypot(model_drive_re[frames[a]-resume], model_drive_im[frames[a]-resume]);
+      if (abs_real(measured - expected) > 0.01 * expected + RAMP_TOLERANCE_LSB) begin
+        bad++;
+        if (bad <= 4) begin
+          note($sformatf("%s: address %0d: frame %0d drive %.0f, ramp from frame %0d gives %.0f", what, a, frames[a],
+                         measured, resume, expected));
+        end
+      end
+    end
+    if (ramped > 0) begin
+      note($sformatf("%s: %0d words from the first ramped frame %0d checked against the ramp from zero", what, ramped,
+                     resume));
+    end
+    check(bad == 0, $sformatf("%s: %0d of %0d words from frame %0d off the ramp from zero", what, bad, ramped, resume));
     if (pointer - post >= 0 && pointer - post <= expected_pointer) begin
       check(word_ok[pointer-post] && (frames[trigger_address] < 0) == (words[pointer-post] === 32'h0),
             $sformatf("%s: word at CAPTURE_POINTER - %0d (address %0d) is not the trigger frame %0d", what, post,
@@ -1130,7 +1198,8 @@
     freeze_edge = (post == 0) ? trigger : capture_write_edge(SEL_TRIP_CAPTURE_LATENCY, trigger_frame + post * step);
 
     // The cavity input goes to zero for the re-arm, so that the amplitude loop
-    // sees no field and every new drive carries the ramp from its first frame.
+    // sees no field. The new drives are zero up to the first frame that uses
+    // the first ramp step, and follow the ramp from there.
     resume = trigger_frame + post * step + 1;
     if (by_trip && rearm_phase >= 0) begin
       adc_force_word[1+2*ch] = '0;
@@ -1147,10 +1216,10 @@
                                                  channel_rearm - 1));
       channel_rearm = done + 1;
       expect_tripped(ch, 1'b0, $sformatf("%s: re-armed", what));
-      resume = (channel_rearm - SEL_TRIP_CAVITY_OUT) / 4 + 1;
+      resume = sel_trip_ramp_frame(MODE_SEL, channel_rearm);
     end
 
-    // Drives presented up to the latch clock and from the first new drive on
+    // Drives presented up to the latch clock and from the first ramped drive on
     // keep their values, and every frame between has a zero word.
     zero_words = 0;
     new_drives = 0;
@@ -1168,9 +1237,26 @@
     wait_clocks(4 + SEL_TRIP_LATENCY_SEL);
     record_dac = 1'b0;
     sel_capture_check_record(ch, frames, post, step, by_trip ? trigger - latch_offset : longint'(1) << 40, resume, what);
+    if (by_trip && rearm_phase >= 0) sel_trip_first_drive(ch, MODE_SEL, channel_rearm, channel_rearm - 1, what);
     read_chan(ch, REG_CH_STATE, value);
     if (value[CH_STATE_TRIPPED]) capture_trip_release(ch);
     adc_forced[1+2*ch] = 1'b0;
+  endtask
+
+  // The DAC offset of the SEL drive is the one at which the DAC matches the
+  // captured drive words of a host capture on channel 0. The latency is the
+  // same for every channel and for A/P drives, so it places the first ramped
+  // drive of every A/P and SEL restart of the test. The buffer is left frozen
+  // and its status cleared, as the trip checks found it.
+  task automatic sel_trip_check_pending();
+    sel_trip_dac_offset = -1;
+    sel_capture_case(0, 0, 20, 1'b0, 1, -1, 0);
+    apb.write_ok(chan_addr(0, REG_CH_STATUS), 32'h1 << CH_STATUS_CAPTURE_FROZEN);
+    check(sel_trip_pending_frame.size() > 0, "A/P or SEL restarts to place at the DAC offset");
+    if (sel_trip_dac_offset < 0) return;
+    foreach (sel_trip_pending_frame[i]) begin
+      sel_trip_check_offset(sel_trip_pending_frame[i], sel_trip_pending_edge[i], sel_trip_pending_what[i]);
+    end
   endtask
 
   // FRAME IDENTITY FROM A PHASE STEP
