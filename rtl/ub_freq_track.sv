@@ -217,8 +217,9 @@ module ub_freq_track
 
   // IN-WINDOW FLAG
   // Raised in SEL only. In a locked mode the estimate sits near zero and
-  // would keep setting the sticky status bit. In the clock of a mode change
-  // the valid bit still shows the old mode's estimate, which must not raise it. |freq| <= SEL_WINDOW is formed
+  // would keep setting the sticky status bit. In the clock of a clear the valid
+  // bit still shows the estimate that the clear drops, so the flag falls with
+  // the valid bit and a mode change never raises it from the old mode's estimate. |freq| <= SEL_WINDOW is formed
   // as two compares in parallel, one per sign, to keep the negation off the
   // path. The negative side tests SEL_WINDOW + freq >= 0, which also covers
   // |-2^31| = 2^31.
@@ -233,7 +234,7 @@ module ub_freq_track
   assign fits_positive    = $unsigned(freq_q) <= bank_i.sel_window;
   assign fits_negative    = !window_plus_freq[SEL_FREQ_W];
   assign fits             = freq_q[SEL_FREQ_W-1] ? fits_negative : fits_positive;
-  assign in_window        = valid_q && !mode_change && (bank_i.mode == MODE_SEL) && fits;
+  assign in_window        = valid_q && !kill && !high_dead_q && (bank_i.mode == MODE_SEL) && fits;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -270,6 +271,7 @@ module ub_freq_track
   `UB_ASSERT(a_in_window_needs_valid, in_window_q |-> $past(valid_q))
   `UB_ASSERT(a_in_window_only_in_sel, in_window_q |-> $past(bank_i.mode) == MODE_SEL)
   `UB_ASSERT(a_no_in_window_at_mode_change, mode_change |=> !in_window_q)
+  `UB_ASSERT(a_in_window_falls_with_valid, $fell(valid_q) |-> !in_window_q)
   `UB_ASSERT(a_pipeline_apart, !(step_valid_q && high_valid_q) && !(step_valid_q && dead_valid_q))
   `UB_ASSERT(a_index_in_window, step_frame |-> {1'b0, index_q} < (MAX_LOG2 + 1)'(1 << step_log2))
   `UB_COVER(c_window_shortest, done && high_log2_q == '0)
