@@ -49,6 +49,7 @@ UNITS = [
     dict(name="fault", top="tb_ub_fault_mgr", files="dv/unit/fault/files.f"),
     dict(name="ram", top="tb_ub_ram_sp", files="dv/unit/ram/files.f"),
     dict(name="tuner", top="tb_ub_tuner", files="dv/unit/tuner/files.f", inline=True),
+    dict(name="freq-track", top="tb_ub_freq_track", files="dv/unit/freq_track/files.f"),
 ]
 
 
