@@ -11,7 +11,10 @@ same way. When the reference monitor, capture and tuner were built, their
 rules in the specification were reviewed once more in the same way
 (DR-20 to DR-24), and so were the capture source latencies and the loadable
 step count (DR-25 to DR-27). DR-28 came from a probe of a short trip and
-DR-29 from a failing top-level tuner test.
+DR-29 from a failing top-level tuner test. The self-excited mode was reviewed
+before its design by one reviewer who had the requirements, the plan and the
+released specification (SEL-1 to SEL-3). DR-30 came from failing top-level
+SEL tests and DR-31 from a case that a SEL test avoided by its settings.
 
 The table keeps each case, its severity, the fix (or the reason there is none)
 and what covers it today. Target names are the make targets of the
@@ -473,3 +476,100 @@ Findings
        fix. The assertions ``a_window_frame_enabled``,
        ``a_window_frame_untripped``, ``a_window_bank_of_first_frame`` and
        ``a_frame_gap`` (``ub_tuner``) run in every simulation.
+   * - SEL-1
+     - medium
+     - In SEL at +2 kHz with q = 5 the host changes the alignment from 0 to 2.
+       The carrier phase jumps by 2/5 turn at the landing, the tracker window
+       that was not cleared reads -5.8 kHz, the tuner steps the wrong way for
+       two windows, and a cavity 8 kHz off can read +0.2 kHz and set
+       ``sel_in_window``. A change from 1/1 to 2/1 at a 33 MHz base puts the
+       cavity 33 MHz off the carrier, outside the DDC band, and the field
+       collapses.
+     - A channel commit that changes the ratio or the alignment is refused
+       while the active or the shadow mode is SEL, so also in the commit that
+       leaves SEL. The register file refuses it at the next slot boundary
+       whatever the hold state, sets ``ratio_refused`` and keeps the active
+       bank. It never raises the load request, so the synthesizer neither
+       prepares the load nor keeps its word for it. The host changes the ratio
+       in a locked mode.
+     - ``test-top-sel-ratio-refuse-small`` and ``-large`` refuse the three
+       forms and the alignment change from 0 to 2 at q = 5 at the next
+       boundary, with the DAC relation unchanged and no ratio load pending,
+       land same-ratio commits into and out of SEL, and refuse one during a
+       reference dropout. ``test-regfile`` checks the three forms, also in
+       hold, against its register model and that the load request never
+       rises. The assertions ``a_no_load_in_sel``, ``a_sel_refuse_no_copy``
+       and ``a_sel_refuse_keeps_active`` (``ub_regfile_bank_chan``) run in
+       every simulation.
+   * - SEL-2
+     - medium
+     - After reset the estimate is 0, so with no field ``sel_in_window`` is
+       already set. The host enters SEL on a cavity 200 kHz off and hands over
+       at once, because the window stays cleared until the field rises and the
+       bit still reads 1. Waiting for an edge instead hangs when the cavity
+       starts inside the window.
+     - An estimate-valid bit is cleared by reset and by every window clear and
+       set by each completed window. ``sel_in_window`` requires it, the valid
+       bit is readable in ``CH_STATE``, and the SEL tuner decides only on a new
+       estimate. ``sel_in_window`` is also low outside SEL, so the estimate
+       near zero of a locked mode does not keep setting its status bit. The
+       first implementation still raised it in the clock of a change into
+       SEL, from the locked mode's estimate that the valid bit showed until
+       the edge after the copy, and set the status bit and ``irq_o``. After a
+       trip or an empty frame it fell one edge after the valid bit. It now
+       falls with the valid bit at every clear and is held low in the clock
+       of a mode change.
+     - ``test-top-sel-window-poll-small`` and ``-large`` poll ``CH_STATE``
+       from the clock after the copy edge on a cavity 200 kHz off and inside
+       the window. They failed on the first implementation in the clock after
+       the copy and pass after the fix, with the valid and in-window edges at
+       the specified clocks. ``test-freq-track`` checks the valid bit and
+       ``sel_in_window`` clock by clock against the tracker rules. It failed
+       547 checks after trips and empty frames before the second fix, and
+       ``test-tuner`` decides once per completed window. The assertions
+       ``a_no_in_window_at_mode_change``, ``a_in_window_needs_valid`` and
+       ``a_valid_from_window`` (``ub_freq_track``) run in every simulation.
+   * - SEL-3
+     - low
+     - An amplitude/phase channel holds a cavity 30 degrees off resonance.
+       Entering SEL makes the first drive the cavity phase plus
+       ``SEL_PHASE``, a 30-degree step, 52% of the drive vector, against the
+       bound of a bumpless switch.
+     - The loop-phase offset starts at the phase of the last drive minus the
+       cavity phase and moves to ``SEL_PHASE`` by at most
+       ``RAMP_PHASE_STEP`` per frame, so the first SEL drive continues the
+       last drive of the old mode.
+     - ``test-top-sel-entry-iq`` and ``sel-entry-ap`` (both builds) enter SEL
+       from each locked mode with the cavity 30 degrees off resonance and keep
+       the drive step within the bumpless bound. ``test-ctrl`` switches
+       between SEL and both locked modes, once 27 degrees off resonance, and
+       checks every SEL drive phase against its own model of the rules. The
+       assertion ``a_offset_step_bound`` (``ub_ctrl_sel``) runs in every
+       simulation.
+   * - DR-30
+     - medium
+     - A channel is left in I/Q mode with no field after reset. Its tracker
+       runs in every mode and, with noise above ``SEL_MIN_AMP``, completes
+       windows of random phase steps. SEL is entered, and the delay term turns
+       the stale estimate into a random loop phase until the first SEL window
+       completes. The field fell from 3,259 to 672 during the start, and the
+       time to 90% spread by channel up to past the model's time plus 10%.
+     - The delay term is zero while the valid bit is clear. A mode change
+       clears it, so SEL runs without the delay term until its own first
+       window completes.
+     - ``test-top-sel-start-up-small``, ``sel-start-down-large`` and
+       ``sel-detune-step`` (both builds) failed on the first implementation
+       and pass after the fix.
+   * - DR-31
+     - medium
+     - A channel in I/Q mode forms drives of zero, so a first commit into SEL
+       on an empty cavity is an entry, not a fresh start. Its offset started
+       from the last drive's phase minus the phase of the noise, and with a
+       ramp step of 64 SEL ran off resonance for about 5,000 clocks with the
+       estimate swinging by 300 kHz.
+     - An entry frame that is not live has no cavity phase to continue from
+       and takes ``SEL_PHASE`` for the offset and the held phase, as a fresh
+       frame does.
+     - ``test-ctrl`` enters SEL on frames that are not live and checks
+       ``SEL_PHASE``, and ``test-top-sel-start-up`` and ``sel-start-down``
+       start from an empty cavity in I/Q mode.

@@ -334,8 +334,12 @@ three values, decided at the frame in this order:
    ``SEL_PHASE`` for both, as a fresh frame does. ``p_drive`` is the
    phase of the latest drive detector output, the same value that loads the
    amplitude/phase integrator at a mode change. The first SEL drive thus
-   continues the last drive of the old mode, because the mode change cleared
-   the valid bit and with it the delay term.
+   continues the last drive of the old mode, apart from the delay term. The
+   entry frame's clock ``4m + 30`` comes before the copy edge, so that term
+   still rests on the old mode's estimate, which is near zero in a locked mode
+   because the cavity phasor does not turn. The mode change then clears the
+   valid bit, and the frames after the entry run without the delay term until
+   SEL's own first window completes.
 3. Every other frame starts from ``o(m - 1)`` and takes ``h(m) = up(m - 1)``.
 
 In every SEL frame except the entry frame and the fresh ones, the offset then
@@ -362,7 +366,10 @@ The following rules fix what the equations above leave open.
 - ``SEL_PHASE`` and ``RAMP_PHASE_STEP`` for the offset of frame m, and the
   ``SEL_PHASE`` that a fresh frame takes, are read in clock ``4m + 30`` with
   ``SEL_FREQ`` and ``SEL_DELAY``. ``SEL_MIN_AMP`` is read in the clock of the
-  frame's cavity detector output, ``4m + 34``.
+  frame's cavity detector output, ``4m + 34``. The entry frame's clock
+  ``4m + 30`` comes before the copy edge, so an entry frame that is not live
+  takes the ``SEL_PHASE`` of the bank before the commit, and the drive holds
+  that phase until the field rises above ``SEL_MIN_AMP``.
 - ``p_drive`` is the drive detector output held in the first clock of the new
   mode, so it is exactly the value that the amplitude/phase integrators take at
   the switch. A drive detector output between the switch and the entry frame

@@ -399,14 +399,64 @@ class SelLoopTest(unittest.TestCase):
         self.assertLess(abs(ctrl.wrap_phase(live - held)), 2 ** 18 / 360)
 
     def test_fresh_and_entry_phases(self):
-        case, result = self.run_case(400e3, clocks=500, fresh=True)
-        held = [ctrl.iq_to_polar(u)[1] for u, live, mode in
-                zip(result["drive"], result["live"], result["mode"]) if mode == "sel" and not live]
+        # A fresh start and an entry from an empty cavity both hold SEL_PHASE.
+        for fresh in (True, False):
+            case, result = self.run_case(400e3, clocks=500, fresh=fresh)
+            held = [ctrl.iq_to_polar(u)[1] for u, live, mode in
+                    zip(result["drive"], result["live"], result["mode"]) if mode == "sel" and not live]
+            self.assertGreater(len(held), 10)
+            np.testing.assert_allclose(held, case["sel_phase"], atol=1e-6)
+
+    def entry_from_iq(self, min_amp):
+        # I/Q mode fills a cavity near resonance, then SEL takes over at a slot boundary.
+        switch = 2400
+        case, result = self.run_case(5e3, clocks=2800, mode="iq",
+                                     switches=[{"clock": switch, "mode": "sel"}],
+                                     events=[{"clock": switch, "kind": "bank", "sel_min_amp": min_amp}])
+        entry = result["mode"].tolist().index("sel")
+        return case, result, entry
+
+    def test_entry_without_field_takes_sel_phase(self):
+        case, result, entry = self.entry_from_iq(min_amp=10 ** 6)
+        self.assertFalse(result["live"][entry])
+        last_phase = ctrl.iq_to_polar(result["drive"][entry - 1])[1]
+        self.assertGreater(abs(ctrl.wrap_phase(last_phase - case["sel_phase"])), 2 ** 18 / 36)
+        held = [ctrl.iq_to_polar(u)[1] for u in result["drive"][entry:]]
         np.testing.assert_allclose(held, case["sel_phase"], atol=1e-6)
-        _, result = self.run_case(400e3, clocks=500)
-        held = [ctrl.iq_to_polar(u)[1] for u, live, mode in
-                zip(result["drive"], result["live"], result["mode"]) if mode == "sel" and not live]
-        np.testing.assert_allclose(held, 0.0, atol=1e-6)
+
+    def test_live_entry_continues_the_last_drive(self):
+        case, result, entry = self.entry_from_iq(min_amp=self.spec["common"]["sel_min_amp"])
+        self.assertTrue(result["live"][entry])
+        self.assertEqual(result["delay"][entry], 0)
+        last_phase = ctrl.iq_to_polar(result["drive"][entry - 1])[1]
+        first_phase = ctrl.iq_to_polar(result["drive"][entry])[1]
+        self.assertLess(abs(ctrl.wrap_phase(first_phase - last_phase)), 1.0)
+
+    def test_delay_term_waits_for_a_valid_window(self):
+        # SEL settles 400 kHz off, a short stretch of amplitude/phase mode clears the
+        # estimate without a window of its own, and SEL comes back with SEL_FREQ stale.
+        away, back = 3200, 3264
+        case, result = self.run_case(400e3, clocks=4800,
+                                     switches=[{"clock": away, "mode": "ap"}, {"clock": back, "mode": "sel"}])
+        modes = result["mode"].tolist()
+        entry = modes.index("sel", modes.index("ap"))
+        stale = result["sel_freq"][entry]
+        self.assertFalse(result["valid"][entry])
+        self.assertGreater(abs(sel.freq_to_hz(stale)), 300e3)
+        self.assertNotEqual(sel.delay_term(stale, case["sel_delay"]), 0)
+        first_show, first_value = next((w[1], w[2]) for w in result["windows"] if w[1] > back)
+        before = after = 0
+        for frame in range(entry, len(modes)):
+            if not result["live"][frame]:
+                break
+            if 4 * frame + sel.DELAY_SAMPLE_CLOCK < first_show:
+                self.assertEqual(result["delay"][frame], 0)
+                before += 1
+            elif 4 * frame + sel.DELAY_SAMPLE_CLOCK < first_show + 4 * 2 ** 6:
+                self.assertEqual(result["delay"][frame], sel.delay_term(first_value, case["sel_delay"]))
+                after += 1
+        self.assertGreater(before, 2 ** 6 - 4)
+        self.assertGreater(after, 2 ** 6 - 4)
 
     def test_iq_mode_stays_low(self):
         case, result = self.run_case(400e3, clocks=3000, mode="iq")

@@ -383,9 +383,8 @@
   // move, and with it the field's path, does not depend on where SEL left the
   // cavity. The envelope, the DAC and the reference are then compared with the
   // model of the locked loop on this cavity.
-  // The channel has formed zero I/Q drives since reset, so SEL starts with an
-  // entry frame whose offset comes from the phase of the empty cavity. SEL
-  // runs with a phase step of 0, which takes SEL_PHASE in the next frame, and
+  // SEL starts on the empty cavity, so its entry frame is not live and starts
+  // from SEL_PHASE as a fresh frame does. SEL runs with a phase step of 0, and
   // the handover commit brings the ramp step.
   task automatic test_sel_handover(input bit to_ap);
     logic [31:0] value;

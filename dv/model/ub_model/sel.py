@@ -168,13 +168,15 @@ def simulate(case, latency, seed=1, tuner=None):
       set in the first clock that shows a completed window, the active mode and the present
       detuning. It returns a new detuning in Hz, applied from that clock on, or None.
 
-    Frame m uses the bank, the mode, SEL_FREQ and SEL_DELAY of clock 4m + 30, and a mode
-    change clears the tracker before the first frame of the new mode.
+    Frame m uses the bank, the mode, SEL_FREQ, the valid bit and SEL_DELAY of clock 4m + 30.
+    A mode change landing at c (the start from I/Q mode included) clears the tracker at edge
+    c, drops a frame taking effect at that edge and clears the valid bit from clock c + 1.
 
     Returns a dict of per-frame arrays: clock (4m + 3), envelope (the bench's envelope at
     sample 8m + 7), field (4 G |envelope|, in detector units), amp and phase (detector
     output), measured (DDC output), drive, mode, live, sel_freq and valid (as shown in clock
-    4m + 3) and detune_hz; and windows, a list of (last frame, show clock, SEL_FREQ).
+    4m + 3), delay (the delay term of a SEL frame, 0 in other modes) and detune_hz; and
+    windows, a list of (last frame, show clock, SEL_FREQ).
     """
     rng = np.random.default_rng(seed)
     carrier = case["carrier_turns"]
@@ -197,6 +199,12 @@ def simulate(case, latency, seed=1, tuner=None):
     schedule.sort(key=lambda item: item[0])
     plant_events = sorted((e for e in case.get("events", []) if e["kind"] in ("detune", "beam")),
                           key=lambda e: e["clock"])
+    mode_changes = []
+    active = "iq"
+    for landing, values in schedule:
+        if values.get("mode", active) != active:
+            active = values["mode"]
+            mode_changes.append(landing)
 
     iq, ap = _controllers(bank)
     ramp = ctrl.Ramp(bank["ramp_amp_step"], bank["ramp_phase_step"])
@@ -232,7 +240,7 @@ def simulate(case, latency, seed=1, tuner=None):
     view = TunerView()
 
     out = {key: [] for key in ("clock", "envelope", "amp", "phase", "measured", "drive", "mode", "live",
-                               "sel_freq", "valid", "detune_hz")}
+                               "sel_freq", "valid", "delay", "detune_hz")}
     windows = []
 
     for sample in range(samples):
@@ -288,9 +296,6 @@ def simulate(case, latency, seed=1, tuner=None):
             while schedule and schedule[0][0] <= bank_clock:
                 landing, values = schedule.pop(0)
                 if "mode" in values:
-                    if mode is not None and values["mode"] != mode:
-                        pending.append([landing + 1, None, False])
-                        tracker.clear()
                     mode = values["mode"]
                 if "setpoint" in values:
                     ramp.target(*values["setpoint"])
@@ -323,15 +328,23 @@ def simulate(case, latency, seed=1, tuner=None):
             cav_amp_shown = amp
 
             # Frequency tracker, in every mode
-            result = tracker.frame(amp, phase)
+            effect = 4 * frame + FREQ_SHOW_CLOCK - 1
+            dropped = False
+            while mode_changes and mode_changes[0] <= effect:
+                change = mode_changes.pop(0)
+                tracker.clear()
+                pending.append([change + 1, None, False])
+                dropped = change == effect
+            result = None if dropped else tracker.frame(amp, phase)
             if result is not None:
                 pending.append([4 * frame + FREQ_SHOW_CLOCK, result, True])
                 windows.append((frame, 4 * frame + FREQ_SHOW_CLOCK, result))
-            elif not live:
+            elif not live and not dropped:
                 pending.append([4 * frame + FREQ_SHOW_CLOCK, None, False])
             pending.sort(key=lambda item: item[0])
 
             # Controller
+            delay = 0
             if mode is None:
                 u = 0j
                 out["mode"].append("iq")
@@ -352,7 +365,7 @@ def simulate(case, latency, seed=1, tuner=None):
                     ramp.phase = int(round(phase)) % TURN if live else phase_before
                     if entry:
                         ap.int_amp = float(ctrl.iq_to_polar(last_drive)[0])
-                    if fresh:
+                    if fresh or (entry and not live):
                         offset = int(bank["sel_phase"])
                         held = offset
                     elif entry:
@@ -364,8 +377,10 @@ def simulate(case, latency, seed=1, tuner=None):
                         offset = phase_step_towards(offset, bank["sel_phase"], int(bank["ramp_phase_step"]))
                     ua = _amp_step(ap, ramp_amp - amp)
                     if live:
-                        sel_freq = _freq_in_clock(pending, freq_shown, 4 * frame + DELAY_SAMPLE_CLOCK)
-                        up = (phase + offset + delay_term(sel_freq, bank["sel_delay"])) % TURN
+                        sel_freq, valid = _estimate_in_clock(pending, freq_shown, valid_shown,
+                                                             4 * frame + DELAY_SAMPLE_CLOCK)
+                        delay = delay_term(sel_freq, bank["sel_delay"]) if valid else 0
+                        up = (phase + offset + delay) % TURN
                     else:
                         up = held
                     up_before = int(round(up)) % TURN
@@ -381,6 +396,7 @@ def simulate(case, latency, seed=1, tuner=None):
                 queue.sort(key=lambda item: item[0])
             last_drive = u
             out["drive"].append(u)
+            out["delay"].append(delay)
 
         # DAC AND PLANT INPUT
         dac = min(max(math.floor((drive * tx[sample]).real + 0.5), -32768), 32767)
@@ -414,13 +430,14 @@ def _controllers(bank, iq_before=None, ap_before=None):
     return iq, ap
 
 
-def _freq_in_clock(pending, shown, clock):
-    # SEL_FREQ as the register will read in a later clock, from the updates already due
-    value = shown
-    for show, new, _ in pending:
-        if show <= clock and new is not None:
-            value = new
-    return value
+def _estimate_in_clock(pending, freq, valid, clock):
+    # SEL_FREQ and the valid bit as they will read in a later clock, from the updates already due
+    for show, new, new_valid in pending:
+        if show <= clock:
+            if new is not None:
+                freq = new
+            valid = new_valid
+    return freq, valid
 
 
 # BENCH CASES

@@ -192,11 +192,9 @@ def run_pull(sign):
 
 
 # HANDOVER
-# The channel runs I/Q mode with zero gains from reset, so it is not fresh
-# when SEL starts, and the entry frame takes its loop-phase offset from the
-# noise of the empty cavity. SEL therefore starts with a phase step of 0,
-# which sets SEL_PHASE from the next frame, and the ramp step comes with the
-# handover commit.
+# SEL starts on the empty cavity, so its entry frame is not live and starts
+# from SEL_PHASE as a fresh frame does. SEL runs with a phase step of 0, and
+# the ramp step comes with the handover commit.
 def handover_case(mode, latency):
     case = base_case()
     end = HO_SWITCH + 4 * math.ceil(abs(HO_MOVE[mode]) / HO_RAMP) + HO_SETTLE

@@ -343,6 +343,11 @@ class Checker:
                 hardware = self.dump.records["I"][sample + AP_INTEGRATOR_OFFSET]
                 out = self.dump.records["A"][sample + AP_LATENCY]
                 loaded = ctrl.polar_to_iq((hardware[2] - HALF) / FRAC, out[1])
+                entry = self.dump.records["P"][sample]
+                if entry[0] <= self.dump.bank(sample)["sel_min_amp"] and first:
+                    # An entry without field turns to SEL_PHASE, so only the amplitude carries over
+                    last = abs(last) * first / abs(first)
+                    self.counts["bumpless switches into SEL without field"] += 1
             proportional = abs(first - loaded)
             step = abs(first - last)
             bound = proportional + BUMPLESS_MARGIN
@@ -604,17 +609,21 @@ class Checker:
             sample = clock - SEL_SAMPLE_OFFSET
             bank = self.dump.bank(sample)
             target, step = bank["sel_phase"], bank["ramp_phase_step"]
+            # The bench ties the valid bit high, so the delay term is never gated off here
             delay = ((self.dump.freq(sample) * bank["sel_delay"]) >> SEL_DELAY_SHIFT) % TURN
             last_trip = self.dump.last_tripped(clock)
             fresh = bisect_right(formed, last_trip) == bisect_right(formed, clock - 1)
             switch = max(c for c, _, new in switches if c <= clock)
             first_sel = sel_frame_before < switch
             entry = not fresh and first_sel and not self.dump.tripped_between(switch, clock - 1)
+            live = amp > self.dump.bank(clock)["sel_min_amp"]
             if fresh:
                 offset, held, kind = target, target, "fresh"
-            elif entry:
+            elif entry and live:
                 drive_phase = self.drive_detected(switch)[1]
                 offset, held, kind = (drive_phase - phase) % TURN, drive_phase, "entry"
+            elif entry:
+                offset, held, kind = target, target, "entry"
             else:
                 if offset is None or previous_up is None:
                     self.fail(f"SEL frame in clock {clock} has no frame before it")
@@ -625,10 +634,11 @@ class Checker:
                 offset, held, kind = (offset + move) % TURN, previous_up, "running"
                 if move:
                     self.counts["SEL frames with a moving offset"] += 1
-            live = amp > self.dump.bank(clock)["sel_min_amp"]
             up = (phase + offset + delay) % TURN if live else held
             previous_up = up
             self.counts[f"SEL {kind} frames"] += 1
+            if kind == "entry":
+                self.counts["SEL entry frames live" if live else "SEL entry frames not live"] += 1
             self.counts["SEL live frames" if live else "SEL frames not live"] += 1
             if live and delay:
                 self.counts["SEL frames with a nonzero delay term"] += 1
@@ -678,6 +688,8 @@ class Checker:
                    "trips of one clock, mode 2": 6, "SEL outputs compared": 500,
                    "SEL drives compared": 500, "SEL phases compared": 500,
                    "SEL live frames": 200, "SEL frames not live": 40, "SEL entry frames": 4,
+                   "SEL entry frames live": 3, "SEL entry frames not live": 1,
+                   "bumpless switches into SEL without field": 1,
                    "SEL fresh frames": 1, "SEL frames with a moving offset": 30,
                    "SEL frames with a nonzero delay term": 100, "SEL ramp loads": 200,
                    "SEL ramp holds": 40, "switch loads": 6,
