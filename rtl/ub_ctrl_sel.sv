@@ -282,7 +282,9 @@ module ub_ctrl_sel
   `UB_ASSERT(a_delay_term, reset_age >= 5'd3 |-> delay_term_q == PHASE_W'((PRODUCT_W'($past
                            (freq_q, 2)) * $signed({1'b0, $past(delay_q, 2)})) >>> DELAY_SHIFT))
   `UB_ASSERT_KNOWN(a_delay_fraction_known, unused_delay_fraction)
-  `UB_ASSERT(a_move_bound, step_q != '0 |-> move_wide <= limit && move_wide >= -limit)
+  // The move is registered from the step of the clock before
+  `UB_ASSERT(a_move_bound, reset_age >= 5'd1 && $past(step_q) != '0
+                           |-> move_wide <= $past(limit) && move_wide >= -$past(limit))
   `UB_ASSERT(
       a_offset_step_bound,
       frame_q && !frame_fresh_q && !frame_entry_q && frame_step_q != '0 |-> offset_move <= frame_limit && offset_move >= -frame_limit)
