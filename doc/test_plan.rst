@@ -41,7 +41,13 @@ ramp case runs at three latency pairs (24/44, 28/54 and 32/64).
 - the PLL detector rule, its single stable zero and the loop filter;
 - the exact synthesizer: the channel phase formula, and an incremental ratio
   NCO that keeps ``q theta + r`` equal to the numerator over 300 slots of
-  random words and signed rotator steps, including backward wraps.
+  random words and signed rotator steps, including backward wraps;
+- the SEL model: the tracker's estimate of an ideal turning phasor, its floor
+  for a negative sum, its clear and window length, the delay term and its
+  zero while the estimate is not valid, the offset ramp, the loop constants,
+  the loop settling on resonance and the offset that a delay error of one
+  frame leaves, a bumpless first live frame, the fresh and empty-entry phases,
+  and I/Q mode staying low far off resonance.
 
 Plant models
 ------------
@@ -55,8 +61,10 @@ The plant models sit at the digital ports (``dv/tb``).
      - behavior
    * - cavity
      - one complex pole of a real second-order resonator stepped once per
-       sample at 160 MS/s (not an envelope model), 100 kHz half bandwidth,
-       unity gain at resonance, detuning steps and a tuner term per motor step
+       sample at 160 MS/s (not an envelope model), 100 kHz half bandwidth
+       (10 kHz in the SEL tests), unity gain at resonance, detuning steps and a
+       tuner term per motor step, and a tone at a given offset that can be
+       added to the pickup
    * - beam loading
      - a carrier current added to the cavity input from a given clock, its
        phase set against the settled field
@@ -562,6 +570,183 @@ The tests avoid reading words never written since power-up, which read as
 unknown. The skipped frame on a source or loop mode change is covered by
 ``test-capture`` only.
 
+Self-excited mode tests
+-----------------------
+
+The self-excited mode (SEL) tests replace the bench cavity of a channel with
+one of 10 kHz half bandwidth, the test cavity of the specification's SEL
+targets, so 40 half bandwidths are 400 kHz. The model (``sel.py``) runs the
+same loop clock by clock: cavity, converters and noise, DDC and detector, the
+amplitude path of amplitude/phase mode, the SEL drive phase with its offset,
+held phase and delay term, the frequency tracker and the three loop modes with
+their switches. It gives the loop gains, ``SEL_PHASE`` (the transmit lag of 18
+samples and the plant delay of 2), ``SEL_DELAY`` for every latency from 36 to
+64 clocks and every bound the bench checks, as tables over that latency. The
+loop tests run after ``sel-latency`` of their build and take the row of the
+latency it measured, as the hold tests do. A missing figure or one outside the
+table fails the test. ``sel_pull.py`` runs the pull-in, handover and entry
+cases on the same model, with a tuner written from the specification and the
+motor coupled to the cavity's detuning.
+
+Where a test needs a turning phasor without a loop, the bench adds a tone at a
+given offset from the carrier to the cavity pickup (``pickup_tone`` and
+``pickup_tone_hz``). The tracker runs in every mode, so these tests can read
+it in I/Q mode with zero gains.
+
+.. list-table::
+   :header-rows: 1
+
+   * - name
+     - checks
+     - budget
+     - cover points
+   * - ``sel-latency``
+     - open-loop phase step on every cavity input at six frames covering the
+       four slot phases. The first DAC word whose phase depends on the step is
+       at most 64 clocks after edge 4m + 3, the same at every step and on every
+       channel, and the large build must equal the small build
+     - 4,000
+     -
+   * - ``sel-start-up``
+     - every even channel starts SEL from zero field with the cavity 400 kHz
+       above the channel frequency. The field reaches 90% of ``SP_AMP`` no
+       later than the model's time plus 10% and never falls by more than 1% of
+       ``SP_AMP`` on its way. Every odd channel runs I/Q mode with the same
+       drive limit and detuning and stays below 10% of ``SP_AMP``
+     - 4,600
+     - ``c_not_live_frame``
+   * - ``sel-start-down``
+     - the same 400 kHz below
+     - 4,600
+     -
+   * - ``sel-error``
+     - SEL at +100 kHz with a beam-loading step. The RMS envelope error lies
+       within 10% of the model's range over four beam phases, the settled field
+       within 1% of the model
+     - 8,000
+     -
+   * - ``sel-freq``
+     - SEL on cavities at -1 MHz, -400 kHz, -100 kHz, +100 kHz, +400 kHz and
+       +1 MHz with ``SEL_AVG_LOG2`` = 10. ``SEL_FREQ`` lies within 1% of the
+       model's oscillation offset or 10 Hz, whichever is larger
+     - 16,104 (small), 8,552 (large)
+     -
+   * - ``sel-detune-step``
+     - a detuning step of 200 kHz (20 half bandwidths) in SEL. The estimate
+       settles within two windows of 256 frames, and the field's dip and final
+       value follow the model
+     - 9,096
+     -
+   * - ``sel-pull-in``
+     - SEL with the tuner on the motor model from 400 kHz above and below.
+       The tuner brings each cavity into ``SEL_WINDOW``, no step goes the wrong
+       way after the first valid estimate, the step count is within two of the
+       model's, ``CH_STATE.sel_in_window`` rises and its status bit raises
+       ``irq_o``
+     - 19,200
+     - ``c_sel_step_up``, ``c_sel_step_down``
+   * - ``sel-handover-iq``
+     - SEL with the cavity 2 kHz off and the PLL locked, then a commit of I/Q
+       mode with the phase setpoint 45 degrees from the cavity: no trip, the
+       drive step within the mode switch bound, the cavity phase never ahead of
+       the phase ramp and its move within 0.1 degree of the model, then the DAC
+       relation to the reference within 1 degree and the RMS error within 10%
+       of the model
+     - 12,056
+     -
+   * - ``sel-handover-ap``
+     - the same with a commit of amplitude/phase mode
+     - 12,056
+     -
+   * - ``sel-entry-iq``
+     - I/Q mode holding a cavity 30 degrees off resonance, then a commit of
+       SEL. The first SEL drive differs from the last I/Q drive by no more than
+       the mode switch bound on every channel
+     - 7,200
+     - ``c_sel_entry_from_iq``
+   * - ``sel-entry-ap``
+     - the same from amplitude/phase mode
+     - 7,200
+     - ``c_sel_entry_from_ap``
+   * - ``sel-ratio-refuse``
+     - ratio and alignment commits refused at the next boundary with SEL
+       active, with SEL committed and in the commit that leaves SEL, and an
+       alignment change from 0 to 2 at q = 5 in SEL: pending clear at B + 1,
+       ``ratio_refused`` and ``irq_o`` set, no ratio load pending and the DAC
+       relation unchanged. Same-ratio commits into and out of SEL land, ratio
+       and alignment changes in a locked mode still load, and a refusal during
+       a reference dropout comes at the next boundary while hold stays high
+     - 16,000
+     - ``c_sel_refuse_from_active``,
+       ``c_sel_refuse_into_sel``,
+       ``c_sel_refuse_within_sel``
+   * - ``sel-mode-reserved``
+     - a ``CH_CTRL`` write of 3, also with other bits set and in the copy
+       clock, returns ``pslverr_o`` and leaves the shadow unchanged. Modes 0 to
+       2 are accepted and ``CH_STATE`` shows them in bits 6 and 2
+     - 3,000
+     -
+   * - ``sel-window-poll``
+     - a tone 200 kHz off, valid and inside ``SEL_WINDOW`` in I/Q mode, then a
+       commit of SEL. ``CH_STATE`` is polled from the clock after the copy
+       edge: ``sel_valid`` and ``sel_in_window`` read 0 until the first SEL
+       window, rise at the specified edges and set the status bit and
+       ``irq_o``. Outside the window the bit stays 0, and leaving SEL drops it
+     - 4,000
+     - ``c_clear_by_mode``, ``c_in_window_event``
+   * - ``sel-min-amp``
+     - a detector amplitude exactly at ``SEL_MIN_AMP`` is not live and clears
+       the window, one LSB above it is live, with the valid edge at the
+       specified clock
+     - 5,000
+     - ``c_clear_by_dead_frame``
+   * - ``sel-avg``
+     - a tone at a known offset with ``SEL_AVG_LOG2`` = 0, where every
+       estimate is 2^14 times the difference of consecutive ``CAV_PHASE``
+       reads, and 14 and 15, where the estimate is within the detector's phase
+       accuracy of 2^32 times the offset over 20 MHz. The first window's edge
+       is exact
+     - 134,272
+     - ``c_window_longest``
+   * - ``sel-reset``
+     - reset in a running SEL loop: the DAC is zero in every clock of reset,
+       an access set up in clock 0 completes in clock 1 with ``SEL_FREQ`` zero,
+       every SEL register back at its reset value, and the loop restarts to the
+       same oscillation
+     - 19,000
+     -
+   * - ``sel-trip``
+     - SEL on every channel, then trips by interlock, collapse and forward
+       power. The trip latency, cause and time as in ``trip``, the valid bit
+       cleared after the trip, windows of the ring-down reading the cavity's
+       own offset, the re-arm with the DAC zero up to the first ramped frame
+       that the specification names, the amplitude ramp from zero and the drive
+       phase at ``SEL_PHASE`` within 0.1 degree
+     - 32,000
+     - ``c_clear_by_trip``
+   * - ``sel-trip-commit``
+     - trips latched on the copy edge of commits from SEL to amplitude/phase
+       mode, back, SEL to I/Q and I/Q to SEL. The commit lands, the DAC stays
+       zero, and after the re-arm the committed mode ramps from zero from the
+       specified frame, a SEL start from ``SEL_PHASE``
+     - 40,000
+     -
+   * - ``sel-dropout``
+     - a reference loss of 200 us with the PLL locked and one channel in SEL:
+       no trip, the field within its noise band plus 0.5% through the hold and
+       plus 2% through the re-lock, ``SEL_FREQ`` within the held word's error
+       plus 300 Hz
+     - 90,000
+     -
+   * - ``sel-capture``
+     - the drive source in SEL with ``CAPTURE_DECIM_LOG2`` of 0 and 2, from host triggers and
+       trips, with a re-arm during a count. The write latency is 46 clocks,
+       shown by frame identity, the words follow the drive at the DAC and the
+       ramp from zero after a re-arm, and the post count and pointer follow
+       the counted-words rules
+     - 26,000
+     -
+
 Unit tests
 ----------
 
@@ -583,7 +768,14 @@ Unit tests
    * - ``test-ctrl``
      - channel controller, polar to I/Q and upconverter
      - segments of stimulus from a script, dumped drives and integrators
-       checked against the model. It re-arms in each frame phase, four times
+       checked against the model. SEL segments turn the plant's phasor and
+       give ``SEL_FREQ`` per slot or at random in every clock, and every SEL
+       drive phase is checked against the checker's own model of the SEL
+       rules: entries from both locked modes, live and not, fresh frames,
+       frames that are not live, the offset ramp and the delay term, one-clock
+       trips in SEL and bumpless switches between SEL and both locked modes.
+       The bench gives a valid estimate throughout, so the delay term's gate
+       by the valid bit runs at the top level only. It re-arms in each frame phase, four times
        with zero ramp steps and once after a three-clock trip. After each
        re-arm a ramp step begun before it does not move, the first full step
        equals a step from zero, and the selected mode's integrators stay
@@ -614,14 +806,19 @@ Unit tests
      - register file
      - both channel counts, with an access phase without its own setup phase
        after a completed transfer, after a refused one and after release, on
-       every kind of register and on capture windows
+       every kind of register and on capture windows. The SEL words and
+       fields, the reserved mode (also in the copy clock and without a setup
+       phase), ``SEL_FREQ`` and the ``CH_STATE`` and ``CH_STATUS`` bits, and the
+       three forms of the SEL ratio refusal, one in hold, with the load request
+       never raised
    * - ``test-sincos``
      - ``ub_sincos``
      - every 20-bit phase against the rounded result, table checked against
        its generator
    * - ``test-header``
      - software register header
-     - header against the register map
+     - header against the register map, and its revision, status and state
+       bits and mode values against the specification's field text
    * - ``test-monitor``
      - reference monitor
      - loss, debounce, thresholds equal to the power and set the wrong way
@@ -637,7 +834,19 @@ Unit tests
      - tuner
      - averaging, deadband, pulse width and interval, direction lead,
        limits, stops, the step count and its load, and banks and trips
-       changing in the clock of a forward frame, against rules in the bench
+       changing in the clock of a forward frame, against rules in the bench.
+       In SEL: estimates at the deadband and one LSB either side of both signs,
+       the full 32-bit compare, one decision per window, clears by the valid
+       bit, a trip, the enable and a mode change, the amplitude stop, limits,
+       and a whole new phase window after a handover
+   * - ``test-freq-track``
+     - frequency tracker
+     - every output clock by clock against a model of the tracker rules, with
+       random trips, mode changes, empty frames and bank changes at copy
+       edges, windows of 2^0, 2^14 and 2^15 differences at the largest steps
+       of both signs with an odd sum, and ``SEL_WINDOW`` at and one below the
+       estimate's magnitude, -2^31 included. The run fails unless every kind
+       of window, clear and edge case was reached
    * - ``test-ram``, ``test-ram-macro``
      - RAM wrapper
      - the behavioral model and the SRAM macros' models against one bench
@@ -680,11 +889,22 @@ Mutants
 ``dv/mutants/draw.sh`` with a fixed key across the units, about half in
 control logic, each with the test that must catch it. ``make mutants`` plants
 each one in a copy of the tree under ``build/mutants`` and runs its test. Of
-the 34 rows, 30 are killed, 2 are proved equivalent with eqy (M15, M22) and 2
+the 45 rows, 41 are killed, 2 are proved equivalent with eqy (M15, M22) and 2
 are waived with the reason in the table (M05, M24). Rows whose line has gone
-were removed (M17, M19), and the monitor, capture and tuner added two rows
-each. M43 survived the first capture bench and is killed since the bench
-models the frame guard.
+were removed (M17, M19, and M11, whose bank refusal input now also takes the
+SEL refusal), and the monitor, capture and tuner added two rows each. M43
+survived the first capture bench and is killed since the bench models the
+frame guard.
+
+The self-excited mode added twelve rows (M46 to M57), drawn with
+``DRAW_SINCE`` set to the last commit of release 1.0, so that only lines new or
+changed since then were drawn: four in the frequency tracker against
+``test-freq-track``, four in the controller against ``test-ctrl``, two in the
+tuner against ``test-tuner`` and two in the register file's channel bank
+against ``test-regfile``. The changed lines of the channel bank hold no
+datapath candidate, so both of its rows are control rows. Rows that the
+register file's split moved to ``ub_regfile_core.sv`` (M09, M35, M36) and rows
+on moved lines were pointed at their lines again.
 
 Running
 -------

@@ -234,12 +234,17 @@
 
   // 1. RATIO AND ALIGNMENT COMMITS AGAINST SEL
   // The cavity inputs are zero, so the drive is constant in every mode: the
-  // I/Q drive is the setpoint, and SEL holds the phase and the amplitude it
-  // took from the last drive. An alignment change of a at q = 5 turns the DAC
-  // by a / 5 turn, and a refused one must leave it where it was.
+  // I/Q drive is the setpoint, and SEL holds SEL_PHASE (0) with the amplitude
+  // it took from the last drive. An alignment change of a at q = 5 turns the
+  // DAC by a / 5 turn, and a refused one must leave it where it was.
   task automatic test_sel_host_ratio_refuse();
     localparam int CH = 0;
+    localparam int SP_PHASE = 30000;
+    localparam real SP_TURNS = SP_PHASE / 262144.0;
     real carrier;
+    real amplitude_setpoint;
+    real exit_shift;
+    real exit_amplitude;
     real relation;
     real amplitude;
     real coherence;
@@ -260,7 +265,7 @@
     write_chan(CH, REG_RATIO, ratio_word(2, 5, 0));
     write_chan(CH, REG_KP_RE, 32'd1024);
     write_chan(CH, REG_SP_AMP, 32'(SEL_HOST_DRIVE_AMP));
-    write_chan(CH, REG_SP_PHASE, 32'd30000);
+    write_chan(CH, REG_SP_PHASE, 32'(SP_PHASE));
     sel_host_commit(CH, "I/Q at 2/5");
     expect_read(chan_addr(CH, REG_CH_STATUS), 32'h0, "2/5 loads in I/Q mode");
     wait_clocks(64);
@@ -271,11 +276,13 @@
     check(abs_real(amplitude_iq - real'(SEL_HOST_DRIVE_AMP) / CORDIC_GAIN * DAC_SCALE)
             < 0.02 * real'(SEL_HOST_DRIVE_AMP) / CORDIC_GAIN * DAC_SCALE,
           $sformatf("I/Q at 2/5: DAC amplitude %.1f for a drive of %0d", amplitude_iq, SEL_HOST_DRIVE_AMP));
+    amplitude_setpoint = amplitude_iq;
 
-    // Same-ratio commit into SEL
+    // Same-ratio commit into SEL. The entry frame is not live, so the drive
+    // takes the SEL_PHASE of the old bank and turns by -SP_PHASE.
     write_chan(CH, REG_CH_CTRL, 32'(MODE_SEL));
     sel_host_timed_commit(CH, 1'b0, MODE_IQ, MODE_SEL, "same-ratio commit into SEL");
-    sel_host_expect_relation(CH, carrier, relation_iq, amplitude_iq, 0.0, "SEL entry with zero field");
+    sel_host_expect_relation(CH, carrier, relation_iq, amplitude_iq, -SP_TURNS, "SEL entry with zero field");
     sel_host_relation(CH, carrier, 64, relation_sel, amplitude_sel, coherence);
 
     // SEL active and in the shadow, alignment 0 to 2 at q = 5
@@ -295,14 +302,26 @@
     sel_host_timed_commit(CH, 1'b1, MODE_SEL, MODE_SEL, "leaving SEL with alignment 2");
     sel_host_expect_relation(CH, carrier, relation_sel, amplitude_sel, 0.0, "refused exit from SEL");
 
-    // Leaving SEL on the active ratio lands. The I/Q integrator takes the last
-    // drive, so the amplitude changes and the phase stays.
+    // Leaving SEL on the active ratio lands. The I/Q integrator takes the SEL
+    // drive, and no SEL frame was live, so the ramped phase setpoint still
+    // holds SP_PHASE. The drive is the setpoint of the first I/Q run plus the
+    // SEL drive, which lie SP_PHASE apart.
     write_chan(CH, REG_RATIO, ratio_word(2, 5, 0));
     sel_host_timed_commit(CH, 1'b0, MODE_SEL, MODE_IQ, "same-ratio commit out of SEL");
     wait_clocks(48);
     sel_host_relation(CH, carrier, 64, relation_iq, amplitude_iq, coherence);
-    check(abs_real(wrap_deg(360.0 * (relation_iq - relation_sel))) < SEL_HOST_RELATION_DEG,
-          $sformatf("SEL to I/Q: DAC relation %.2f deg, %.2f deg in SEL", 360.0 * relation_iq, 360.0 * relation_sel));
+    exit_shift = $atan2(amplitude_setpoint * $sin(2.0 * PI * SP_TURNS),
+                        amplitude_sel + amplitude_setpoint * $cos(2.0 * PI * SP_TURNS)) / (2.0 * PI);
+    exit_amplitude = hypot(amplitude_sel + amplitude_setpoint * $cos(2.0 * PI * SP_TURNS),
+                           amplitude_setpoint * $sin(2.0 * PI * SP_TURNS));
+    note($sformatf("SEL to I/Q: DAC relation %.2f deg (SEL %.2f, shift %.2f), amplitude %.1f (expected %.1f)",
+                   360.0 * relation_iq, 360.0 * relation_sel, 360.0 * exit_shift, amplitude_iq, exit_amplitude));
+    check(coherence > 0.999, $sformatf("SEL to I/Q: DAC coherence %.4f", coherence));
+    check(abs_real(wrap_deg(360.0 * (relation_iq - relation_sel - exit_shift))) < SEL_HOST_RELATION_DEG,
+          $sformatf("SEL to I/Q: DAC relation %.2f deg, expected %.2f deg from %.2f deg in SEL", 360.0 * relation_iq,
+                    360.0 * (relation_sel + exit_shift), 360.0 * relation_sel));
+    check(abs_real(amplitude_iq - exit_amplitude) < 0.01 * exit_amplitude,
+          $sformatf("SEL to I/Q: DAC amplitude %.1f, expected %.1f", amplitude_iq, exit_amplitude));
 
     // SEL in the shadow only, with a new alignment and setpoint
     write_chan(CH, REG_CH_CTRL, 32'(MODE_SEL));
