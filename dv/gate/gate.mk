@@ -1,7 +1,7 @@
 # GATE-LEVEL SIGN-OFF
 # Outside CI. Every laid-out unit's routed netlist is proved equal to its RTL,
 # and the synthesized builds run at gate level from unknown state. The builds
-# must be synthesized first (make synth-ub_llrf_small synth-ub_llrf_large).
+# must be synthesized first (make synth).
 
 GATE_DIR := dv/gate
 GATE_BUILD := $(BUILD)/gate
@@ -50,27 +50,40 @@ equiv-probe: equiv-$(EQ_PROBE_UNIT)
 	  || { echo "FAIL: equiv-probe: no NAND2 to change in $(EQ_PROBE_UNIT)"; exit 1; }
 	$(call ub_equiv,$(call eq_list,$(EQ_PROBE_UNIT)),$(EQ_PROBE_UNIT),$(EQ_PROBE_NETLIST),$(GATE_LAYOUT_DIR)/$(EQ_PROBE_UNIT)/synth,$(EQ_BUILD)/probe,0,1)
 
-# GATE-LEVEL TESTS OF THE SMALL BUILD
-# Two tests of the top-level bench run on the synthesized netlist with the
-# same checks as in RTL. The latency test also requires the latencies that
-# the RTL of the same build measured.
-GATE_SIM_TESTS := latency pll-lock
-GATE_SIM_TARGETS := $(addprefix gate-sim-,$(GATE_SIM_TESTS))
+# GATE-LEVEL TESTS
+# Three tests of the top-level bench run on the synthesized netlist of each build
+# with the same checks as in RTL. The latency tests also require the latencies
+# that the RTL of the same build measured, so the RTL tests run first.
+GATE_SIM_TESTS := latency pll-lock sel-latency
+GATE_SIM_BUILDS := small large
+GATE_SIM_TARGETS := $(foreach build,$(GATE_SIM_BUILDS),$(foreach test,$(GATE_SIM_TESTS),gate-sim-$(test)-$(build)))
 gate_netlist = $(BUILD)/syn/ub_llrf_$(1)/ub_llrf_$(1).v
+gate_sim_dir = $(GATE_BUILD)/sim/$(1)
 
-gate_args_latency = +latency_out=$(GATE_BUILD)/sim/latency.txt \
-  +expect_latency_iq=$(word 1,$(file < $(call top_latency_file,small))) \
-  +expect_latency_ap=$(word 2,$(file < $(call top_latency_file,small)))
+gate_args_latency = +latency_out=$(call gate_sim_dir,$(1))/latency.txt \
+  +expect_latency_iq=$(word 1,$(file < $(call top_latency_file,$(1)))) \
+  +expect_latency_ap=$(word 2,$(file < $(call top_latency_file,$(1))))
+gate_args_sel-latency = +sel_latency_out=$(call gate_sim_dir,$(1))/sel_latency.txt \
+  +expect_latency_sel=$(word 1,$(file < $(call sel_latency_file,$(1))))
 
-.PHONY: $(GATE_SIM_TARGETS)
+gate_require_latency = $(call top_require_latency,$(1),$(2))
+gate_require_sel-latency = @read -r sel rest < $(call sel_latency_file,$(1)) \
+  && [[ "$$sel" =~ ^[0-9]+$$ ]] \
+  || { echo "FAIL: $(2): no SEL latency in $(call sel_latency_file,$(1))"; exit 1; }
 
-gate-sim: $(GATE_SIM_TARGETS)
+# $(1) test, $(2) build
+define gate_sim_rule
+.PHONY: gate-sim-$(1)-$(2)
+gate-sim-$(1)-$(2): $(TOP_EXPECT) $(if $(filter $(1),latency sel-latency),test-top-$(1)-$(2))
+	$(if $(filter $(1),latency sel-latency),$$(call gate_require_$(1),$(2),gate-sim-$(1)-$(2)))
+	$$(call ub_gate_sim,$(GATE_DIR)/gate_$(2).f,$$(call gate_netlist,$(2)),ub_top_tb,$(GATE_SEED),--timescale 1ns/1ps +test=$(1) $$(call gate_args_$(1),$(2)),$$(call gate_sim_dir,$(2))/$(1).log)
+endef
 
-gate-sim-latency: test-top-latency-small
+$(foreach build,$(GATE_SIM_BUILDS),$(foreach test,$(GATE_SIM_TESTS),$(eval $(call gate_sim_rule,$(test),$(build)))))
 
-$(GATE_SIM_TARGETS): gate-sim-%: $(TOP_EXPECT)
-	$(if $(filter latency,$*),$(call top_require_latency,small,gate-sim-latency))
-	$(call ub_gate_sim,$(GATE_DIR)/gate_small.f,$(call gate_netlist,small),ub_top_tb,$(GATE_SEED),--timescale 1ns/1ps +test=$* $(gate_args_$*),$(GATE_BUILD)/sim/$*.log)
+# Every test runs even after one fails, and the RTL tests they need run once.
+gate-sim:
+	@$(SHELL) dv/scripts/run_targets.sh "$(MAKE)" $(GATE_BUILD)/sim/gate_sim.log $(GATE_SIM_TARGETS)
 
 # RESET RELEASE FROM UNKNOWN STATE
 GATE_XCHECK_TARGETS := gate-xcheck-small gate-xcheck-large
