@@ -5,16 +5,16 @@ We sign off the netlists with three checks, all outside CI:
 
 - ``make equiv`` proves the routed netlist of every laid-out unit equal to
   its RTL, and then shows on a planted difference that the proof can fail.
-- ``make gate-sim`` runs two tests of the top-level testbench on the
-  synthesized netlist of the small build.
+- ``make gate-sim`` runs three tests of the top-level testbench on the
+  synthesized netlists of both builds.
 - ``make gate-xcheck`` releases the synthesized netlist of each build from
   reset after starting every register and memory at an unknown value, and
   fails on any unknown or floating output.
 
 The commands of the equivalence checker and the simulator are in
 ``tools/equivalence.mk``, and the targets in ``dv/gate/gate.mk``. The gate
-checks read the netlists that ``make synth-ub_llrf_small`` and
-``make synth-ub_llrf_large`` leave in ``build/syn``, so those run first.
+checks read the netlists that ``make synth`` leaves in ``build/syn``, so it
+runs first.
 
 Equivalence of the routed units
 -------------------------------
@@ -58,14 +58,22 @@ passes only on a not-equivalent verdict.
 Gate-level tests
 ----------------
 
-``make gate-sim`` runs the ``latency`` and ``pll-lock`` tests of
-``dv/top/ub_top_tb.sv`` on ``build/syn/ub_llrf_small/ub_llrf_small.v``. The
-standard cells run from the kit's Verilog models without their specify
-blocks, and the SRAM macros from the kit's functional models. Every register
-and memory starts unknown. The bench is the RTL bench unchanged, because it
-reads the design only through its ports, so every check of the RTL runs. The
-latency test must also measure the same I/Q and A/P latencies as the RTL of
-the same build (``make test-top-latency-small`` runs first).
+``make gate-sim`` runs the ``latency``, ``pll-lock`` and ``sel-latency``
+tests of ``dv/top/ub_top_tb.sv`` on ``build/syn/ub_llrf_small/ub_llrf_small.v``
+and ``build/syn/ub_llrf_large/ub_llrf_large.v``, one target per test and
+build (``make gate-sim-<test>-<build>``). The standard cells run from the
+kit's Verilog models without their specify blocks, and the SRAM macros from
+the kit's functional models. Every register and memory starts unknown. The
+bench is the RTL bench unchanged, because it reads the design only through
+its ports, so every check of the RTL runs.
+
+The two latency tests must also measure the latencies that the RTL of the
+same build measured. ``make gate-sim-latency-<build>`` first runs
+``make test-top-latency-<build>`` and requires its I/Q and A/P figures, and
+``make gate-sim-sel-latency-<build>`` first runs
+``make test-top-sel-latency-<build>`` and requires its SEL figure. A missing
+or unreadable RTL figure fails the gate test. ``make gate-sim`` runs every
+target even after one fails and lists each one's result.
 
 Reset from unknown state
 ------------------------
@@ -93,17 +101,21 @@ unknown register can hide behind an interrupt enable that resets to zero, so
 only these reads show it. The capture windows are not read, because capture
 words never written since power-up are unknown.
 
-Faults were planted by hand in copies of the netlists to see the check fail.
-A DAC output pin left unconnected failed at once in both builds, and a status
-bit of the small build without its reset failed in the register reads.
+For release 1.0, faults were planted by hand in copies of the netlists to
+see the check fail. A DAC output pin left unconnected failed at once in both
+builds, and a status bit of the small build without its reset failed in the
+register reads. No fault was planted for release 1.1.
 
 Results
 -------
 
-Run times are wall-clock on a machine shared with other jobs, with three
-threads, and each simulation time includes its compile. The netlists came from
-``make synth-ub_llrf_small`` (30 s) and ``make synth-ub_llrf_large`` (41 s).
-The large build's simulation took 0.9 GB of memory.
+These results are those of release 1.1, which adds the self-excited mode.
+Every target ran with ``BUILD=build/rel``. Run times are wall-clock on a
+machine shared with other jobs, with three threads, and each simulation time
+includes its compile. The netlists came from ``make synth`` (29 s for the
+small build and 58 s for the large one). The only source change after these
+runs started was an assertion in ``rtl/ub_ctrl_sel.sv``, which synthesis
+drops, and every routed unit was proved against the RTL of the later tree.
 
 .. list-table::
    :header-rows: 1
@@ -114,28 +126,50 @@ The large build's simulation took 0.9 GB of memory.
      - run time
    * - routed units
      - ``make equiv``
-     - 14 of 14 units proved
-     - 4 min 46 s
+     - 16 of 16 units proved
+     - 1 min 49 s
    * - planted difference
      - ``make equiv-probe``
      - not equivalent, as required
      - 1 s
    * - ``latency``, small build
-     - ``make gate-sim``
+     - ``make gate-sim-latency-small``
+     - passed, 29 and 49 clocks as in RTL
+     - 2 s
+   * - ``pll-lock``, small build
+     - ``make gate-sim-pll-lock-small``
+     - passed
+     - 5 s
+   * - ``sel-latency``, small build
+     - ``make gate-sim-sel-latency-small``
+     - passed, 49 clocks as in RTL
+     - 2 s
+   * - ``latency``, large build
+     - ``make gate-sim-latency-large``
      - passed, 29 and 49 clocks as in RTL
      - 4 s
-   * - ``pll-lock``, small build
-     - ``make gate-sim``
+   * - ``pll-lock``, large build
+     - ``make gate-sim-pll-lock-large``
      - passed
-     - 6 s
+     - 8 s
+   * - ``sel-latency``, large build
+     - ``make gate-sim-sel-latency-large``
+     - passed, 49 clocks as in RTL
+     - 4 s
    * - small build from unknown state
      - ``make gate-xcheck``
      - passed, 5,252 clocks checked
-     - 4 s
+     - 3 s
    * - large build from unknown state
      - ``make gate-xcheck``
      - passed, 6,020 clocks checked
      - 5 s
+
+``make gate-sim`` took 29 s in all, with the four RTL tests that it runs
+first. The RTL measured the same latencies in both builds: 29 clocks in I/Q
+mode, 49 in amplitude/phase mode and 49 in the self-excited mode. The reset
+check read 576 register words of the small build and 960 of the large one,
+the SEL words of every channel included, and none returned an unknown bit.
 
 Each unit of ``make equiv``, with the cell instances of its routed netlist
 (the SRAM macros included) and the checker's run time:
@@ -153,68 +187,79 @@ Each unit of ``make equiv``, with the cell instances of its routed netlist
      - proved
    * - ``ub_ddc``
      - 21,683
-     - 26 s
+     - 20 s
      - proved
    * - ``ub_cordic_vec``
      - 6,482
-     - 3 s
+     - 1 s
      - proved
    * - ``ub_ref_pll``
      - 12,828
-     - 14 s
+     - 5 s
      - proved
    * - ``ub_ref_monitor``
      - 672
-     - under 1 s
+     - 1 s
      - proved
    * - ``ub_rational_synth``
      - 19,856
-     - 47 s
+     - 14 s
      - proved
    * - ``ub_rational_synth_large``
      - 19,594
-     - 48 s
+     - 14 s
      - proved
    * - ``ub_ratio_nco``
      - 21,565
-     - 47 s
+     - 22 s
      - proved
    * - ``ub_chan_ctrl``
-     - 16,650
-     - 61 s
+     - 21,027
+     - 16 s
      - proved
    * - ``ub_upconv``
-     - 7,314
-     - 5 s
+     - 7,225
+     - 2 s
      - proved
    * - ``ub_tuner``
-     - 2,281
-     - 1 s
+     - 2,535
+     - under 1 s
      - proved
    * - ``ub_fault_mgr``
-     - 1,074
+     - 1,011
+     - 1 s
+     - proved
+   * - ``ub_freq_track``
+     - 1,504
      - under 1 s
+     - proved
+   * - ``ub_regfile_bank_chan``
+     - 10,798
+     - 2 s
+     - proved
+   * - ``ub_regfile_core_large``
+     - 12,572
+     - 2 s
      - proved
    * - ``ub_capture``
      - 1,165
      - 1 s
      - proved, SRAM macros compared at their pins
-   * - ``ub_regfile_large``
-     - 63,364
-     - 25 s
-     - proved
 
 Limits
 ------
 
 - The glue that is not laid out on its own (``ub_channel``, ``ub_llrf`` with
-  its timer and synchronizers, and the register file of the small build) is
-  covered only by the gate-level tests, not by a proof.
+  its timer and synchronizers, the register file top ``ub_regfile`` of each
+  build and the core of the small build's register file) is covered only by
+  the gate-level tests, not by a proof.
 - Each unit is laid out and proved with the parameters of its own top. The
   ratio NCO is proved as channel 0 only, and the other channel numbers are
-  not proved.
-- A proof of the whole small build's synthesized netlist (about 350,000
-  cells) was tried by hand. It stayed undecided after 31 minutes without the
-  reset named in the job, and after 50 minutes with it.
+  not proved. The channel bank of the register file has no parameters, so
+  its one proof stands for every channel of both builds.
+- A proof of the whole small build's synthesized netlist was tried by hand
+  for release 1.0 (about 350,000 cells then). It stayed undecided after 31
+  minutes without the reset named in the job, and after 50 minutes with it.
+  It was not tried again for release 1.1.
 - The gate-level tests and the reset check run without timing. Setup and
   hold are left to static timing of the layout.

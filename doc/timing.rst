@@ -114,31 +114,34 @@ half a minute and one to two minutes on eight threads of a loaded machine.
      - 0.0
      - ``u_ramp.ramp_q[18]`` to ``u_polar_to_iq.u_sincos.lookup_q[62]`` in
        channel 4
-   * - ``ub_llrf_small`` release
-     - 375,354
-     - 6,828,426
-     - 2.34
-     - 0.847
+   * - ``ub_llrf_small`` release 1.1
+     - 390,017
+     - 7,056,484
+     - 2.35
+     - 0.643
      - 0.0
      - ``drive_turn_q`` to ``u_polar_to_iq.u_sincos.lookup_q[5]`` in
-       channel 2
-   * - ``ub_llrf_large`` release
-     - 695,461
-     - 12,886,223
-     - 1.99
-     - 0.348
+       channel 0
+   * - ``ub_llrf_large`` release 1.1
+     - 726,640
+     - 13,356,075
+     - 1.59
+     - 0.105
      - 0.0
-     - ``u_nco.u_sincos_odd.sincos_o[8]`` to
-       ``u_fwd_ddc.u_mixer.g_lane[1].u_cos.partial_q[1][21]`` in channel 2
+     - ``u_polar_to_iq.valid_q[3]`` to ``u_polar_to_iq.high_high_q[19]`` in
+       channel 4
 
-The release rows add the trip flush of the controller and upconverter, the
-capture drive fill, the tuner's bank timing and the registered load of
-``TUNER_STEPS``, and come from the same targets on the tree of release 1.0.
+The release 1.1 rows add the self-excited mode (the frequency tracker, the
+controller's SEL path, the tuner's SEL mode and the new registers) and the
+split register file to release 1.0. Both come from one run of ``make synth``,
+which took 29 s for the small build and 58 s for the large one on eight
+threads while three layouts ran. The builds hold 46,106 and 85,322 registers.
+Against release 1.0 the small build grew by 3.9% in cells and 3.3% in area,
+and the large one by 4.5% and 3.6%.
 
-The units that the changes touched, each synthesized as its own top with the
-setting (``make synth-unit-<top>``, under 15 s each). The first four rows were
-taken before the changes to the controller, the register file and the
-compensator, the last three after them.
+Every unit of ``make synth-units`` was synthesized again for release 1.1,
+each as its own top with the setting (``make synth-unit-<top>``). The whole
+group took 30 s, two units at a time on four threads each.
 
 .. list-table::
    :header-rows: 1
@@ -149,56 +152,80 @@ compensator, the last three after them.
      - netlist slack
      - worst netlist path
    * - ``ub_channel``
-     - 97,212
-     - 2.36
-     - 0.617
-     - ``u_fwd_ddc.u_comp.tap_q[31]`` to ``u_sin_im.partial_q[2][25]``
-   * - ``ub_rational_synth_large``
-     - 16,172
-     - 19,594
-     - 255,812
-     - 46.3
-     - 4.462
-     - 0.298
-     - 5.377
-     - 0.174
+     - 104,561
+     - 2.35
+     - 1.784
+     - ``u_cav_ddc.u_cic_cos.history_q`` to ``u_cav_ddc.u_cic_cos.oldest_q``
+   * - ``ub_frontend``
+     - 3,060
+     - 2.59
+     - 3.442
+     - ``gain_q`` to ``g_gain[0].u_mult.partial_q``
+   * - ``ub_ddc``
+     - 18,984
+     - 2.58
+     - 2.158
+     - ``u_cic_cos.first_q`` to ``u_cic_cos.first_x3_q``
+   * - ``ub_cordic_vec``
+     - 5,364
+     - 2.56
+     - 2.897
+     - ``stage_q[10]`` to ``stage_q[11]``
+   * - ``ub_ref_pll``
+     - 10,472
+     - 2.53
+     - 2.343
+     - ``kp_q`` to ``u_filter.u_kp_mult.part_q``
+   * - ``ub_rational_synth``
+     - 16,139
+     - 2.58
+     - 2.705
+     - ``u_rotator.magnitude_q`` to ``pre_step_q``
    * - ``ub_ratio_nco``
      - 17,995
      - 2.71
      - 2.834
      - ``u_sincos_odd.lookup_q`` to ``u_sincos_odd.partial_q``
-   * - ``ub_upconv``
-     - 6,487
-     - 2.70
-     - 2.800
-     - ``cos_product_q`` to ``sum_q``
    * - ``ub_sincos``
      - 3,810
      - 2.54
      - 2.954
      - ``lookup_q`` to ``partial_q``
    * - ``ub_chan_ctrl``
-     - 14,302
-     - 2.51
-     - 2.492
+     - 18,104
+     - 2.56
+     - 2.563
      - ``u_gain.g_lane[0].value_q`` to ``u_gain.g_lane[0].partial_low_q``
-   * - ``ub_regfile_large``
-     - 39,212
+   * - ``ub_upconv``
+     - 6,438
      - 2.52
-     - 2.450
-     - ``rst_ni`` to ``capture_read_o``, port to port
-   * - ``ub_ddc``
-     - 18,984
-     - 2.58
-     - 2.158
-     - ``u_cic_cos.first_q`` to ``u_cic_cos.first_x3_q``
+     - 2.614
+     - ``carrier_q`` to ``g_sample[0].cos_mid_q``
+   * - ``ub_freq_track``
+     - 1,163
+     - 2.51
+     - 3.057
+     - ``window_log2_q`` to ``low_q``
+   * - ``ub_regfile_large``
+     - 45,917
+     - 2.52
+     - 2.365
+     - ``rst_ni`` to ``prdata_o``, port to port
+   * - ``ub_regfile_core_large``
+     - 7,489
+     - 2.53
+     - 2.156
+     - ``rst_ni`` to ``prdata_o``, port to port
+   * - ``ub_regfile_bank_chan``
+     - 6,386
+     - 2.52
+     - 3.798
+     - ``word_i`` to ``irq_o``, port to port
 
-Before its changes ``ub_regfile_large`` took 40,971 cells and 754,784 um², with
-an estimate slack of 2.11 ns and a netlist slack of 1.744 ns on the path from
-``paddr_i`` to ``prdata_o``. It now takes 735,617 um².
-
-The other units were not synthesized again on their own, so their earlier
-per-unit figures are not repeated here.
+In release 1.0 ``ub_chan_ctrl`` took 14,302 cells and ``ub_regfile_large``
+39,212. The register file is now split into a core (``ub_regfile_core``) and
+one bank per channel (``ub_regfile_bank_chan``), for the reason given under
+Layout below.
 
 Changes for timing
 ------------------
@@ -263,28 +290,30 @@ divider schedule or a latency:
 Failing paths
 -------------
 
-No path fails in either build, by the estimate or by the netlist. The closest
-ones are:
+No path fails in either build of release 1.1, by the estimate or by the
+netlist. The closest ones are:
 
-- The lookup of the polar to I/Q conversion, from the selected drive or
-  setpoint to ``u_sincos.lookup_q``, with 0.847 ns in the small build of
-  release 1.0 (0.669 ns before). In the large build its slack moved by about
-  0.5 ns when only the register file changed, so it is the first path to
-  watch.
-- In the large build of release 1.0 the latest netlist path runs from the
-  ratio NCO's sine output into a mixer product of the forward DDC, with
-  0.348 ns.
+- In the large build every one of the ten latest netlist paths lies in the
+  polar to I/Q conversion of a channel controller. The latest runs from
+  ``u_polar_to_iq.valid_q[3]`` through its fan-out buffers into the product
+  ``high_high_q[19]`` in channel 4, with 0.105 ns. The lookup
+  ``u_sincos.lookup_q[62]`` follows with 0.295 ns in channel 2. In release
+  1.0 the latest path of this build had 0.348 ns, so this conversion is the
+  first path to watch.
+- In the small build the latest netlist path is the lookup of the same
+  conversion, from ``drive_turn_q`` to ``u_sincos.lookup_q[5]`` in channel 0,
+  with 0.643 ns (0.847 ns in release 1.0).
 - In the large build the estimate's latest path is the register file's read
-  path from ``address_q`` to ``prdata_o``. It meets the clock with 1.76 ns to
-  spare but misses the aimed budget by up to 0.74 ns, so synthesis gives up
-  part of the aim there. Selecting the read data in the setup clock and
-  registering them would close that gap, but every value that the
+  path from ``u_core.address_q`` to ``prdata_o``. It meets the clock with
+  1.59 ns to spare but misses the aimed budget by up to 0.91 ns, so synthesis
+  gives up part of the aim there. Selecting the read data in the setup clock
+  and registering them would close that gap, but every value that the
   specification ties to the access clock would then need a rule of its own.
 - In the small build the estimate's latest path runs from the data output of
   a capture RAM macro to ``u_capture.read_data_q``. It meets the clock with
-  2.33 ns to spare and misses the aimed budget by 0.17 ns.
-- The compensator's partial products, which failed before, are no longer
-  among the ten latest netlist paths of either build.
+  2.35 ns to spare and misses the aimed budget by 0.15 ns.
+- The compensator's partial products, which failed before the changes
+  above, are not among the ten latest netlist paths of either build.
 
 Channel controller area
 -----------------------
@@ -358,22 +387,31 @@ before the synthesis setting above was added. The worst netlist path, which the
 estimate names as well, now runs from an operand register of the shared
 multiplies (``u_gain.g_lane[0].value_q``) to a partial product.
 
+In release 1.1 ``make test-top-latency-small`` and
+``make test-top-latency-large`` still measure 29 and 49 clocks.
+
 Layout
 ------
 
-Both builds (375,000 and 696,000 cells) and the channel (97,000 cells) are
+Both builds (390,000 and 727,000 cells) and the channel (105,000 cells) are
 too large to lay out whole, so we lay out every unit of the block on its own.
 ``make pnr`` synthesizes each unit at the slow corner and takes its netlist
 through the stock OpenROAD flow scripts for ``ihp-sg13g2`` to GDS, with the
 one configuration ``syn/config.mk`` and the one SDC ``syn/ub_llrf.sdc``.
 ``make pnr-<unit>`` runs one unit. The run is outside CI.
 
-Each unit is laid out at the parameters of the small build, except the
-register file, which is laid out at those of the large build through its
-wrapper ``ub_regfile_large``. Only the rational synthesizer differs between
-the builds beyond that, so it is laid out twice, with the three channels of
-the small build and with the six of the large build through its wrapper
-``ub_rational_synth_large``. The ratio NCO is laid out as channel 0. The capture unit is synthesized with
+Each unit is laid out at the parameters of the small build, except the core
+of the register file, which is laid out at those of the large build through
+its wrapper ``ub_regfile_core_large``. The large build's whole register file
+(``ub_regfile_large``) synthesizes to 45,917 cells
+(``make synth-unit-ub_regfile_large``), past the 40,000 cells that one layout
+takes. It is kept as a synthesis unit, and its core and channel bank are laid
+out instead. The channel bank ``ub_regfile_bank_chan`` has no parameters and
+is the same in every channel of both builds, so it is laid out once. Only the
+rational synthesizer differs between the builds beyond that, so it is laid
+out twice, with the three channels of the small build and with the six of the
+large build through its wrapper ``ub_rational_synth_large``. The ratio NCO is
+laid out as channel 0. The capture unit is synthesized with
 ``UB_SRAM_MACROS``, so it holds its two SRAM macros.
 
 .. list-table::
@@ -399,27 +437,34 @@ the small build and with the six of the large build through its wrapper
    * - ``ub_ratio_nco``
      - the p/q phase and sine and cosine of one channel
    * - ``ub_chan_ctrl``
-     - both loops, the shared gain multiplies and the polar to I/Q conversion
+     - both loops, the self-excited path, the shared gain multiplies and the
+       polar to I/Q conversion
    * - ``ub_upconv``
      - the upconverter and DAC register of one channel
    * - ``ub_tuner``
      - the tuner controller of one channel
    * - ``ub_fault_mgr``
      - interlock synchronizer, trip sources and re-arm of one channel
-   * - ``ub_regfile_large``
-     - the register file of the large build (six channels)
+   * - ``ub_freq_track``
+     - the frequency estimate of one channel for the self-excited mode
+   * - ``ub_regfile_bank_chan``
+     - the bank and local registers of one channel
+   * - ``ub_regfile_core_large``
+     - APB decode, global registers, control and synthesizer banks of the
+       large build's register file
    * - ``ub_capture``
      - the capture buffer of one channel with its two SRAM macros
 
 The glue that holds these units is not laid out: ``ub_channel``,
 ``ub_llrf``, the timer ``ub_timer``, the limit switch synchronizers of
-``ub_llrf`` (``ub_sync``) and the build tops ``ub_llrf_small`` and
-``ub_llrf_large``. The interlock synchronizer belongs to the fault manager
-and is laid out with it. The channel and the builds are past the 40,000
-cells that we lay out in one piece, and the rest is a timer, a few registers
-and the wiring between units. The paths between units are timed only by the whole-build synthesis
-above. In every unit run the port budgets of the SDC stand for the other
-side of those paths.
+``ub_llrf`` (``ub_sync``), the register file top ``ub_regfile`` of each
+build, the core of the small build's register file and the build tops
+``ub_llrf_small`` and ``ub_llrf_large``. The interlock synchronizer belongs
+to the fault manager and is laid out with it. The channel and the builds are
+past the 40,000 cells that we lay out in one piece, and the rest is a timer,
+a few registers and the wiring between units. The paths between units are
+timed only by the whole-build synthesis above. In every unit run the port
+budgets of the SDC stand for the other side of those paths.
 
 Flow
 ~~~~
@@ -432,9 +477,9 @@ Flow
   a density of 0.60. Only plain fill cells are placed.
 - Per-unit settings are read from ``syn/layout/<unit>.mk`` where one exists.
   The capture unit places its macros, halo and macro grid there. The
-  reference monitor and the large register file have more port bits than
-  every second track of the die edge can hold, so their pins take every
-  track, and the register file also puts them on Metal4 and Metal5.
+  reference monitor (778 port bits) and the fault manager (952, most of
+  them the channel bank) have more port bits than every second track of the
+  die edge can hold, so their pins take every track.
 - Hold repair aims at a margin of 0.2 ns at both corners.
 - The reset net has no buffers before placement, so until then only data pins
   are timed. A hook after the netlist is read
@@ -459,15 +504,24 @@ report, a missing figure or a line that it cannot read.
 Results
 ~~~~~~~
 
-``make pnr`` took 34 minutes on four threads of an eight-core machine that
-was running other work at the same time. Every unit passed. Every net was
+For release 1.1 we ran the units as ``make pnr-<unit>`` in three loops side
+by side, each on four threads of an eight-core machine that was also
+synthesizing both builds, and printed the table with ``make pnr-report``.
+The loops took 21 minutes, and each unit between 2 and 4.5 minutes.
+``make pnr`` itself, which runs the units one after another, was not run.
+
+The fault manager failed in its first run. Its pins could not be placed,
+because the self-excited fields of the channel bank took it to 952 port bits
+against 850 places on every second track of its edge. Its pins now take every
+track (``syn/layout/ub_fault_mgr.mk``), and its row comes from
+``make pnr-ub_fault_mgr`` run again. Every unit then passed. Every net was
 routed, the router reported no DRC violation, and the total negative setup
 and hold slack was zero at both corners in every unit. The table gives the
 cells of the synthesized netlist and of the layout, which adds port buffers,
 the clock tree and repair, the cell area of the layout (macros included) and
 its share of the core, and the worst slack in ns.
 
-.. list-table:: Layout of each unit (``make pnr``)
+.. list-table:: Layout of each unit (``make pnr-report``)
    :header-rows: 1
 
    * - unit
@@ -533,6 +587,15 @@ its share of the core, and the worst slack in ns.
      - 0.271
      - 5.443
      - 0.176
+   * - ``ub_rational_synth_large``
+     - 16,172
+     - 19,594
+     - 255,812
+     - 46.3
+     - 4.462
+     - 0.298
+     - 5.377
+     - 0.174
    * - ``ub_ratio_nco``
      - 17,995
      - 21,567
@@ -543,50 +606,68 @@ its share of the core, and the worst slack in ns.
      - 5.833
      - 0.169
    * - ``ub_chan_ctrl``
-     - 14,252
-     - 16,657
-     - 227,548
-     - 44.9
-     - 4.168
-     - 0.210
-     - 5.331
-     - 0.184
+     - 18,104
+     - 21,027
+     - 286,289
+     - 44.8
+     - 4.154
+     - 0.249
+     - 5.216
+     - 0.182
    * - ``ub_upconv``
-     - 6,472
-     - 7,314
-     - 95,570
-     - 43.9
-     - 5.023
-     - 0.209
-     - 7.877
-     - 0.191
+     - 6,438
+     - 7,225
+     - 95,145
+     - 43.7
+     - 5.138
+     - 0.223
+     - 8.017
+     - 0.195
    * - ``ub_tuner``
-     - 1,736
-     - 2,281
-     - 32,255
-     - 49.2
-     - 4.829
-     - 0.232
-     - 5.612
-     - 0.192
+     - 1,895
+     - 2,535
+     - 34,858
+     - 50.1
+     - 4.512
+     - 0.298
+     - 5.441
+     - 0.195
    * - ``ub_fault_mgr``
-     - 625
-     - 1,074
-     - 13,628
-     - 58.5
-     - 4.115
-     - 0.211
-     - 5.219
-     - 0.191
-   * - ``ub_regfile_large``
-     - 39,284
-     - 63,393
-     - 958,607
-     - 52.1
-     - 2.015
-     - 0.416
-     - 4.391
-     - 0.184
+     - 615
+     - 1,011
+     - 13,336
+     - 57.2
+     - 4.179
+     - 0.273
+     - 5.252
+     - 0.193
+   * - ``ub_freq_track``
+     - 1,163
+     - 1,504
+     - 20,506
+     - 49.8
+     - 4.076
+     - 0.204
+     - 5.211
+     - 0.194
+   * - ``ub_regfile_bank_chan``
+     - 6,386
+     - 10,799
+     - 157,726
+     - 53.5
+     - 3.022
+     - 0.225
+     - 4.795
+     - 0.167
+   * - ``ub_regfile_core_large``
+     - 7,489
+     - 12,572
+     - 187,591
+     - 54.2
+     - 3.932
+     - 0.255
+     - 5.153
+     - 0.172
    * - ``ub_capture``
      - 577
      - 1,165
@@ -598,15 +679,15 @@ its share of the core, and the worst slack in ns.
      - 0.199
 
 The capture unit uses 91% of its core because the two SRAM macros fill most
-of it. The register file of the large build is the largest unit, with 39,284
-netlist cells against the 40,000 that one layout may hold, and it has the
-least setup slack (2.015 ns at the slow corner). The least hold slack is
-0.166 ns (``ub_capture``, slow corner), a little under the margin that hold
-repair aims at. The rows of ``ub_regfile_large`` and
-``ub_rational_synth_large`` come from ``make pnr-ub_regfile_large`` and
-``make pnr-ub_rational_synth_large``, run again after the rest, once the
-register file top had gained its tuner load ports and the six-channel
-synthesizer its own top.
+of it. The largest netlist is that of ``ub_ddc`` with 18,984 cells, so every
+unit is now well inside the 40,000 cells that one layout may hold. The least
+setup slack is 3.022 ns at the slow corner and 4.795 ns at the fast corner,
+both in ``ub_regfile_bank_chan``. The least hold slack is 0.166 ns at the
+slow corner (``ub_capture``) and 0.167 ns at the fast corner
+(``ub_regfile_bank_chan``), a little under the margin that hold repair aims
+at. The frontend, the DDC, the CORDIC, the reference PLL and monitor, both
+rational synthesizers, the ratio NCO and the capture unit gave the same
+figures as in release 1.0.
 
 Capture layout
 ~~~~~~~~~~~~~~
@@ -623,5 +704,6 @@ from clock to data. Hold repair added 191 buffers, most of them in front of
 the macro inputs, whose hold time is up to 0.85 ns at the slow corner.
 
 The kit's KLayout DRC deck is not part of ``make pnr``. One run of it on the
-capture layout, without its extra and density rules, flagged 512 off-grid
-Metal1 pins, all inside the kit's own SRAM macro. LVS was not run.
+capture layout of release 1.0, without its extra and density rules, flagged
+512 off-grid Metal1 pins, all inside the kit's own SRAM macro. It was not run
+for release 1.1, and LVS was not run for either release.
