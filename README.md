@@ -1,12 +1,15 @@
-# Umbriel-LLRF 1.0
+# Umbriel-LLRF 1.1
 
 Umbriel-LLRF is a multi-channel digital low-level RF controller in
 SystemVerilog for IHP SG13G2, on one 80 MHz clock. Its 16-bit ADC inputs
 deliver two samples per clock. Each input is mixed to baseband, decimated by 8
 and detected, a reference PLL locks 48-bit phase accumulators to the reference,
 and every channel runs its own PI loop from its cavity pickup to its DAC at an
-exact p/q ratio of the reference. Two builds ship: `ub_llrf_small` (3 channels,
-7 inputs) and `ub_llrf_large` (6 channels, 13 inputs).
+exact p/q ratio of the reference. A self-excited mode starts a cavity far off
+its channel frequency, keeps it oscillating at its own resonance and lets the
+tuner pull it in before the host hands it over to a locked mode. Two builds
+ship: `ub_llrf_small` (3 channels, 7 inputs) and `ub_llrf_large` (6 channels,
+13 inputs).
 
 ```
  adc[0] ref ──► front end ─► DDC ◄─ sin/cos(P) ─┐
@@ -21,8 +24,10 @@ exact p/q ratio of the reference. Two builds ship: `ub_llrf_small` (3 channels,
  adc[1+2k] cavity ─► front end ─► DDC ─┬─► CORDIC ─┐              ratio NCO p/q
  adc[2+2k] forward ─► front end ─► DDC ┘     │     │                  │ sin/cos
                                   │          ▼     ▼                  │
-                                  │  controller (I/Q or A/P PI) ─► upconverter ─► dac[k]
-                                  │          │                        ▲
+                                  │  controller (I/Q, A/P or SEL) ─► upconverter ─► dac[k]
+                                  │          ▲ SEL_FREQ               ▲
+                                  │  frequency tracker ◄─ CORDIC      │
+                                  │          ▼ SEL_FREQ               │
                                   ├──► capture buffer (SRAM)          │
                                   └──► tuner ─► step[k], dir[k]       │
  interlock[k] ─► sync ─► fault manager ───────────── trip ────────────┘
@@ -38,9 +43,11 @@ table is [doc/design_review.rst](doc/design_review.rst), the test plan
 
 ## Features
 
-Release 1.0 holds every feature of the requirements. Each one below is built
-in both builds and exercised at the top level by the tests named beside it
-(`make test-top-<name>-small` and `-large`, or `-small` alone where marked).
+Release 1.0 holds every feature of the requirements. Release 1.1 adds the
+first item of their later work, the self-excited mode (SEL). Each feature below
+is built in both builds and exercised at the top level by the tests named
+beside it (`make test-top-<name>-small` and `-large`, or `-small` alone where
+marked).
 
 | feature | top-level tests |
 |---|---|
@@ -57,6 +64,10 @@ in both builds and exercised at the top level by the tests named beside it
 | Capture buffer: 4,096 I/Q words per channel in two SRAM macros, cavity, forward or drive source with decimation, frozen a programmed count after a trip or host trigger, read through an APB window | `capture-trip`, `capture-host`, `capture-reset`, `capture-latency`, `capture-drive-trip`, `capture-window` |
 | Tuner: wrapped cavity-forward phase error averaged over 2^n frames, deadband, step and direction pulses, limit switches, trip and low-amplitude stops, a signed step count that the host can load | `tuner-move`, `tuner-half-turn`, `tuner-limits`, `tuner-stop`, `tuner-exact`, `tuner-deadband`, `tuner-deadband-enable`, `tuner-rounding`, `tuner-steps-wrap` |
 | APB4 register file: shadow and active banks, atomic commit at slot boundaries, pending bits, sticky status, interrupts, 64-bit read latches | `apb`, `apb-random`, `ratio-refuse`, `dropout-commit` (small) |
+| Self-excited mode: drive phase from the cavity phase with a ramped loop-phase offset and a delay term, held without field, the amplitude loop of A/P mode, the phase setpoint following the cavity for a bumpless handover, bumpless entry from both locked modes, trips and re-arm as in every mode | `sel-latency`, `sel-start-up`, `sel-start-down`, `sel-error`, `sel-detune-step`, `sel-handover-iq`, `sel-handover-ap`, `sel-entry-iq`, `sel-entry-ap`, `sel-trip`, `sel-trip-commit`, `sel-dropout`, `sel-reset` |
+| Frequency tracker per channel: windowed phase advance of the cavity without a divide, `SEL_FREQ` in 2^-32 turn per frame, estimate-valid bit, `sel_in_window` status and interrupt | `sel-freq`, `sel-avg`, `sel-min-amp`, `sel-window-poll` |
+| Tuner in SEL: steps on the frequency estimate with its own deadband, once per window | `sel-pull-in` |
+| SEL in the register file and capture: the reserved mode refused, ratio and alignment commits refused around SEL, the drive source at the A/P latency | `sel-mode-reserved`, `sel-ratio-refuse`, `sel-capture` |
 
 The unit benches, the proofs and the mutants of `make ci` are described in
 [doc/test_plan.rst](doc/test_plan.rst).
@@ -71,6 +82,14 @@ Each figure names the make target that measured it.
 | cavity input to DAC latency, amplitude/phase mode, both builds | same | 64 clocks | 49 clocks |
 | closed-loop rms error against the floating-point model, I/Q mode | `make test-top-hold-iq-small` | within 10 % | 321.6 against 321.6 |
 | closed-loop rms error against the floating-point model, A/P mode | `make test-top-hold-ap-small` | within 10 % | 341.0 against 341.1 |
+| cavity phase to DAC latency, SEL, both builds | `make test-top-sel-latency-small test-top-sel-latency-large` | 64 clocks | 49 clocks |
+| SEL start from zero field 400 kHz (40 half bandwidths) above and below, clock of 90% of the setpoint, both builds | `make test-top-sel-start-up-small test-top-sel-start-down-small` and `-large` | the model's 2,307 plus 10% | 2,307 on every channel |
+| same, I/Q mode with the same drive limit and detuning, peak field | same | under 10% of the setpoint | 7.0% |
+| closed-loop amplitude error in SEL against the model | `make test-top-sel-error-small` | within 10% | rms 1,234.9 against 1,218 to 1,260 over four beam phases |
+| `SEL_FREQ` against the model's oscillation offset, 1,024-frame window, -1 MHz to +1 MHz | `make test-top-sel-freq-small test-top-sel-freq-large` | 1% or 10 Hz | within 1.9 Hz |
+| tuner pull-in from 400 kHz above and below: steps in the wrong direction, `sel_in_window` interrupt | `make test-top-sel-pull-in-small` and `-large` | none, raised | none, raised on every channel |
+| handover to I/Q / A/P: drive step, DAC relation to the reference off the model, rms error | `make test-top-sel-handover-iq-small`, `-ap-small` | switch bound, 1 deg, within 10% of the model | 708 of 1,302 / 485 of 1,264 LSB, 0.22 / 0.02 deg, 4,307 against 4,250 / 4,545 against 4,555 |
+| entry into SEL from I/Q and A/P, cavity 30 degrees off resonance, largest drive step, both builds | `make test-top-sel-entry-iq-small`, `-ap-small` and `-large` | switch bound | at most 33% of the bound (60.8 of 183.1 LSB) |
 | DDC plus detector amplitude error, 23.06 / 46.12 / 4.612 MHz | `make test-ddc` | 0.02 % FS | 0.0016 / 0.0013 / 0.0016 % FS |
 | DDC plus detector phase error, same carriers | `make test-ddc` | 0.02 deg | 0.008 / 0.010 / 0.009 deg |
 | sine and cosine error over all 2^20 phases | `make test-sincos` | 2 LSB | 1 LSB |
@@ -82,16 +101,17 @@ Each figure names the make target that measured it.
 | half-turn return on the large build with 1/5 at two alignments | `make test-top-dropout-half-large` | 400 us, 1 deg | 47.7 us, 0.269 deg |
 | interlock to DAC zero, counting the start edge | `make test-fault` | 4 clocks | 4 clocks |
 | frame to capture write, cavity and forward / drive in I/Q / drive in A/P, both builds | `make test-top-capture-latency-small test-top-capture-latency-large` | as specified | 17 / 26 / 46 clocks |
-| worst setup slack at the slow corner, netlist, small / large build | `make synth-ub_llrf_small`, `make synth-ub_llrf_large` | 0 ns | +0.847 / +0.348 ns |
-| worst setup slack at the slow corner, layout estimate, small / large build | same | 0 ns | +2.34 / +1.99 ns |
-| layout of 14 units: nets routed, router DRC violations | `make pnr` | all, 0 | all, 0 |
-| least setup slack after layout, slow / fast corner | same | 0 ns | +2.015 / +4.391 ns (`ub_regfile_large`) |
-| least hold slack after layout, slow / fast corner | same | 0 ns | +0.166 (`ub_capture`) / +0.169 ns (`ub_ratio_nco`) |
-| routed netlist of every laid-out unit equal to its RTL | `make equiv` | all | 14 of 14 proved |
-| small build netlist, `latency` and `pll-lock` tests from unknown state | `make gate-sim` | pass | passed, 29 / 49 clocks |
+| frame to capture write, drive in SEL, both builds | `make test-top-sel-capture-small test-top-sel-capture-large` | as specified (46 clocks) | 46 clocks |
+| worst setup slack at the slow corner, netlist, small / large build | `make synth-ub_llrf_small`, `make synth-ub_llrf_large` | 0 ns | +0.643 / +0.105 ns |
+| worst setup slack at the slow corner, layout estimate, small / large build | same | 0 ns | +2.35 / +1.59 ns |
+| layout of 16 units: nets routed, router DRC violations | `make pnr` (each unit run as `make pnr-<unit>`) | all, 0 | all, 0 |
+| least setup slack after layout, slow / fast corner | same | 0 ns | +3.022 / +4.795 ns (`ub_regfile_bank_chan`) |
+| least hold slack after layout, slow / fast corner | same | 0 ns | +0.166 (`ub_capture`) / +0.167 ns (`ub_regfile_bank_chan`) |
+| routed netlist of every laid-out unit equal to its RTL | `make equiv` | all | 16 of 16 proved |
+| small and large build netlists, `latency`, `pll-lock` and `sel-latency` tests from unknown state | `make gate-sim` | pass | passed, 29 / 49 / 49 clocks in both |
 | outputs of the small / large build netlist known after reset from unknown state | `make gate-xcheck` | no unknown bit | none in 5,252 / 6,020 clocks |
-| line and branch coverage of `rtl/`, small build | `make coverage` | 90 % | 100.0 % lines, 99.5 % branches |
-| cover points named in the test plan, each reached | same | 8 of 8 | 8 of 8 |
+| line and branch coverage of `rtl/`, small build | `make coverage` | 90 % | COVLINES % lines, COVBRANCHES % branches |
+| cover points named in the test plan, each reached | same | 21 of 21 | COVPOINTS of 21 |
 
 The layout table per unit is in [doc/timing.rst](doc/timing.rst) and the
 equivalence and gate-level runs in [doc/signoff.rst](doc/signoff.rst).
@@ -128,13 +148,18 @@ None of these is a loss of data, a hang or a missing feature.
   piece, so `make pnr` lays out the units one at a time. The glue between them
   (`ub_channel`, `ub_llrf`, the timer, the limit switch synchronizers and the
   build tops) is not laid out, and paths between units are timed only by the
-  whole-build synthesis. `ub_regfile_large` has 39,284 cells, close to that
-  limit.
-- The large build meets the slow corner in the netlist with +0.348 ns
-  (`make synth-ub_llrf_large`), on the path from the ratio NCO's sine output
-  into a mixer product of the forward DDC. The latest path of its layout
-  estimate is the register file's read path from the registered address to
-  `prdata_o`, which meets the clock but not the aim that synthesis is given.
+  whole-build synthesis. The large build's register file has 45,917 cells
+  with the SEL fields (`make synth-unit-ub_regfile_large`), so its core
+  (`ub_regfile_core_large`) and one channel bank (`ub_regfile_bank_chan`) are
+  laid out instead, and the read path from the banks through the core to
+  `prdata_o` is timed only by the whole-build synthesis.
+- The large build meets the slow corner in the netlist with +0.105 ns
+  (`make synth-ub_llrf_large`, +0.348 ns at release 1.0), on a path inside
+  the controller's polar-to-I/Q conversion, whose RTL did not change; all ten
+  of its latest paths lie there. The latest path of its layout estimate is
+  the register file's read path from the registered address to `prdata_o`,
+  which meets the clock but misses the aim that synthesis is given by
+  0.905 ns.
 - Hold repair in `ub_capture` leaves +0.166 ns at the slow corner, under the
   0.2 ns margin that the flow aims at but positive. The kit's KLayout DRC and
   LVS decks are not part of `make pnr`. One run of the DRC deck on
@@ -173,6 +198,31 @@ None of these is a loss of data, a hang or a missing feature.
   whole small build's netlist was tried by hand and stayed undecided after 50
   minutes. The gate-level runs are without timing, and they read netlists
   that `make synth` must write first.
+- The fault manager takes the whole channel bank, 952 port bits with the SEL
+  fields, so its layout needs pins on every track (`syn/layout/ub_fault_mgr.mk`).
+  Passing it only the trip fields would remove that setting.
+- On a SEL to I/Q handover the I/Q integrator takes the last SEL drive, which
+  left the loop about eight frames before the first I/Q drive because SEL
+  drives take 20 clocks longer. With the cavity 2 kHz off, the first I/Q
+  drive step was 708 LSB against the model's 337, inside the bound of 1,302
+  (`make test-top-sel-handover-iq-small`). The model takes the drive of the
+  frame before, and its entry frame falls one frame later than the design's.
+- A SEL entry frame reads `SEL_PHASE`, `SEL_FREQ` and the valid bit of clock
+  4m + 30, which comes before the copy edge. So a commit that enters SEL on an
+  empty cavity and changes `SEL_PHASE` in the same bank holds the earlier
+  `SEL_PHASE` until the field rises above `SEL_MIN_AMP`, and a live entry
+  frame's delay term rests on the locked mode's estimate, which is near zero.
+  Both follow the specification.
+- `test-ctrl` gives the controller a valid estimate throughout, so the delay
+  term's gate by the valid bit is tested at the top level only (`sel-start-up`,
+  `sel-start-down`, `sel-detune-step`). The release 1.0 trip tests require
+  zeros up to the first new drive but do not check the first ramped frame,
+  which the SEL trip tests do.
+- The SEL handover and entry tests search a window of DAC words for the
+  largest step rather than picking the first drive of the new mode, they
+  record the envelope of channel 0 only, and the pull-in test times
+  `irq_o` against polled reads to within 3 clocks. The tracker's unit bench
+  changes banks only at copy edges, as the design does.
 - `make coverage` runs the small build only. The large build,
   `test-ram-macro`, `test-header` and `test-model` do not run under it.
 - The register file relies on the requester holding address, direction,
