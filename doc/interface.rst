@@ -427,12 +427,12 @@ While the channel is tripped, its integrators and ramped setpoints are held at
 zero on every clock. This overrides a bumpless load in the same clock. After
 re-arm every mode starts from zero and the setpoints ramp up from zero.
 
-A trip also drops every drive in flight, in the output registers of both
-loops, in the amplitude/phase conversion and in the upconverter's products.
-The DAC words are zero from the trip until the first drive formed after the
-re-arm reaches them. That drive is formed from the first frame whose cavity DDC
-output (I/Q mode) or cavity detector output (amplitude/phase mode and SEL)
-comes after the clock that ends with the edge clearing the trip. A trip that lasts a single
+A trip also drops every drive in flight, in the output registers of both loops,
+in the amplitude/phase conversion and in the upconverter's products. The DAC
+words are zero from the trip until the first drive formed after the re-arm
+reaches them. That drive is formed from the first frame whose cavity DDC output
+(I/Q mode) or cavity detector output (amplitude/phase mode and SEL) comes after
+the clock that ends with the edge clearing the trip. A trip that lasts a single
 clock obeys the same rule.
 
 That first drive is formed from the setpoints that the frame sees, and they may
@@ -731,14 +731,15 @@ field rings down after a trip it is the cavity's own offset.
   that comes in the clock before the trip clock. A frame that comes in the
   trip clock itself is the first frame after the clear and gives the previous
   phase.
-- ``CH_STATE.sel_in_window`` is high while the active mode is SEL, the valid
-  bit is set and ``|SEL_FREQ| <= SEL_WINDOW``. The locked modes leave it low,
-  so the estimate near zero there never sets ``CH_STATUS.sel_in_window``. It
-  follows one edge after the values it is formed from, and its rising edge sets ``CH_STATUS.sel_in_window`` at the same
-  edge. After reset, and from the edge at which a clear drops the valid bit
-  until a new window completes, it reads 0 whatever ``SEL_FREQ`` holds. An
-  estimate from a locked mode therefore never raises it at the change into
-  SEL, and the first rise after that change comes with the first SEL window.
+- ``CH_STATE.sel_in_window`` is high while the active mode is SEL, the valid bit
+  is set and ``|SEL_FREQ| <= SEL_WINDOW``. The locked modes leave it low, so the
+  estimate near zero there never sets ``CH_STATUS.sel_in_window``. It follows
+  one edge after the values it is formed from, and its rising edge sets
+  ``CH_STATUS.sel_in_window`` at the same edge. After reset, and from the edge
+  at which a clear drops the valid bit until a new window completes, it reads 0
+  whatever ``SEL_FREQ`` holds. An estimate from a locked mode therefore never
+  raises it at the change into SEL, and the first rise after that change comes
+  with the first SEL window.
 
 Capture
 -------
@@ -855,10 +856,10 @@ A trip does not stop the drive source. The controller clears its pipeline on a
 trip and the DAC is held at zero, so the drive source offers a word for every
 frame that the trip leaves without a drive. Both loops present their drives in
 clocks ``4k`` only (clock ``4m + 28`` for frame m in I/Q mode and ``4m + 48`` in
-amplitude/phase mode and SEL), and these words take the same clocks. We write L for the
-trip clock, which is the value of ``TRIP_TIME`` and ends with the latch edge,
-and R for the clock after an accepted ``REARM`` write completes, which ends
-with the edge that clears the trip.
+amplitude/phase mode and SEL), and these words take the same clocks. We write L
+for the trip clock, which is the value of ``TRIP_TIME`` and ends with the latch
+edge, and R for the clock after an accepted ``REARM`` write completes, which
+ends with the edge that clears the trip.
 
 - Drives presented up to clock L keep their values.
 - In every clock ``4k`` after L, for as long as the channel is tripped, the
@@ -868,8 +869,8 @@ with the edge that clears the trip.
   word, and it is zero.
 - The first new drive is that of the first frame m whose cavity DDC output
   (clock ``4m + 19``, I/Q mode) or cavity detector output (clock ``4m + 34``,
-  amplitude/phase mode and SEL) comes after clock R. It is presented in its own clock
-  ``4m + 28`` or ``4m + 48``, and the drives follow once per frame.
+  amplitude/phase mode and SEL) comes after clock R. It is presented in its own
+  clock ``4m + 28`` or ``4m + 48``, and the drives follow once per frame.
 - Every clock ``4k`` from L + 1 to the first new drive thus presents exactly one
   word, so no frame is written twice and none is missing. A word in clock
   ``4k`` stands for frame ``k - 7`` in I/Q mode and frame ``k - 12`` in
@@ -1058,8 +1059,8 @@ clearing write wins, so the bit stays set. Reading ``TIMESTAMP_LO``,
 ``PLL_FREQ_LO`` or ``TRIP_TIME_LO`` latches the high word, which the matching
 ``_HI`` register returns until the next low-word read. ``irq_o`` is the OR of
 ``STATUS & IRQ_ENABLE``, ``OVR_STATUS & OVR_IRQ_ENABLE`` and, per channel,
-``CH_STATUS & CH_IRQ_ENABLE``, registered, so it changes at the same edge as
-the status and enable bits it depends on. ``CH_STATE.active mode`` (bits 6 and 2) is
+``CH_STATUS & CH_IRQ_ENABLE``, registered, so it changes at the same edge as the
+status and enable bits it depends on. ``CH_STATE.active mode`` (bits 6 and 2) is
 ``CH_CTRL.mode`` of the active bank and ``PLL_STATE.enabled`` is
 ``CTRL.pll_enable`` of the active bank. ``CH_STATUS.ratio_refused`` is set in
 the clock after the synthesizer refuses the load. ``CAPTURE_CTRL.source`` value

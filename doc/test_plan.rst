@@ -909,9 +909,9 @@ on moved lines were pointed at their lines again.
 Running
 -------
 
-``make test`` runs every unit and top-level target and summarizes them: 97
+``make test`` runs every unit and top-level target and summarizes them: 140
 targets. The dropout tests take 5 to 14 s each in the simulator, the capture
-tests 2 to 14 s and the tuner tests 1 to 5 s. A single test runs as, for
+tests 2 to 14 s, the tuner tests 1 to 5 s and the SEL tests 1 to 8 s. A single test runs as, for
 example, ``make test-top-hold-iq-small``, with the seed in ``TOP_SEED``
 (default 1).
 
