@@ -1,4 +1,4 @@
-// Cavity phasor frequency estimate of one channel, averaged over windows of frame-to-frame phase steps
+// Frequency of one cavity phasor, averaged over windows of frame-to-frame phase steps
 module ub_freq_track
   import ub_pkg::*;
 (

@@ -1,4 +1,4 @@
-// Cavity tuner controller of one channel, stepping the motor from the averaged phase error or, in SEL, the frequency estimate
+// Cavity tuner of one channel, stepping the motor on its phase or frequency error
 module ub_tuner
   import ub_pkg::*;
 (
