@@ -915,12 +915,14 @@ tests 2 to 14 s, the tuner tests 1 to 5 s and the SEL tests 1 to 8 s. A single t
 example, ``make test-top-hold-iq-small``, with the seed in ``TOP_SEED``
 (default 1).
 
-We timed ``bash .ci/run`` from a fresh clone twice: once on all eight cores
-of an otherwise idle machine, and once pinned to two cores with
-``taskset -c 0,1`` while the other six cores ran other work. The two-core run
-was made on a tree that lacked the two ``capture-window`` targets and the lint
-of the unit tops in ``syn/units``. The step times are read from the times
-their logs were last written.
+We timed ``bash .ci/run`` of this release from a fresh clone twice: once on
+all eight cores of an otherwise idle machine with an empty HOME, and once
+pinned to two cores with ``taskset -c 0,1``, with an empty HOME and a PATH of
+the system folders only, so that the virtual environment was built from the
+distribution's Python. The step times are read from the times their logs were
+last written. The totals are those that ``.ci/run`` prints for the test
+command. Building the virtual environment and installing NumPy and SciPy into
+it came first and took about 15 s on eight cores and 20 s on two.
 
 .. list-table::
    :header-rows: 1
@@ -929,23 +931,23 @@ their logs were last written.
      - eight cores
      - two cores
    * - ``lint`` and ``elab``
-     - about 20 s
-     - about 20 s
+     - about 16 s
+     - about 25 s
    * - ``test``
-     - 2 min 2 s
-     - 4 min 46 s
+     - 2 min 0 s
+     - 4 min 30 s
    * - ``formal``
-     - 2 min 14 s
-     - 5 min 19 s
+     - 2 min 0 s
+     - 3 min 35 s
    * - ``mutants``
-     - 3 min 23 s
-     - 5 min 30 s
+     - 3 min 12 s
+     - 4 min 29 s
    * - ``coverage``
-     - 1 min 33 s
-     - about 4 min 30 s
+     - 1 min 23 s
+     - 4 min 12 s
    * - all of ``.ci/run``
-     - 568 s
-     - 1,223 s
+     - 530 s
+     - 1,031 s
 
 ``make coverage`` measures line and branch coverage of ``rtl/`` in Verilator
 and counts the cover points of the top-level table. The small-build bench is
@@ -966,9 +968,8 @@ or model check, an unreadable coverage file, lines or branches under 90%, and
 a cover point of the table that no run reached or that the build lacks. CI
 runs it after the mutants.
 
-The figures below are from ``make coverage`` on a fresh build folder, with
-the machine shared with other jobs (load average 8 to 12 on 8 cores), so the
-times are upper bounds.
+The figures below are from the ``coverage`` step of the eight-core CI run
+above.
 
 .. list-table::
    :header-rows: 1
@@ -976,13 +977,20 @@ times are upper bounds.
    * - figure
      - measured
    * - lines of ``rtl/``
-     - 100.0% (1,217 of 1,217)
+     - 100.0% (1,343 of 1,343)
    * - branches of ``rtl/``
-     - 99.5% (944 of 949)
-   * - time with ``-j8`` on 8 cores
-     - 123 to 134 s
-   * - time with ``-j2`` under ``taskset -c 0,1``
-     - 266 s
+     - 99.5% (1,066 of 1,071)
+   * - time within ``.ci/run`` on 8 / 2 cores
+     - 1 min 23 s / 4 min 12 s
+
+The SEL cover points count each SEL test and unit bench that reaches them.
+``c_window_longest`` is reached by ``test-freq-track`` and ``sel-avg``, and the
+three SEL refusal points by ``test-regfile`` and ``sel-ratio-refuse``.
+``c_dac_rail`` fell from 3,946 to 167 since release 1.0. Almost all of the
+earlier count came from ``apb-random`` (3,817 of the release 1.0 tree's own
+coverage run against 38 now), whose random register draws changed with the six
+new channel-bank words and the two-bit mode. Every other test reaches the rail
+as often as before.
 
 .. list-table::
    :header-rows: 1
@@ -990,21 +998,47 @@ times are upper bounds.
    * - cover point
      - count
    * - ``c_apb_error``
-     - 745
+     - 808
    * - ``c_apb_first_access``
-     - 51
+     - 77
    * - ``c_reset_in_access``
      - 4
    * - ``c_irq_rise``
-     - 178
+     - 194
    * - ``c_trip_rise``
-     - 52
+     - 97
    * - ``c_trip_irq``
-     - 18
+     - 21
    * - ``c_trip_on_copy``
-     - 8
+     - 17
    * - ``c_dac_rail``
-     - 3,946
+     - 167
+   * - ``c_not_live_frame``
+     - 3,649
+   * - ``c_sel_step_up``
+     - 956
+   * - ``c_sel_step_down``
+     - 446
+   * - ``c_sel_entry_from_iq``
+     - 56
+   * - ``c_sel_entry_from_ap``
+     - 9
+   * - ``c_sel_refuse_from_active``
+     - 2,140
+   * - ``c_sel_refuse_into_sel``
+     - 334
+   * - ``c_sel_refuse_within_sel``
+     - 3,870
+   * - ``c_clear_by_mode``
+     - 116
+   * - ``c_in_window_event``
+     - 901
+   * - ``c_clear_by_dead_frame``
+     - 2,022
+   * - ``c_window_longest``
+     - 3
+   * - ``c_clear_by_trip``
+     - 374
 
 The branches not reached are the else branches at ``ub_fault_mgr.sv`` 79 and
 104, ``ub_ref_monitor.sv`` 80 and ``ub_ref_pll.sv`` 187, and the if branch at

@@ -110,8 +110,8 @@ Each figure names the make target that measured it.
 | routed netlist of every laid-out unit equal to its RTL | `make equiv` | all | 16 of 16 proved |
 | small and large build netlists, `latency`, `pll-lock` and `sel-latency` tests from unknown state | `make gate-sim` | pass | passed, 29 / 49 / 49 clocks in both |
 | outputs of the small / large build netlist known after reset from unknown state | `make gate-xcheck` | no unknown bit | none in 5,252 / 6,020 clocks |
-| line and branch coverage of `rtl/`, small build | `make coverage` | 90 % | COVLINES % lines, COVBRANCHES % branches |
-| cover points named in the test plan, each reached | same | 21 of 21 | COVPOINTS of 21 |
+| line and branch coverage of `rtl/`, small build | `make coverage` | 90 % | 100.0 % lines, 99.5 % branches |
+| cover points named in the test plan, each reached | same | 21 of 21 | 21 of 21 |
 
 The layout table per unit is in [doc/timing.rst](doc/timing.rst) and the
 equivalence and gate-level runs in [doc/signoff.rst](doc/signoff.rst).
@@ -128,10 +128,11 @@ SymbiYosys proofs), `mutants` (the one-line faults of
 and `coverage` (line and branch coverage of `rtl/` in Verilator with the test
 plan's cover points). CI runs `bash .ci/run`, which installs NumPy and SciPy
 into a virtual environment under `build/venv` and calls the test command above.
-From a fresh clone with an empty HOME it
-took 568 s to 613 s in three runs on eight cores, and 1,223 s on two (pinned with
-`taskset -c 0,1`, the other six cores busy with other work, on a tree that
-lacked the two `capture-window` targets and the syn/units lint).
+From a fresh clone with an empty HOME the test command took 530 s on eight
+cores of an otherwise idle machine, and 1,031 s on two (pinned with
+`taskset -c 0,1`, with a PATH of the system folders only, so that the virtual
+environment was built from the distribution's Python 3.13). Building the
+environment came first and took 15 to 20 s.
 
 The release runs stay outside CI. `make synth` synthesizes both builds at the
 slow corner. `make pnr` lays out every unit to GDS at both corners,
