@@ -2,18 +2,18 @@
 module ub_setpoint_ramp
   import ub_pkg::*;
 (
-  input logic clk_i,
-  input logic rst_ni,
-  input timing_t timing_i,
-  input logic trip_i,
-  input polar_t target_i,
-  input logic [AMP_W-1:0] amp_step_i,  // 0 follows the target at once
-  input logic [PHASE_W-1:0] phase_step_i,
-  input logic phase_hold_i,  // the phase takes no step
-  input logic phase_load_i,  // and is loaded instead, in the step clock
-  input logic [PHASE_W-1:0] phase_load_value_i,
-  output polar_t ramp_o,
-  output logic update_o  // ramp_o changed at the edge before this clock
+  input  logic                  clk_i,
+  input  logic                  rst_ni,
+  input  timing_t               timing_i,
+  input  logic                  trip_i,
+  input  polar_t                target_i,
+  input  logic    [  AMP_W-1:0] amp_step_i,          // 0 follows the target at once
+  input  logic    [PHASE_W-1:0] phase_step_i,
+  input  logic                  phase_hold_i,        // the phase takes no step
+  input  logic                  phase_load_i,        // and is loaded instead, in the step clock
+  input  logic    [PHASE_W-1:0] phase_load_value_i,
+  output polar_t                ramp_o,
+  output logic                  update_o             // ramp_o changed at the edge before this clock
 );
 
 `include "ub_assert.svh"
