@@ -141,6 +141,11 @@ which are registered at edges ``4m`` to ``4m + 3``. Update slot j covers clocks
 of slot j is edge ``16j - 1``, the edge that ends the last clock of slot j - 1.
 Bank copies and every synthesizer state change happen at slot boundaries.
 
+The controller and the feedforward table run on the loop frame, one clock
+behind: their frame phase in clock c is ``(c - 1) mod 4``, so loop frame m is
+the frame whose vector-sum output comes in clock ``4m + 20`` (see Vector-sum
+control).
+
 A reset may be as short as one clock and may come at any time. An APB access
 in the first clock after reset is released completes normally.
 The setup phase may be in clock 0 and the access completes in clock 1.
@@ -251,9 +256,11 @@ frame that starts there.
 I/Q mode
 ~~~~~~~~
 
-I/Q mode is the default (``CH_CTRL.mode`` = 0). With ``z(m)`` the cavity DDC
-output of frame m and ``s(m)`` the ramped setpoint in I/Q form
-(``ub_polar_to_iq``), the error is ``e(m) = s(m) - z(m)`` and the drive is
+I/Q mode is the default (``CH_CTRL.mode`` = 0). With ``y(m)`` the channel's
+vector-sum output of frame m (its group's cavity DDC outputs, summed and
+shifted, which for a standalone channel with ``VS_SHIFT`` 0 is its own cavity
+DDC output; see Vector-sum control) and ``s(m)`` the ramped setpoint in I/Q form
+(``ub_polar_to_iq``), the error is ``e(m) = s(m) - y(m)`` and the drive is
 
 ``u(m) = clamp(Kp e(m) + I(m), OUT_LIMIT)``
 
@@ -268,7 +275,7 @@ the error of frame m - 1, it never waits for the measurement of frame m.
 Amplitude/phase mode
 ~~~~~~~~~~~~~~~~~~~~
 
-With the cavity detector output ``(A(m), phi(m))`` and the ramped setpoint
+With the detector output ``(A(m), phi(m))`` of ``y(m)`` and the ramped setpoint
 ``(a(m), p(m))``:
 
 - ``ea(m) = a(m) - A(m)`` and ``ep(m) = wrap(p(m) - phi(m))`` in
@@ -309,7 +316,12 @@ up to 0.05 turn per frame.
 
 With the cavity detector output ``(A(m), phi(m))`` of frame m, the drive
 amplitude ``ua(m)`` and the amplitude integrator are formed exactly as in
-amplitude/phase mode, with the same gains, limits and anti-windup. No
+amplitude/phase mode, with the same gains, limits and anti-windup. Here the
+amplitude loop and the setpoint load below use the detector output of the
+channel's vector-sum output ``y(m)``, and the drive phase, the live test and the
+frequency tracker the channel's own cavity, held one clock so that both are
+read in clock ``4m + 35``. For a standalone channel with ``VS_SHIFT`` 0 the two
+are equal. No
 integrator acts on the phase. A frame is live when ``A(m) > SEL_MIN_AMP``, and
 the drive phase is
 
@@ -319,7 +331,7 @@ the drive phase is
 The delay term ``d(m) = floor(SEL_FREQ * SEL_DELAY / 2^22) mod 2^18`` turns the
 latest frequency estimate (2^-32 turn per frame) and the loop delay (2^-8
 frame) into the phase the cavity advances while a drive travels round the
-loop. It uses ``SEL_FREQ`` and ``SEL_DELAY`` as they are in clock ``4m + 30``,
+loop. It uses ``SEL_FREQ`` and ``SEL_DELAY`` as they are in clock ``4m + 31``,
 four clocks before the frame's cavity detector output. While
 ``CH_STATE.sel_valid`` is clear in that clock the delay term is zero, so an
 estimate left over from before a clear (from a locked mode, from noise on an
@@ -339,7 +351,7 @@ three values, decided at the frame in this order:
    phase of the latest drive detector output, the same value that loads the
    amplitude/phase integrator at a mode change. The first SEL drive thus
    continues the last drive of the old mode, apart from the delay term. The
-   entry frame's clock ``4m + 30`` comes before the copy edge, so that term
+   entry frame's clock ``4m + 31`` comes before the copy edge, so that term
    still rests on the old mode's estimate, which is near zero in a locked mode
    because the cavity phasor does not turn. The mode change then clears the
    valid bit, and the frames after the entry run without the delay term until
@@ -368,10 +380,10 @@ mode does, and an amplitude/phase to SEL switch does the same.
 The following rules fix what the equations above leave open.
 
 - ``SEL_PHASE`` and ``RAMP_PHASE_STEP`` for the offset of frame m, and the
-  ``SEL_PHASE`` that a fresh frame takes, are read in clock ``4m + 30`` with
-  ``SEL_FREQ`` and ``SEL_DELAY``. ``SEL_MIN_AMP`` is read in the clock of the
-  frame's cavity detector output, ``4m + 34``. The entry frame's clock
-  ``4m + 30`` comes before the copy edge, so an entry frame that is not live
+  ``SEL_PHASE`` that a fresh frame takes, are read in clock ``4m + 31`` with
+  ``SEL_FREQ`` and ``SEL_DELAY``. ``SEL_MIN_AMP`` is read in the clock in which the
+  controller reads the frame's cavity detector output, ``4m + 35``. The entry frame's clock
+  ``4m + 31`` comes before the copy edge, so an entry frame that is not live
   takes the ``SEL_PHASE`` of the bank before the commit, and the drive holds
   that phase until the field rises above ``SEL_MIN_AMP``.
 - ``p_drive`` is the drive detector output held in the first clock of the new
@@ -386,10 +398,10 @@ The following rules fix what the equations above leave open.
   in the first clock of the new mode, and frames of the old mode still in the
   amplitude/phase loop stop there. None of them writes an integrator after the
   load or presents a drive.
-- The ramped phase setpoint is loaded at the edge that ends clock ``4m + 34``,
+- The ramped phase setpoint is loaded at the edge that ends clock ``4m + 35``,
   where a step would apply, so it reads ``phi(m)`` from the next clock on.
 
-The SEL drive of frame m is presented in clock ``4m + 48``, the clock of an
+The SEL drive of frame m is presented in clock ``4m + 49``, the clock of an
 amplitude/phase drive, so both modes have the same latency and capture source
 timing. A trip restarts SEL fresh, and the offset, the held phase and every
 SEL drive in flight are dropped with the other loop state.
@@ -434,20 +446,21 @@ re-arm every mode starts from zero and the setpoints ramp up from zero.
 A trip also drops every drive in flight, in the output registers of both loops,
 in the amplitude/phase conversion and in the upconverter's products. The DAC
 words are zero from the trip until the first drive formed after the re-arm
-reaches them. That drive is formed from the first frame whose cavity DDC output
-(I/Q mode) or cavity detector output (amplitude/phase mode and SEL) comes after
+reaches them. That drive is formed from the first frame whose vector-sum output
+(I/Q mode) or its detector output (amplitude/phase mode and SEL) comes after
 the clock that ends with the edge clearing the trip. A trip that lasts a single
 clock obeys the same rule.
 
 That first drive is formed from the setpoints that the frame sees, and they may
 still be zero. With R the clock that ends with the edge clearing the trip, the
 ramped setpoint takes its first step at the edge that ends clock ``c + 2``,
-where c is the first clock after R with frame phase 0. In amplitude/phase mode
-and SEL a frame uses the ramped setpoint of the clock of its cavity detector
-output, so a step at the edge ending clock ``4k + 2`` is first used by the
-frame whose detector output comes in clock ``4k + 6``. In I/Q mode the setpoint
-passes the polar-to-I/Q conversion first, and the same step is first used by
-the frame whose cavity DDC output comes in clock ``4k + 11``. With no field in
+where c is the first clock after R with loop frame phase 0 (frame phase 1). In
+amplitude/phase mode and SEL a frame uses the ramped setpoint of the clock in
+which the controller reads its detector output, so a step at the edge ending
+clock ``4k + 3`` is first used by the frame whose sum detector output comes in
+clock ``4k + 7``. In I/Q mode the setpoint passes the polar-to-I/Q conversion
+first, and the same step is first used by the frame whose vector-sum output
+comes in clock ``4k + 12``. With no field in
 the cavity, the drives before those frames are zero.
 
 Upconverter
@@ -463,7 +476,9 @@ Latency
 Latency is counted from the edge that registers the last ADC sample of a frame
 (edge ``4m + 3`` for frame m) to the edge that loads the first DAC word whose
 value depends on that frame. It is fixed, the same for every channel and the
-same in both builds.
+same in both builds. Every channel's measurement passes the vector-sum stage,
+grouped or not, so the latency is the same in every group configuration, from
+a follower's cavity input as from the leader's own.
 
 .. list-table::
    :header-rows: 1
@@ -485,7 +500,9 @@ A feedforward table playing in I/Q mode leaves the I/Q latency unchanged.
 
 In SEL the latency runs from the last ADC sample of a frame to the first DAC
 word whose phase depends on that frame's cavity phase, measured with an
-open-loop phase step on the cavity input.
+open-loop phase step on the cavity input. From a follower's cavity input, whose
+phase the leader's SEL drive does not follow, it runs to the first DAC word
+whose amplitude depends on that frame, through the amplitude of the sum.
 
 For an interlock input the start edge is the first edge at which the low input
 meets setup at the first synchronizer flop. For the collapse and forward
@@ -666,7 +683,8 @@ Interlocks and trips
 Each channel trips on its interlock input, on cavity amplitude below
 ``COLLAPSE_THRESHOLD`` for ``COLLAPSE_FRAMES`` consecutive frames once the field
 has been established, and on forward amplitude above ``FWD_THRESHOLD`` for
-``FWD_FRAMES`` consecutive frames. The established flag is set when the cavity
+``FWD_FRAMES`` consecutive frames, and, in a vector-sum group, on the group
+source (see Vector-sum control). The established flag is set when the cavity
 amplitude first rises above the collapse threshold after a re-arm, and cleared
 by a trip. A trip zeroes the DAC words within the trip latency, latches the
 first cause, the set of causes and the timestamp, asserts ``trip_o``, sets
@@ -674,7 +692,8 @@ first cause, the set of causes and the timestamp, asserts ``trip_o``, sets
 host writes ``REARM``. The DAC words stay at zero after the re-arm until the
 first drive formed after it, as the controller's trip input describes. Re-arm
 is refused, and ``CH_STATUS.rearm_refused`` set, while the interlock input is
-low or the forward amplitude is above its threshold. Trips do not depend on the
+low or the forward amplitude is above its threshold, and in a group leader
+while any follower is tripped (which also sets ``CH_STATUS.rearm_group``). Trips do not depend on the
 PLL state. After reset no channel is tripped.
 
 - A ``COLLAPSE_THRESHOLD`` of 0 turns the collapse source off and keeps the
@@ -688,7 +707,7 @@ PLL state. After reset no channel is tripped.
   equal to a threshold neither counts towards a run nor sets the established
   flag.
 - When sources start in the same clock, the first cause is taken in the order
-  interlock, forward, collapse. While tripped, later causes are added to the
+  interlock, forward, collapse, group. While tripped, later causes are added to the
   set of causes.
 - ``TRIP_TIME`` is the timestamp of the clock that ends with the latch edge.
   ``TRIP_CAUSE`` and ``TRIP_TIME`` keep their values after a re-arm until the
@@ -784,10 +803,10 @@ Pulse
 
 A trigger starts a pulse in every channel whose ``FF_CTRL.enable`` is set and
 whose active mode is I/Q, all on the same frame. The pulse counts loop frames,
-where loop frame m is the frame whose cavity DDC output comes in clock
-``4m + 19`` (the frame whose I/Q drive is presented in clock ``4m + 28``). A
+where loop frame m is the frame whose vector-sum output comes in clock
+``4m + 20`` (the frame whose I/Q drive is presented in clock ``4m + 29``). A
 trigger accepted in clock t makes loop frame m0 its pulse frame 0, where
-``4 m0 + 19`` is the first clock at or after t with frame phase 3. Pulse frame
+``4 m0 + 20`` is the first clock at or after t with frame phase 0. Pulse frame
 f is loop frame ``m0 + f``, and with ``n = 2^FF_ENTRY_LOG2`` the pulse runs
 through these phases:
 
@@ -815,9 +834,9 @@ therefore lasts ``N = D + (L + A + 1) n + 8`` frames, and entry k is first
 carried by the DAC word of loop frame ``m0 + D + k n``. The tail is where the
 learning of the last entries completes, because the error of the last
 observation frame arrives only in that frame. Every clock of the pulse belongs
-to a pulse frame: pulse frame f spans clocks ``4(m0 + f) + 16`` to
-``4(m0 + f) + 19``, and the channel is idle again from clock
-``4(m0 + N) + 16``.
+to a pulse frame: pulse frame f spans clocks ``4(m0 + f) + 17`` to
+``4(m0 + f) + 20``, and the channel is idle again from clock
+``4(m0 + N) + 17``.
 
 Every feedforward field of the channel's active bank is sampled in clock t
 and holds for the whole pulse, including its learning. A commit that lands
@@ -846,6 +865,7 @@ enabled channel refuses it, and sets ``CH_STATUS.ff_refused``, when in clock t
 - ``FF_STATE.busy`` is set;
 - the channel is tripped;
 - the active mode is not I/Q;
+- the channel is a follower of a vector-sum group;
 - a host table write that the channel accepts is in progress (from the first
   clock of its access phase to its completion). A write refused for its
   strobes never reaches the channel and does not count.
@@ -864,13 +884,16 @@ s, the same in every channel and both builds:
    * - ``s mod 4``
      - trigger to DAC
    * - 0
-     - 16 clocks
-   * - 1
-     - 19 clocks
-   * - 2
-     - 18 clocks
-   * - 3
      - 17 clocks
+   * - 1
+     - 16 clocks
+   * - 2
+     - 19 clocks
+   * - 3
+     - 18 clocks
+
+The loop frame runs one clock behind the frame of release 1.2, so each value
+is that of release 1.2 for the frame phase before, and none grew.
 
 The shortest trigger period is N frames. A trigger at the same frame phase N
 frames after an accepted one is accepted, and one that comes a frame earlier
@@ -1062,6 +1085,269 @@ returns ``pslverr_o`` and leaves the shadow unchanged:
    * - ``FF_LEAK``
      - 0 to 14
 
+Vector-sum control
+------------------
+
+Several cavities can be driven by one amplifier through a power splitter. The
+amplifier sets only the vector sum of their fields, so that sum is what the
+loop regulates, while each cavity keeps its own tuner, its own trips and its
+own capture. A group is one leader channel, whose DAC drives the amplifier,
+and any number of follower channels, whose cavity pickups and forward samples
+are read as before but whose drive is not used. ``ub_vsum``, one instance in
+``ub_llrf``, forms the groups, the sums, the oscillator selection and the
+group trip routing.
+
+Membership
+~~~~~~~~~~
+
+Each channel bank has ``VS_LEADER`` (a channel index, reset to the channel's
+own index) and ``VS_SHIFT`` (0 to 3, reset 0). With L(k) the active
+``VS_LEADER`` of channel k:
+
+- channel k is a follower of leader j when ``L(k) = j``, ``j != k`` and
+  ``L(j) = j``;
+- channel j is a leader when at least one channel is its follower;
+- channel k is invalid when ``L(k) != k`` and k is not a follower (its field
+  names a follower). An invalid channel runs as a standalone channel;
+- every other channel is standalone.
+
+A write of ``VS_CTRL`` whose leader field is not below ``NUM_CHANNELS`` is
+refused with ``pslverr_o`` and leaves the shadow unchanged, so an active field
+always names a channel of the build. The role (0 standalone, 1 leader,
+2 follower, 3 invalid) reads in ``CH_STATE[10:9]``. The group of channel k is
+its leader when k is a follower and k itself otherwise, so a standalone or
+invalid channel is a group of one, and every path below is the same for it.
+
+Membership is decided in every clock from the active banks, so it changes at
+the slot boundary where a bank lands. The host changes a group by committing
+its members' banks together. A bank of one channel can change the role of
+another: when a leader's bank lands with a field that no longer names itself,
+its followers become invalid in the same clock.
+
+Sum
+~~~
+
+Every channel's loop measurement is the sum of its group's cavity DDC
+outputs. With ``z_j(m)`` the cavity DDC output of channel j for frame m
+(clock ``4m + 19``) and s the active ``VS_SHIFT`` of the group's leader (of
+the channel itself when it is a group of one),
+
+``w(m) = sum of z_j(m) over every channel j of the group``, at 21 bits,
+
+``y_k(m) = sat18(floor((w(m) + r) / 2^s))`` per component, with ``r = 2^(s-1)``
+for s > 0 and ``r = 0`` for s = 0,
+
+so the shift rounds half up. ``y_k(m)`` is registered at the edge ending clock
+``4m + 19`` and presented in clock ``4m + 20``, for every channel of the build,
+grouped or not. A follower's ``y`` is its group's sum, the same word as its
+leader's. Membership and shifts are those of clock ``4m + 19``. A group of one
+with ``VS_SHIFT`` 0 therefore measures exactly its own cavity, one clock later
+than in release 1.2.
+
+When a component of ``y`` saturates for a channel that is not a follower,
+``CH_STATUS.vs_overflow`` of that channel is set at the edge ending clock
+``4m + 20``. The host picks ``VS_SHIFT`` for the size of the group, and the
+setpoint, limits and gains of the leader are in units of the shifted sum. The
+calibration of each member (pickup rotation and relative gain) lives in its
+cavity compensator taps, which the host multiplies by the member's complex
+calibration factor; the taps keep their full scale, so each cavity's own
+detector, trips, tuner, capture and readback keep the accuracy of the
+requirements and work in calibrated units.
+
+``VS_AMP`` and ``VS_PHASE`` read the detector output of the channel's ``y``,
+and ``CAPTURE_CTRL.source`` 3 captures ``y``.
+
+Loop frame
+~~~~~~~~~~
+
+The controller and the feedforward table take ``y`` where they took the
+cavity DDC output in release 1.2, one clock later. They run on the loop frame:
+their frame phase in clock c is ``(c - 1) mod 4`` (``ub_timer``'s loop timing),
+so their schedule relative to their own frame is that of release 1.2, and every
+clock number of the controller, the drive, the feedforward table and the
+capture drive source is one later than in release 1.2. The numbers elsewhere in
+this specification are those of this release.
+
+The channel's detector serves four streams in fixed clocks of the frame: the
+own cavity DDC output enters in clock ``4m + 19``, ``y`` in ``4m + 20``, the
+forward DDC output in ``4m + 21`` and the drive in ``4m + 22``. Their outputs
+come in clocks ``4m + 34`` (own cavity), ``4m + 35`` (sum), ``4m + 36``
+(forward) and ``4m + 37`` (drive).
+
+- The I/Q loop takes ``y(m)`` in clock ``4m + 20``, so ``e(m) = s(m) - y(m)``.
+- The amplitude/phase loop takes the detector output of ``y(m)`` in clock
+  ``4m + 35``.
+- In SEL the drive phase, the live test against ``SEL_MIN_AMP`` and the
+  frequency tracker use the channel's own cavity. The controller holds the own
+  cavity detector output one clock, so it reads both in clock ``4m + 35``. The
+  amplitude loop takes the amplitude of ``y``, and the ramped phase setpoint is
+  loaded from the phase of ``y`` in every live frame, so the setpoint means the
+  same in every mode and entry and handover stay bumpless in a group. For a
+  group of one with ``VS_SHIFT`` 0 the two are equal, and SEL behaves as in
+  release 1.2.
+- Trips, the tuner, the frequency tracker, the cavity readback and the cavity
+  capture source use the channel's own cavity, in the clocks above.
+
+Follower
+~~~~~~~~
+
+A follower's loop is idle. Its controller is held as during a trip (integrators
+and ramped setpoints at zero, every drive in flight dropped, DAC words zero)
+without tripping the channel: ``trip_o`` stays low and no cause is latched. Its
+feedforward table refuses triggers as a channel out of I/Q mode does, and sets
+``CH_STATUS.ff_refused``. Its tuner uses the cavity minus forward phase
+whatever ``CH_CTRL.mode`` says, because a follower is always driven. Its
+frequency tracker, fault manager, capture and readback run as before.
+
+Becoming a follower and ceasing to be one raise the channel's mode-change
+strobe, in the first clock that shows the new role, as a commit of a new mode
+does. A pulse of the channel's feedforward is dropped with cause bit 1 (mode).
+A channel that leaves a group starts its loop as after a re-arm: integrators
+from zero and the setpoints ramping from zero.
+
+A membership change while the leader runs steps the leader's measurement at
+once, and the loop treats it as a measurement step. The host therefore
+changes groups with the leader's drive off (tripped, or its setpoint ramped to
+zero).
+
+Local oscillator
+~~~~~~~~~~~~~~~~
+
+The amplifier drives every cavity of a group at the leader's frequency, so
+both DDCs of a follower mix with its leader's sine and cosine, whatever the
+follower's own ratio. Every channel's sine and cosine pair comes through this
+selection. The ratio NCO of channel j presents in clock t the top 20 bits of
+both sample phases it will hold in clock t + 1. ``ub_vsum`` registers, for
+every channel k, those of its group's leader, chosen by the membership of
+clock t, and in clock t + 1 channel k's two ``ub_sincos`` take them. For a
+leader or a group of one that is the channel's own phase, so every mixer and
+the upconverter see the same values in the same clock as in release 1.2, and
+the carrier timing below is unchanged. A follower mixes with its leader's
+carrier from the second clock after its bank lands. A follower's own ratio NCO
+keeps running, with its commits, its refusals and track-and-hold as before, and
+serves the channel again when it leaves the group. The leader's hold, ratio
+changes and rotator steps therefore reach the whole group. The follower's
+upconverter takes the selected pair too; its drive is zero.
+
+Trips of a group
+~~~~~~~~~~~~~~~~
+
+A trip of any member trips every member of its group through the trip source
+``group`` (cause bit 3, last in the priority order interlock, forward,
+collapse, group):
+
+- in a leader the source is a level, high in every clock in which any of its
+  current followers is tripped. A follower that joins while tripped, or trips
+  in the clock its membership lands, therefore trips the leader at the next
+  edge;
+- in a follower the source is an event, high in the clock after a trip event
+  (the clock in which a trip latch started) of its leader or of another
+  follower of the same leader. Followers can therefore be re-armed one at a
+  time without tripping each other again.
+
+So every member latches its trip, cause and timestamp one clock after the
+first member, and every capture of the group freezes on its own trip event.
+``CH_STATUS.group_trip`` is set when a trip starts with the group source among
+its sources.
+
+The leader's trip gate also takes the OR of its current followers' trip
+latches, so the leader's DAC words are zero within 4 clocks of any member's own
+source, counted as for the leader's own sources: for a follower's interlock,
+from the first edge at which the low input meets setup at that follower's
+synchronizer. The gate holds the leader's DAC at zero in the clock before the
+leader's own latch follows, and the leader's latch then holds it.
+
+The leader's re-arm is refused while any current follower is tripped: it sets
+``CH_STATUS.rearm_refused`` and ``CH_STATUS.rearm_group``, and changes nothing
+else. So the host re-arms the followers first, then the leader. A follower's
+re-arm follows the rules of its own sources, also while its leader is tripped.
+
+Registers of the vector sum
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - fields
+   * - ``VS_CTRL`` (bank 0x0D8)
+     - [2:0] leader, reset the channel's index, below ``NUM_CHANNELS``;
+       [5:4] shift, 0 to 3
+   * - ``VS_AMP``, ``VS_PHASE`` (local 0x154, 0x158)
+     - latest detector output of the channel's sum, as ``CAV_AMP`` and
+       ``CAV_PHASE``
+   * - ``CH_STATE`` [10:9]
+     - role: 0 standalone, 1 leader, 2 follower, 3 invalid
+   * - ``CH_STATUS`` [9], [10], [11]
+     - ``vs_overflow``, ``group_trip``, ``rearm_group``, each with its enable in
+       ``CH_IRQ_ENABLE``
+   * - ``TRIP_CAUSE``
+     - [3:0] first cause, [7:4] all causes, bit 3 is the group source
+   * - ``CAPTURE_CTRL`` [1:0]
+     - source 3 is the channel's sum
+
+Where vector-sum requests meet
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests
+     - outcome
+   * - a tripped channel committed as a follower of a running leader
+     - the leader's group source is high from the clock the membership lands,
+       the leader trips at its edge with cause group, and its gate holds the DAC
+       at zero in that clock
+   * - a follower's trip latch rising at the edge where its membership lands
+     - as above: the leader trips at the next edge
+   * - a member's trip and a setpoint commit in the same clock
+     - both take effect; the committed values apply after the re-arm
+   * - a trip of a member during a reference dropout
+     - as any trip; trips do not depend on the PLL state
+   * - the leader's re-arm while a follower is tripped
+     - refused, ``rearm_refused`` and ``rearm_group`` set
+   * - a follower's re-arm in the clock of a group event for it
+     - a new trip starts, with cause group, as any source at a re-arm
+   * - a leader's bank that stops naming itself
+     - its followers become invalid (standalone) in the same clock, each with a
+       mode-change strobe, and start as after a re-arm
+   * - a trigger on a follower
+     - refused, ``ff_refused`` set
+   * - a membership change while the leader runs
+     - the sum steps in the frame whose clock ``4m + 19`` sees the new
+       membership, the oscillator in the second clock after the landing
+   * - reset
+     - every ``VS_LEADER`` takes its own index, so every channel is
+       standalone
+
+Vector-sum targets
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - target
+   * - latency from a follower's cavity input and from the leader's own, in a
+       group and standalone, open-loop step
+     - I/Q at most 32 clocks, amplitude/phase at most 64, SEL at most 64, each
+       the same in every configuration and in both builds
+   * - closed loop of a group of three cavities on one amplifier (two groups
+       at once in the large build), detunings, pickup rotations up to 180
+       degrees and relative gains 0.6 to 1.6, converter quantization and noise,
+       a detuning step and a beam-loading step
+     - the regulated sum's closed-loop error within 10% of the floating-point
+       model of the same loop, and each member's own amplitude and phase, read
+       back and captured, within 10% of the model's deviation for that cavity
+   * - detector accuracy on a follower's own cavity stream with calibration
+       taps loaded, inputs above -20 dBFS
+     - 0.02% of full scale in amplitude, 0.02 degree in phase
+   * - every source (interlock, collapse, forward) of every member
+     - the leader's DAC zero within 4 clocks, counted as for its own sources,
+       every member tripped with its cause and timestamp, every member's
+       capture frozen
+
+
 Capture
 -------
 
@@ -1121,7 +1407,7 @@ Each source has a fixed latency, the same for every channel and in both
 builds. It is counted from edge ``4m + 3``, which registers the last ADC sample
 of frame m, to the edge that writes the word of frame m when no window read
 holds the RAM in the write clock. The source presents the frame in the clock
-before that edge. The drive of frame m is the drive formed from the cavity DDC
+before that edge. The drive of frame m is the drive formed from the vector-sum
 output of frame m, so its latency depends on the loop mode.
 
 .. list-table::
@@ -1142,16 +1428,21 @@ output of frame m, so its latency depends on the loop mode.
      - ``4m + 19``
      - ``4m + 20``
      - 17 clocks
+   * - vector-sum output
+     - either
+     - ``4m + 20``
+     - ``4m + 21``
+     - 18 clocks
    * - drive
      - I/Q
-     - ``4m + 28``
      - ``4m + 29``
-     - 26 clocks
+     - ``4m + 30``
+     - 27 clocks
    * - drive
      - amplitude/phase or SEL
-     - ``4m + 48``
      - ``4m + 49``
-     - 46 clocks
+     - ``4m + 50``
+     - 47 clocks
 
 Counted words
 ~~~~~~~~~~~~~
@@ -1175,29 +1466,31 @@ decimation the same rule applies to the frames that are written.
 
 A trip does not stop the drive source. The controller clears its pipeline on a
 trip and the DAC is held at zero, so the drive source offers a word for every
-frame that the trip leaves without a drive. Both loops present their drives in
-clocks ``4k`` only (clock ``4m + 28`` for frame m in I/Q mode and ``4m + 48`` in
-amplitude/phase mode and SEL), and these words take the same clocks. We write L
+frame that the trip leaves without a drive, and while the channel is a follower
+it offers a zero word for every frame in the same way. Both loops present their
+drives in clocks ``4k + 1`` only (clock ``4m + 29`` for frame m in I/Q mode and
+``4m + 49`` in amplitude/phase mode and SEL), and these words take the same
+clocks. We write L
 for the trip clock, which is the value of ``TRIP_TIME`` and ends with the latch
 edge, and R for the clock after an accepted ``REARM`` write completes, which
 ends with the edge that clears the trip.
 
 - Drives presented up to clock L keep their values.
-- In every clock ``4k`` after L, for as long as the channel is tripped, the
+- In every clock ``4k + 1`` after L, for as long as the channel is tripped, the
   drive source presents exactly one word, and it is zero. The drives still in
   the pipeline at the trip are among these words.
-- After the re-arm, every clock ``4k`` before the first new drive presents one
+- After the re-arm, every clock ``4k + 1`` before the first new drive presents one
   word, and it is zero.
-- The first new drive is that of the first frame m whose cavity DDC output
-  (clock ``4m + 19``, I/Q mode) or cavity detector output (clock ``4m + 34``,
+- The first new drive is that of the first frame m whose vector-sum output
+  (clock ``4m + 20``, I/Q mode) or its detector output (clock ``4m + 35``,
   amplitude/phase mode and SEL) comes after clock R. It is presented in its own
-  clock ``4m + 28`` or ``4m + 48``, and the drives follow once per frame.
-- Every clock ``4k`` from L + 1 to the first new drive thus presents exactly one
+  clock ``4m + 29`` or ``4m + 49``, and the drives follow once per frame.
+- Every clock ``4k + 1`` from L + 1 to the first new drive thus presents exactly one
   word, so no frame is written twice and none is missing. A word in clock
-  ``4k`` stands for frame ``k - 7`` in I/Q mode and frame ``k - 12`` in
+  ``4k + 1`` stands for frame ``k - 7`` in I/Q mode and frame ``k - 12`` in
   amplitude/phase mode and SEL, taking the mode active in that clock.
 - A loop-mode change while the channel is tripped, or before the first new
-  drive, moves no word, because both loops use clocks ``4k``. It only decides
+  drive, moves no word, because both loops use clocks ``4k + 1``. It only decides
   which loop presents the first new drive.
 - No drive formed before the trip reaches the DAC or the record with its
   value, however soon the re-arm follows. The drive record and the DAC are
@@ -1210,10 +1503,10 @@ ends with the edge that clears the trip.
   count started by a trip under the drive source therefore ends while the
   channel is still tripped, unless the re-arm comes first.
 
-As an example, in I/Q mode with L = 3045 and a post count of 24, frame 754 is
-the trigger frame and keeps its drive (presented in clock 3044, written at edge
-3045). Frames 755 to 778 are zero words presented in clocks 3048 to 3140, and
-the buffer freezes at edge 3141 with the channel still tripped.
+As an example, in I/Q mode with L = 3046 and a post count of 24, frame 754 is
+the trigger frame and keeps its drive (presented in clock 3045, written at edge
+3046). Frames 755 to 778 are zero words presented in clocks 3049 to 3141, and
+the buffer freezes at edge 3142 with the channel still tripped.
 
 Tuner
 -----
@@ -1362,6 +1655,8 @@ change nothing and read as zero:
   shadow unchanged;
 - a write of ``FF_ENTRY_LOG2``, ``FF_LENGTH``, ``FF_ADVANCE`` or ``FF_LEAK``
   with a value out of range, which leaves the shadow unchanged;
+- a write of ``VS_CTRL`` whose leader field is not below ``NUM_CHANNELS``
+  (whatever its other bits), which leaves the shadow unchanged;
 - a table window write that the channel does not accept (see Adaptive
   feedforward), which takes the window's 6 wait states;
 - a shadow write to a bank whose commit is pending, outside its copy clock;
@@ -1394,7 +1689,7 @@ status and enable bits it depends on. ``CH_STATE.active mode`` (bits 6 and 2) is
 ``CH_CTRL.mode`` of the active bank and ``PLL_STATE.enabled`` is
 ``CTRL.pll_enable`` of the active bank. ``CH_STATUS.ratio_refused`` is set in
 the clock after the synthesizer refuses the load. ``CAPTURE_CTRL.source`` value
-3 is reserved and reads back as written. ``CH_STATUS.tuner_limit`` is set in
+3 selects the channel's vector-sum output. ``CH_STATUS.tuner_limit`` is set in
 every clock in which either end-of-travel switch of the channel reads low after
 its synchronizer.
 
@@ -1447,7 +1742,7 @@ fields are sign-extended on reads. Unused bits read zero and ignore writes.
      - ``BUILD``
      - RO
      - build
-     - [7:0] channels, [15:8] inputs, [31:16] revision (3)
+     - [7:0] channels, [15:8] inputs, [31:16] revision (4)
    * - 0x008
      - ``COMMIT``
      - RW
@@ -1720,7 +2015,7 @@ fields are sign-extended on reads. Unused bits read zero and ignore writes.
    * - 0x094
      - ``CAPTURE_CTRL``
      - 0
-     - [1:0] source (0 cavity, 1 forward, 2 drive), [7:4] decim_log2,
+     - [1:0] source (0 cavity, 1 forward, 2 drive, 3 vector sum), [7:4] decim_log2,
        [27:16] post_count
    * - 0x098
      - ``SEL_PHASE``
@@ -1782,6 +2077,11 @@ fields are sign-extended on reads. Unused bits read zero and ignore writes.
      - ``FF_ERR_LIMIT``
      - 0
      - [17:0] error LSB, 0 is no limit
+   * - 0x0D8
+     - ``VS_CTRL``
+     - k
+     - [2:0] leader, a channel of the build, reset the channel's own index k;
+       [5:4] shift, 0 to 3
 
 .. list-table:: Channel local registers (0x04100 + 0x400 k)
    :header-rows: 1
@@ -1795,7 +2095,7 @@ fields are sign-extended on reads. Unused bits read zero and ignore writes.
      - W1C
      - [0] trip, [1] rearm_refused, [2] ratio_refused, [3] capture_frozen,
        [4] tuner_limit, [5] sel_in_window, [6] ff_learned, [7] ff_dropped,
-       [8] ff_refused
+       [8] ff_refused, [9] vs_overflow, [10] group_trip, [11] rearm_group
    * - 0x104
      - ``CH_IRQ_ENABLE``
      - RW
@@ -1805,12 +2105,13 @@ fields are sign-extended on reads. Unused bits read zero and ignore writes.
      - RO
      - [0] tripped, [1] established, [2] active mode bit 0, [3] capture
        frozen, [4] tuner moving, [5] ratio load pending, [6] active mode bit 1,
-       [7] sel_valid, [8] sel_in_window
+       [7] sel_valid, [8] sel_in_window, [10:9] vector-sum role (0 standalone,
+       1 leader, 2 follower, 3 invalid)
    * - 0x10C
      - ``TRIP_CAUSE``
      - RO
-     - [2:0] first cause, [6:4] all causes, bit 0 interlock, 1 collapse,
-       2 forward
+     - [3:0] first cause, [7:4] all causes, bit 0 interlock, 1 collapse,
+       2 forward, 3 group
    * - 0x110
      - ``TRIP_TIME_LO``
      - RO
@@ -1868,6 +2169,10 @@ fields are sign-extended on reads. Unused bits read zero and ignore writes.
      - ``FF_CAUSE``
      - RO
      - cause bits of the last pulse, as listed under Adaptive feedforward
+   * - 0x154, 0x158
+     - ``VS_AMP``, ``VS_PHASE``
+     - RO
+     - latest detector output of the channel's vector-sum output
 
 All other reset values are zero. All RO and W1C values are zero after reset.
 
@@ -1891,7 +2196,9 @@ Where requests meet
    * - re-arm while a trip source is active
      - an interlock input low or forward amplitude above threshold refuses the
        re-arm and sets ``rearm_refused``. A collapse does not, because the trip
-       cleared the established flag
+       cleared the established flag. In a group leader a tripped follower
+       refuses it and also sets ``rearm_group``; in a follower a group event
+       in the re-arm clock starts a new trip
    * - capture freeze and host capture re-arm in the same clock
      - the freeze wins, the re-arm is ignored
    * - capture write and window read of the same buffer
@@ -2002,6 +2309,9 @@ The front end registers the trimmed word for the ADC word of edge c at edge
 ``c + FRONTEND_DEPTH``. A channel's ratio NCO presents, in clock t, the sine and
 cosine pair of the samples of the ADC word registered at edge
 ``t - CARRIER_LEAD``, so the mixers take data and carrier in the same clock.
+The pair is that of the phase that ``ub_vsum`` selected (the channel's own, or
+its leader's when it is a follower), which the ratio NCOs present one clock
+ahead, so the selection register adds no clock.
 The upconverter takes the same pair and the current drive in clock t and its
 result reaches the DAC register at edge ``t + UPCONV_DEPTH``, which gives the
 transmit lag ``TX_PHASE_LAG = CARRIER_LEAD + UPCONV_DEPTH`` clocks. The
@@ -2097,13 +2407,16 @@ table value to the I/Q loop. Clocks below refer to loop frame m.
    * - ``trigger_i``
      - top level
      - high in the accepting clock t, for every channel at once
+   * - ``timing_i``
+     - timer
+     - loop timing, frame phase ``(c - 1) mod 4`` in clock c
    * - ``iq_mode_i``
      - channel
-     - active mode is I/Q
+     - active mode is I/Q and the channel is not a follower
    * - ``mode_change_i``, ``ratio_change_i``
      - channel
-     - high in the first clock that shows a new active mode, or a new active
-       ratio or alignment
+     - high in the first clock that shows a new active mode or a new
+       follower role, or a new active ratio or alignment
    * - ``trip_i``
      - fault manager
      - channel tripped, level
@@ -2115,19 +2428,19 @@ table value to the I/Q loop. Clocks below refer to loop frame m.
      - clear command, one clock, the clock after the write completes
    * - ``error_i``, ``error_valid_i``
      - controller
-     - ``e(m)`` (``ff_error_t``), valid in clock ``4m + 20``
+     - ``e(m)`` (``ff_error_t``), valid in clock ``4m + 21``
    * - ``clamp_i``, ``clamp_valid_i``
      - controller
      - clamp flags of the drive of frame m (``ff_clamp_t``), valid in clock
-       ``4m + 28``
+       ``4m + 29``
    * - ``value_o``
      - controller
      - table value for frame m (``ff_value_t``, zero outside play), registered.
-       It holds the value of frame m in clocks ``4m + 23`` to ``4m + 26`` and
-       changes at edges that end a clock of frame phase 2, and at the edge
-       ending the clock in which a stopping cause is seen, where it becomes
-       zero. The controller adds I in clock ``4m + 24`` and Q in clock
-       ``4m + 26``
+       It holds the value of frame m in clocks ``4m + 24`` to ``4m + 27`` and
+       changes at edges that end a clock of frame phase 3 (loop frame phase
+       2), and at the edge ending the clock in which a stopping cause is seen,
+       where it becomes zero. The controller adds I in clock ``4m + 25`` and Q
+       in clock ``4m + 27``
    * - ``access_i``
      - register file
      - ``ff_access_t``, ``req`` high in the first clock a of a window access
@@ -2141,7 +2454,73 @@ table value to the I/Q loop. Clocks below refer to loop frame m.
      - ``ff_status_t`` and ``ff_events_t``, events one clock each
 
 The RAM is one port of 2,048 x 64 bits with one clock of read latency, and
-each frame has four fixed slots by frame phase: 0 reads the entry played in
+each loop frame has four fixed slots by loop frame phase: 0 reads the entry played in
 the coming frame, 1 reads the entry being learned, 2 writes the learned entry
 (and the second half of a host write), 3 serves the host. The clear writes in
 slots 0 to 2.
+
+Vector sum
+~~~~~~~~~~
+
+``ub_vsum`` sits in ``ub_llrf`` with ``NUM_CHANNELS`` as its parameter. Every
+output is a function of its inputs in the same clock, except the two
+registered ones marked below. m is a frame, t any clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - from, to
+     - meaning
+   * - ``leader_i[k]``, ``shift_i[k]``
+     - register file
+     - ``VS_LEADER`` and ``VS_SHIFT`` of channel k's active bank
+   * - ``cav_iq_i[k]``, ``cav_valid_i``
+     - channel k
+     - cavity DDC output ``z_k(m)``, valid in clock ``4m + 19`` (all channels
+       at once)
+   * - ``sum_iq_o[k]``, ``sum_valid_o``
+     - channel k
+     - registered: ``y_k(m)``, valid in clock ``4m + 20``; a follower gets its
+       group's sum
+   * - ``overflow_o[k]``
+     - register file
+     - registered with ``y``: a component of ``y_k(m)`` saturated and k is not
+       a follower, one clock
+   * - ``phase_next_i[k]``
+     - channel k's ratio NCO
+     - ``carrier_phase_t``, the top phase bits it will hold in clock t + 1
+   * - ``carrier_phase_o[k]``
+     - channel k's ``ub_sincos`` pair
+     - registered: in clock t + 1, ``phase_next_i`` of k's group leader as in
+       clock t
+   * - ``role_o[k]``
+     - channel k, register file
+     - ``vs_role_e`` of clock t
+   * - ``trip_i[k]``, ``trip_event_i[k]``
+     - channel k's fault manager
+     - trip latch, and trip start (high in the clock that ends with the latch
+       edge of a new trip)
+   * - ``group_trip_o[k]``
+     - channel k's fault manager
+     - the group source: in a leader, any current follower's ``trip_i``; in a
+       follower, ``trip_event_i`` of another member as in clock t - 1
+       (``ub_vsum`` registers the events); zero otherwise
+   * - ``rearm_block_o[k]``
+     - channel k's fault manager
+     - k is a leader and a current follower's ``trip_i`` is high
+   * - ``gate_o[k]``
+     - channel k's upconverter trip gate
+     - k is a follower, or k is a leader and a current follower's ``trip_i`` is
+       high
+
+The channel passes ``y`` to the controller as its measurement (``cav_iq_i``
+and ``cav_polar_i`` of ``ub_chan_ctrl`` carry ``y`` and its detector output,
+clock ``4m + 35``) and its own cavity detector output, clock ``4m + 34``, as
+``own_polar_i``. ``ub_chan_ctrl`` and ``ub_ff_table`` take the loop timing of
+``ub_timer``. The controller's trip input stays the fault manager's latch, and
+its ``follower_i`` holds it as a trip does. The upconverter's trip gate takes
+the latch ORed with ``gate_o``. ``ub_fault_mgr`` takes ``group_i`` (the group
+source) and ``rearm_block_i``, and reports ``group_trip_event_o`` and
+``rearm_group_o``. ``ub_tuner`` takes ``follower_i`` and then works as in a
+locked mode. ``ub_capture`` takes ``y`` as source 3.
