@@ -37,6 +37,9 @@ package ub_pkg;
   localparam int unsigned FF_ADVANCE_W = 6;
   localparam int unsigned FF_LEAK_W = 4;
   localparam int unsigned FF_COUNT_W = 16;
+  localparam int unsigned CHAN_INDEX_W = 3;  // a channel of the large build
+  localparam int unsigned VS_SHIFT_W = 2;  // vector-sum shift, 0 to 3
+  localparam int unsigned VS_SUM_W = IQ_W + 3;  // full-width sum of six members
 
   // TIMING
   localparam int unsigned FRAME_CLOCKS = 4;
@@ -56,6 +59,9 @@ package ub_pkg;
   localparam int unsigned FF_CLEAR_FRAMES = 683;  // three words per frame over both halves
   localparam int unsigned FF_WINDOW_WAITS = 6;
   localparam int unsigned FF_MAX_LEAK = 14;
+  // The vector-sum stage between the DDC and the loop, and the loop frame one clock behind
+  localparam int unsigned VSUM_DEPTH = 1;
+  localparam int unsigned LOOP_FRAME_LAG = 1;
 
   // CONVERTER DATA
   typedef logic signed [SAMPLE_W-1:0] sample_t;
@@ -114,14 +120,30 @@ package ub_pkg;
   typedef enum logic [1:0] {
     STREAM_CAVITY  = 2'd0,
     STREAM_FORWARD = 2'd1,
-    STREAM_DRIVE   = 2'd2
+    STREAM_DRIVE   = 2'd2,
+    STREAM_SUM     = 2'd3   // vector-sum output
   } stream_e;
 
   typedef enum logic [1:0] {
     CAPTURE_CAVITY  = 2'd0,
     CAPTURE_FORWARD = 2'd1,
-    CAPTURE_DRIVE   = 2'd2
+    CAPTURE_DRIVE   = 2'd2,
+    CAPTURE_SUM     = 2'd3
   } capture_source_e;
+
+  // VECTOR SUM
+  typedef enum logic [1:0] {
+    VS_STANDALONE = 2'd0,
+    VS_LEADER     = 2'd1,
+    VS_FOLLOWER   = 2'd2,
+    VS_INVALID    = 2'd3   // names a follower, runs standalone
+  } vs_role_e;
+
+  // Top phase bits of both samples of one clock, as ub_sincos takes them
+  typedef struct packed {
+    logic [TRIG_PHASE_W-1:0] odd;
+    logic [TRIG_PHASE_W-1:0] even;
+  } carrier_phase_t;
 
   typedef enum logic [1:0] {
     CAPTURE_RUN    = 2'd0,  // writing, waiting for a trigger
@@ -293,6 +315,8 @@ package ub_pkg;
     logic [SEL_FREQ_W-1:0]    sel_window;          // unsigned, SEL_FREQ units
     logic [SEL_FREQ_W-1:0]    sel_tuner_deadband;  // unsigned, SEL_FREQ units
     ff_bank_t                 ff;
+    logic [CHAN_INDEX_W-1:0]  vs_leader;           // reset to the channel's index
+    logic [VS_SHIFT_W-1:0]    vs_shift;
   } chan_bank_t;
 
   // STATUS FROM UNITS
@@ -318,11 +342,12 @@ package ub_pkg;
     logic [15:0] remaining;
   } rot_status_t;
 
-  typedef enum logic [2:0] {
-    CAUSE_NONE      = 3'b000,
-    CAUSE_INTERLOCK = 3'b001,
-    CAUSE_COLLAPSE  = 3'b010,
-    CAUSE_FORWARD   = 3'b100
+  typedef enum logic [3:0] {
+    CAUSE_NONE      = 4'b0000,
+    CAUSE_INTERLOCK = 4'b0001,
+    CAUSE_COLLAPSE  = 4'b0010,
+    CAUSE_FORWARD   = 4'b0100,
+    CAUSE_GROUP     = 4'b1000
   } trip_cause_e;
 
   typedef struct packed {
@@ -332,7 +357,7 @@ package ub_pkg;
     logic                      tripped;
     logic                      established;
     trip_cause_e               first_cause;
-    logic [2:0]                causes;
+    logic [3:0]                causes;
     logic [63:0]               trip_time;
     logic                      capture_frozen;
     logic [CAPTURE_ADDR_W-1:0] capture_pointer;
@@ -342,6 +367,8 @@ package ub_pkg;
     logic                      sel_valid;
     logic                      sel_in_window;
     ff_status_t                ff;
+    polar_t                    vsum;      // latest detector output of the vector-sum output
+    vs_role_e                  vs_role;
   } chan_status_t;
 
   typedef struct packed {
@@ -352,6 +379,9 @@ package ub_pkg;
     logic tuner_limit;
     logic sel_in_window;  // rising edge
     ff_events_t ff;
+    logic vs_overflow;    // vector-sum output saturated, not a follower
+    logic group_trip;     // a trip started with the group source among its sources
+    logic rearm_group;    // a re-arm refused because a follower is tripped
   } chan_events_t;
 
   // Commands decoded from the action registers of one channel
