@@ -45,5 +45,6 @@ ub_sync.sv
 ub_timer.sv
 ub_tuner.sv
 ub_upconv.sv
+ub_vsum.sv
 ub_llrf.sv
 ub_llrf_small.sv

@@ -9,6 +9,9 @@ SYNTH_UNITS += ub_regfile_core_large ub_regfile_bank_chan
 SYNTH_UNITS += ub_frontend ub_ratio_nco ub_ddc ub_cordic_vec ub_chan_ctrl ub_upconv ub_sincos \
   ub_freq_track ub_ff_table
 
+# The vector sum sits between the channels, at its six-channel default
+SYNTH_UNITS += ub_vsum
+
 SYNTH_UNIT_DIR := $(BUILD)/synth_units
 SYNTH_UNIT_TARGETS := $(addprefix synth-unit-,$(SYNTH_UNITS))
 
