@@ -14,20 +14,24 @@ module ub_fault_mgr
   input  logic                    cav_valid_i,
   input  logic        [AMP_W-1:0] fwd_amp_i,             // forward detector amplitude
   input  logic                    fwd_valid_i,
+  input  logic                    group_i,               // group source of ub_vsum
+  input  logic                    rearm_block_i,         // a follower of this leader is tripped
   input  logic                    rearm_i,
   output logic                    trip_o,
   output logic                    established_o,
   output trip_cause_e             first_cause_o,
-  output logic        [      2:0] causes_o,
+  output logic        [      3:0] causes_o,
   output logic        [     63:0] trip_time_o,
   output logic                    trip_event_o,
-  output logic                    rearm_refused_o
+  output logic                    group_trip_event_o,
+  output logic                    rearm_refused_o,
+  output logic                    rearm_group_o
 );
 
 `include "ub_assert.svh"
 
   localparam int unsigned RUN_W = $bits(collapse_frames_i);
-  localparam int unsigned CAUSE_W = 3;
+  localparam int unsigned CAUSE_W = $bits(trip_cause_e);
 
   typedef logic [RUN_W-1:0] run_t;
 
@@ -113,17 +117,21 @@ module ub_fault_mgr
   // RE-ARM
   logic rearm_refused;
   logic rearm_accepted;
+  logic rearm_group;
 
-  assign rearm_refused  = rearm_i && (interlock_low || fwd_above_q);
+  assign rearm_group    = rearm_i && rearm_block_i;
+  assign rearm_refused  = rearm_i && (interlock_low || fwd_above_q || rearm_block_i);
   assign rearm_accepted = rearm_i && !rearm_refused;
 
   // TRIP LATCH
-  // A hit in the clock of an accepted re-arm starts a new trip with its own cause and time
+  // A hit in the clock of an accepted re-arm starts a new trip with its own cause and time.
+  // The group source is a level in a leader and a one-clock event in a follower, and both
+  // are taken here as plain hits.
   logic [CAUSE_W-1:0] hits;
   logic               fresh;
   logic               trip_start;
 
-  assign hits       = {fwd_hit, collapse_hit, interlock_low};
+  assign hits       = {group_i, fwd_hit, collapse_hit, interlock_low};
   assign fresh      = !trip_q || rearm_accepted;
   assign trip_start = (|hits) && fresh;
   assign trip_d     = (|hits) || (trip_q && !rearm_accepted);
@@ -147,7 +155,7 @@ module ub_fault_mgr
   end
 
   // CAUSE AND TIME
-  // Simultaneous sources report the interlock first, then forward, then collapse
+  // Simultaneous sources report the interlock first, then forward, collapse and group
   trip_cause_e               first_cause_q;
   trip_cause_e               first_cause_d;
   logic        [CAUSE_W-1:0] causes_q;
@@ -158,8 +166,10 @@ module ub_fault_mgr
       first_cause_d = CAUSE_INTERLOCK;
     end else if (hits[2]) begin
       first_cause_d = CAUSE_FORWARD;
-    end else begin
+    end else if (hits[1]) begin
       first_cause_d = CAUSE_COLLAPSE;
+    end else begin
+      first_cause_d = CAUSE_GROUP;
     end
   end
 
@@ -178,20 +188,25 @@ module ub_fault_mgr
   end
 
   // OUTPUTS
-  assign trip_o          = trip_q;
-  assign established_o   = established_q;
-  assign first_cause_o   = first_cause_q;
-  assign causes_o        = causes_q;
-  assign trip_time_o     = trip_time_q;
-  assign trip_event_o    = trip_start;
-  assign rearm_refused_o = rearm_refused;
+  assign trip_o             = trip_q;
+  assign established_o      = established_q;
+  assign first_cause_o      = first_cause_q;
+  assign causes_o           = causes_q;
+  assign trip_time_o        = trip_time_q;
+  assign trip_event_o       = trip_start;
+  assign group_trip_event_o = trip_start && group_i;
+  assign rearm_refused_o    = rearm_refused;
+  assign rearm_group_o      = rearm_group;
 
   // ASSERTIONS
   `UB_STATIC_ASSERT(s_fwd_frames_width, $bits(fwd_frames_i) == RUN_W)
-  `UB_STATIC_ASSERT(s_cause_interlock, CAUSE_INTERLOCK == 3'b001)
-  `UB_STATIC_ASSERT(s_cause_collapse, CAUSE_COLLAPSE == 3'b010)
-  `UB_STATIC_ASSERT(s_cause_forward, CAUSE_FORWARD == 3'b100)
+  `UB_STATIC_ASSERT(s_cause_width, CAUSE_W == 4)
+  `UB_STATIC_ASSERT(s_cause_interlock, CAUSE_INTERLOCK == 4'b0001)
+  `UB_STATIC_ASSERT(s_cause_collapse, CAUSE_COLLAPSE == 4'b0010)
+  `UB_STATIC_ASSERT(s_cause_forward, CAUSE_FORWARD == 4'b0100)
+  `UB_STATIC_ASSERT(s_cause_group, CAUSE_GROUP == 4'b1000)
   `UB_ASSERT_KNOWN(a_rearm_known, rearm_i)
+  `UB_ASSERT_KNOWN(a_group_known, {group_i, rearm_block_i})
   `UB_ASSERT_KNOWN(a_cav_valid_known, cav_valid_i)
   `UB_ASSERT_KNOWN(a_fwd_valid_known, fwd_valid_i)
   `UB_ASSERT_KNOWN(a_trip_known, trip_q)
@@ -206,12 +221,14 @@ module ub_fault_mgr
   `UB_ASSERT(a_sync_latency, interlock_low |=> trip_q)
   `UB_ASSERT(a_collapse_latency, collapse_hit |=> trip_q)
   `UB_ASSERT(a_forward_latency, fwd_hit |=> trip_q)
+  `UB_ASSERT(a_group_latency, group_i |=> trip_q)
 
   // Held until an accepted re-arm
   `UB_ASSERT(a_trip_held, trip_q && !rearm_i |=> trip_q)
   `UB_ASSERT(a_refused_rearm_holds, trip_q && rearm_refused |=> trip_q)
   `UB_ASSERT(a_trip_has_source, $rose(trip_q) |-> $past(|hits))
   `UB_ASSERT(a_rearm_exclusive, !(rearm_refused && rearm_accepted))
+  `UB_ASSERT(a_blocked_rearm_holds, trip_q && rearm_group |=> trip_q)
 
   // Cause bookkeeping
   `UB_ASSERT(a_first_in_causes, trip_q |-> (causes_q & first_cause_q) != '0)
@@ -227,5 +244,8 @@ module ub_fault_mgr
   `UB_COVER(c_rearm_refused, trip_q && rearm_refused)
   `UB_COVER(c_rearm_accepted, trip_q && rearm_accepted)
   `UB_COVER(c_retrip_at_rearm, trip_q && rearm_accepted && (|hits))
+  `UB_COVER(c_group_trip, trip_start && hits[3])
+  `UB_COVER(c_group_rearm_refused, trip_q && rearm_group)
+  `UB_COVER(c_group_cause_added, trip_q && !fresh && hits[3] && !causes_q[3])
 
 endmodule

@@ -11,16 +11,20 @@ module formal_fault_mgr
   input logic                   cav_valid_i,
   input logic       [AMP_W-1:0] fwd_amp_i,
   input logic                   fwd_valid_i,
+  input logic                   group_i,
+  input logic                   rearm_block_i,
   input logic                   rearm_i
 );
 
   logic               trip;
   logic               established;
   trip_cause_e        first_cause;
-  logic        [ 2:0] causes;
+  logic        [ 3:0] causes;
   logic        [63:0] trip_time;
   logic               trip_event;
+  logic               group_trip_event;
   logic               rearm_refused;
+  logic               rearm_group;
 
   ub_fault_mgr dut (
     .clk_i          (clk_i),
@@ -35,6 +39,8 @@ module formal_fault_mgr
     .cav_valid_i    (cav_valid_i),
     .fwd_amp_i      (fwd_amp_i),
     .fwd_valid_i    (fwd_valid_i),
+    .group_i        (group_i),
+    .rearm_block_i  (rearm_block_i),
     .rearm_i        (rearm_i),
     .trip_o         (trip),
     .established_o  (established),
@@ -42,7 +48,9 @@ module formal_fault_mgr
     .causes_o       (causes),
     .trip_time_o    (trip_time),
     .trip_event_o   (trip_event),
-    .rearm_refused_o(rearm_refused)
+    .group_trip_event_o(group_trip_event),
+    .rearm_refused_o(rearm_refused),
+    .rearm_group_o  (rearm_group)
   );
 
   // INTERLOCK HISTORY

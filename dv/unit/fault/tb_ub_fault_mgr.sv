@@ -32,14 +32,18 @@ module tb_ub_fault_mgr;
   logic                     cav_valid;
   logic         [AMP_W-1:0] fwd_amp;
   logic                     fwd_valid;
+  logic                     group;
+  logic                     rearm_block;
   logic                     rearm;
   logic                     trip;
   logic                     established;
   trip_cause_e              first_cause;
-  logic         [      2:0] causes;
+  logic         [      3:0] causes;
   logic         [     63:0] trip_time;
   logic                     trip_event;
+  logic                     group_trip_event;
   logic                     rearm_refused;
+  logic                     rearm_group;
   drive_t                   drive;
   logic                     drive_valid;
   sincos_pair_t             carrier;
@@ -58,6 +62,8 @@ module tb_ub_fault_mgr;
     .cav_valid_i         (cav_valid),
     .fwd_amp_i           (fwd_amp),
     .fwd_valid_i         (fwd_valid),
+    .group_i             (group),
+    .rearm_block_i       (rearm_block),
     .rearm_i             (rearm),
     .trip_o              (trip),
     .established_o       (established),
@@ -65,7 +71,9 @@ module tb_ub_fault_mgr;
     .causes_o            (causes),
     .trip_time_o         (trip_time),
     .trip_event_o        (trip_event),
-    .rearm_refused_o     (rearm_refused)
+    .group_trip_event_o  (group_trip_event),
+    .rearm_refused_o     (rearm_refused),
+    .rearm_group_o       (rearm_group)
   );
 
   ub_upconv u_upconv (
@@ -149,7 +157,7 @@ module tb_ub_fault_mgr;
   logic ref_trip_q;
   logic ref_established_q;
   trip_cause_e ref_first_q;
-  logic [2:0] ref_causes_q;
+  logic [3:0] ref_causes_q;
   logic [63:0] ref_time_q;
   int unsigned ref_cav_run_q;
   int unsigned ref_fwd_run_q;
@@ -157,12 +165,17 @@ module tb_ub_fault_mgr;
   int unsigned ref_start_edge_q;  // start edge of the running trip
   int unsigned ref_latch_edge_q;
 
-  // Case tallies
-  int unsigned count_trip[3];
-  int unsigned count_first[3];
+  // Case tallies, sources in cause bit order
+  int unsigned count_trip[4];
+  int unsigned count_first[4];
   int unsigned count_added;
+  int unsigned count_group_added;
+  int unsigned count_group_shared;  // group and another source in the start clock
+  int unsigned count_group_events;
   int unsigned count_refused_interlock;
   int unsigned count_refused_forward;
+  int unsigned count_refused_group;
+  int unsigned count_rearm_group_idle;  // flagged while not tripped
   int unsigned count_rearm_after_collapse;
   int unsigned count_retrip;
   int unsigned count_zero_checks;
@@ -186,8 +199,13 @@ module tb_ub_fault_mgr;
     count_trip                 = '{default: 0};
     count_first                = '{default: 0};
     count_added                = 0;
+    count_group_added          = 0;
+    count_group_shared         = 0;
+    count_group_events         = 0;
     count_refused_interlock    = 0;
     count_refused_forward      = 0;
+    count_refused_group        = 0;
+    count_rearm_group_idle     = 0;
     count_rearm_after_collapse = 0;
     count_retrip               = 0;
     count_zero_checks          = 0;
@@ -218,9 +236,10 @@ module tb_ub_fault_mgr;
       logic              fwd_hit;
       logic              refused;
       logic              accepted;
+      logic              blocked;
       logic              starts;
       logic              trip_next;
-      logic        [2:0] hit_set;
+      logic        [3:0] hit_set;
       int unsigned       cav_run;
       int unsigned       fwd_run;
       int unsigned       start_edge;
@@ -243,9 +262,10 @@ module tb_ub_fault_mgr;
       end
       fwd_hit   = fwd_over && (fwd_run >= frames_needed(bank.fwd_frames));
 
-      refused   = rearm && (ref_low_q[1] || ref_fwd_over_q);
+      blocked   = rearm && rearm_block;
+      refused   = rearm && (ref_low_q[1] || ref_fwd_over_q || rearm_block);
       accepted  = rearm && !refused;
-      hit_set   = {fwd_hit, collapse_hit, interlock_hit};
+      hit_set   = {group, fwd_hit, collapse_hit, interlock_hit};
       starts    = (hit_set != '0) && (!ref_trip_q || accepted);
       trip_next = (hit_set != '0) || (ref_trip_q && !accepted);
 
@@ -253,8 +273,14 @@ module tb_ub_fault_mgr;
       if (trip_event !== starts) begin
         fail($sformatf("trip event %b, expected %b", trip_event, starts));
       end
+      if (group_trip_event !== (starts && group)) begin
+        fail($sformatf("group trip event %b, expected %b", group_trip_event, starts && group));
+      end
       if (rearm_refused !== refused) begin
         fail($sformatf("re-arm refused %b, expected %b", rearm_refused, refused));
+      end
+      if (rearm_group !== blocked) begin
+        fail($sformatf("re-arm group flag %b, expected %b", rearm_group, blocked));
       end
 
       // Start edge of the trip, for the latency checks. This edge is number
@@ -271,9 +297,18 @@ module tb_ub_fault_mgr;
         end else if (fwd_hit) begin
           ref_first_q <= CAUSE_FORWARD;
           count_first[2]++;
-        end else begin
+        end else if (collapse_hit) begin
           ref_first_q <= CAUSE_COLLAPSE;
           count_first[1]++;
+        end else begin
+          ref_first_q <= CAUSE_GROUP;
+          count_first[3]++;
+        end
+        if (group) begin
+          count_group_events++;
+          if (hit_set != 4'b1000) begin
+            count_group_shared++;
+          end
         end
         ref_causes_q     <= hit_set;
         ref_time_q       <= timing.timestamp;
@@ -282,7 +317,7 @@ module tb_ub_fault_mgr;
         if (ref_trip_q) begin
           count_retrip++;
         end
-        for (int source = 0; source < 3; source++) begin
+        for (int source = 0; source < 4; source++) begin
           if (hit_set[source]) begin
             count_trip[source]++;
           end
@@ -291,15 +326,23 @@ module tb_ub_fault_mgr;
         if ((hit_set & ~ref_causes_q) != '0) begin
           count_added++;
         end
+        if (group && !ref_causes_q[3]) begin
+          count_group_added++;
+        end
         ref_causes_q <= ref_causes_q | hit_set;
       end
 
       if (refused && ref_trip_q) begin
         if (ref_low_q[1]) begin
           count_refused_interlock++;
-        end else begin
+        end else if (ref_fwd_over_q) begin
           count_refused_forward++;
+        end else begin
+          count_refused_group++;
         end
+      end
+      if (blocked && !ref_trip_q) begin
+        count_rearm_group_idle++;
       end
       if (accepted && ref_trip_q && ref_causes_q[1] && !trip_next) begin
         count_rearm_after_collapse++;
@@ -476,9 +519,9 @@ module tb_ub_fault_mgr;
     after_edge();  // E0 + 2
     expect_value(trip, 1'b1, "trip after E0 + 2");
     expect_value(dac.s0 != '0, 1'b1, "DAC live after E0 + 2");
-    if (first_cause !== CAUSE_INTERLOCK || causes !== 3'b001 || trip_time !== stamp) begin
+    if (first_cause !== CAUSE_INTERLOCK || causes !== 4'b0001 || trip_time !== stamp) begin
       fail($sformatf(
-           "interlock trip recorded %b %b %h, expected %b 001 %h",
+           "interlock trip recorded %b %b %h, expected %b 0001 %h",
            first_cause,
            causes,
            trip_time,
@@ -615,7 +658,7 @@ module tb_ub_fault_mgr;
     after_edge();
     expect_value(dac == '0, 1'b1, "DAC zero at start edge + 2 of a forward trip");
     count_frame_latency++;
-    if (first_cause !== CAUSE_FORWARD || causes !== 3'b100) begin
+    if (first_cause !== CAUSE_FORWARD || causes !== 4'b0100) begin
       fail($sformatf("forward trip recorded %b %b", first_cause, causes));
     end
 
@@ -628,7 +671,7 @@ module tb_ub_fault_mgr;
     // Added cause
     interlock_set(1'b0);
     clocks(4);
-    if (first_cause !== CAUSE_FORWARD || causes !== 3'b101) begin
+    if (first_cause !== CAUSE_FORWARD || causes !== 4'b0101) begin
       fail($sformatf("causes after the interlock joined: %b %b", first_cause, causes));
     end
     interlock_set(1'b1);
@@ -637,6 +680,135 @@ module tb_ub_fault_mgr;
     pulse_rearm();
     after_edge();
     expect_value(trip, 1'b0, "trip after the forward amplitude fell");
+    wait_frames(2);
+  endtask
+
+  // GROUP SOURCE
+  task automatic expect_record(input trip_cause_e first, input logic [3:0] set, input string what);
+    if (first_cause !== first || causes !== set) begin
+      fail($sformatf("%s recorded %b %b, expected %b %b", what, first_cause, causes, first, set));
+    end
+  endtask
+
+  // A leader sees a level while a follower is tripped, and its re-arm is blocked meanwhile
+  task automatic group_level_case();
+    logic [63:0] stamp;
+    wait_dac_live();
+    group       = 1'b1;
+    rearm_block = 1'b1;
+    stamp       = timing.timestamp;
+    after_edge();
+    expect_value(trip, 1'b1, "trip one edge after the group level rose");
+    expect_value(dac.s0 != '0, 1'b1, "DAC live one edge after the group level rose");
+    expect_record(CAUSE_GROUP, 4'b1000, "group level trip");
+    expect_value(trip_time == stamp, 1'b1, "group trip time");
+    after_edge();
+    expect_value(dac == '0, 1'b1, "DAC zero two edges after the group level rose");
+    count_frame_latency++;
+
+    clocks($urandom_range(12));
+    pulse_rearm();
+    after_edge();
+    expect_value(trip, 1'b1, "trip after a re-arm blocked by a tripped follower");
+    group       = 1'b0;
+    rearm_block = 1'b0;
+    clocks(3);
+    pulse_rearm();
+    after_edge();
+    expect_value(trip, 1'b0, "trip after the follower was re-armed");
+  endtask
+
+  // A follower sees one clock after a trip event of another member
+  task automatic group_event_case();
+    logic [63:0] stamp;
+    wait_dac_live();
+    group = 1'b1;
+    stamp = timing.timestamp;
+    clocks(1);
+    group = 1'b0;
+    expect_value(trip, 1'b1, "trip one edge after a group event");
+    expect_record(CAUSE_GROUP, 4'b1000, "group event trip");
+
+    // A re-arm in the clock of a new group event starts a new trip with cause group
+    clocks($urandom_range(2, 12));
+    rearm = 1'b1;
+    group = 1'b1;
+    stamp = timing.timestamp;
+    clocks(1);
+    rearm = 1'b0;
+    group = 1'b0;
+    expect_value(trip, 1'b1, "trip after a re-arm in the clock of a group event");
+    expect_record(CAUSE_GROUP, 4'b1000, "group trip at a re-arm");
+    expect_value(trip_time == stamp, 1'b1, "time of the trip at the re-arm");
+    clocks(3);
+    pulse_rearm();
+    after_edge();
+    expect_value(trip, 1'b0, "trip after a clean re-arm of a follower");
+
+    // A blocked re-arm while not tripped is flagged and changes nothing
+    rearm_block = 1'b1;
+    pulse_rearm();
+    after_edge();
+    expect_value(trip, 1'b0, "trip after a blocked re-arm while not tripped");
+    rearm_block = 1'b0;
+  endtask
+
+  // The group source joins a running trip as a further cause
+  task automatic group_added_case();
+    interlock_set(1'b0);
+    clocks(4);
+    expect_record(CAUSE_INTERLOCK, 4'b0001, "interlock trip before the group event");
+    group = 1'b1;
+    clocks(1);
+    group = 1'b0;
+    expect_record(CAUSE_INTERLOCK, 4'b1001, "interlock trip after the group event");
+    interlock_set(1'b1);
+    clocks(3);
+    pulse_rearm();
+    after_edge();
+    expect_value(trip, 1'b0, "trip after re-arm");
+  endtask
+
+  // Forward and group in one clock report forward first
+  task automatic group_with_forward_case();
+    bank.fwd_frames = 16'd1;
+    fwd_level       = bank.fwd_threshold + AMP_W'(1);
+    while (!(fwd_valid && fwd_amp == fwd_level)) begin
+      after_edge();
+    end
+    group = 1'b1;
+    clocks(1);
+    group = 1'b0;
+    expect_value(trip, 1'b1, "trip after forward and group in one clock");
+    expect_record(CAUSE_FORWARD, 4'b1100, "forward and group trip");
+    fwd_level = bank.fwd_threshold;
+    wait_frames(2);
+    pulse_rearm();
+    after_edge();
+    expect_value(trip, 1'b0, "trip after the forward amplitude fell");
+  endtask
+
+  // Collapse and group in one clock report collapse first
+  task automatic group_with_collapse_case();
+    clear_established();
+    bank.collapse_frames = 16'd1;
+    cav_level            = bank.collapse_threshold + AMP_W'(1);
+    wait_frames(2);
+    expect_value(established, 1'b1, "established before the collapse and group case");
+    cav_level = bank.collapse_threshold - AMP_W'(1);
+    while (!(cav_valid && cav_amp == cav_level)) begin
+      after_edge();
+    end
+    group = 1'b1;
+    clocks(1);
+    group = 1'b0;
+    expect_value(trip, 1'b1, "trip after collapse and group in one clock");
+    expect_record(CAUSE_COLLAPSE, 4'b1010, "collapse and group trip");
+    wait_frames(2);
+    pulse_rearm();
+    after_edge();
+    expect_value(trip, 1'b0, "trip after re-arm with the field collapsed");
+    cav_level = bank.collapse_threshold + AMP_W'(1);
     wait_frames(2);
   endtask
 
@@ -693,6 +865,32 @@ module tb_ub_fault_mgr;
     rearm <= 1'b0;
   endtask
 
+  // Leader levels with the re-arm block, and follower events
+  task automatic random_group(input int unsigned frames);
+    int unsigned spent;
+    spent = 0;
+    while (spent < frames * FRAME_CLOCKS) begin
+      int unsigned gap;
+      int unsigned length;
+      gap = $urandom_range(40, 600);
+      clocks(gap);
+      if ($urandom_range(1) == 0) begin
+        length      = $urandom_range(1, 80);
+        group       = 1'b1;
+        rearm_block = 1'b1;
+        clocks(length);
+        group       = 1'b0;
+        rearm_block = 1'b0;
+      end else begin
+        length = 1;
+        group  = 1'b1;
+        clocks(1);
+        group = 1'b0;
+      end
+      spent += gap + length;
+    end
+  endtask
+
   task automatic random_bank(input int unsigned frames);
     for (int unsigned slot = 0; slot < frames / 4; slot++) begin
       @(posedge clk iff timing.slot_last);
@@ -710,6 +908,7 @@ module tb_ub_fault_mgr;
       random_levels(frames);
       random_interlock(frames);
       random_rearm(frames);
+      random_group(frames);
       random_bank(frames);
     join
   endtask
@@ -735,6 +934,8 @@ module tb_ub_fault_mgr;
     rst_n       = 1'b0;
     interlock_n = 1'b1;
     rearm       = 1'b0;
+    group       = 1'b0;
+    rearm_block = 1'b0;
     streams_on  = 1'b0;
     cav_level   = '0;
     fwd_level   = '0;
@@ -769,6 +970,14 @@ module tb_ub_fault_mgr;
       forward_case(16'(frames));
     end
 
+    repeat (5) begin
+      group_level_case();
+      group_event_case();
+      group_added_case();
+      group_with_forward_case();
+      group_with_collapse_case();
+    end
+
     random_traffic(RANDOM_FRAMES / 2);
     repeat (3) begin
       reset_in_traffic();
@@ -777,13 +986,17 @@ module tb_ub_fault_mgr;
     random_traffic(RANDOM_FRAMES / 2);
     clocks(20);
 
-    $display("trips by source (interlock, collapse, forward): %0d %0d %0d", count_trip[0],
-             count_trip[1], count_trip[2]);
-    $display("first causes (interlock, collapse, forward): %0d %0d %0d", count_first[0],
-             count_first[1], count_first[2]);
-    $display("causes added while tripped: %0d", count_added);
-    $display("re-arms refused (interlock, forward): %0d %0d", count_refused_interlock,
-             count_refused_forward);
+    $display("trips by source (interlock, collapse, forward, group): %0d %0d %0d %0d",
+             count_trip[0], count_trip[1], count_trip[2], count_trip[3]);
+    $display("first causes (interlock, collapse, forward, group): %0d %0d %0d %0d",
+             count_first[0], count_first[1], count_first[2], count_first[3]);
+    $display("causes added while tripped: %0d, of them group: %0d", count_added,
+             count_group_added);
+    $display("group trip events: %0d, with another source: %0d", count_group_events,
+             count_group_shared);
+    $display("re-arms refused (interlock, forward, group): %0d %0d %0d", count_refused_interlock,
+             count_refused_forward, count_refused_group);
+    $display("re-arms blocked while not tripped: %0d", count_rearm_group_idle);
     $display("re-arms after collapse: %0d, new trips at re-arm: %0d", count_rearm_after_collapse,
              count_retrip);
     $display("latency cases (interlock, frame): %0d %0d, DAC zero checks: %0d",
@@ -798,6 +1011,10 @@ module tb_ub_fault_mgr;
     if (count_refused_interlock < 5 || count_refused_forward < 5 ||
         count_rearm_after_collapse < 5) begin
       fail("too few re-arm cases");
+    end
+    if (count_trip[3] < 20 || count_first[3] < 10 || count_group_added < 5 ||
+        count_group_shared < 3 || count_refused_group < 5 || count_rearm_group_idle < 1) begin
+      fail("too few group cases");
     end
     if (failures != 0) begin
       $fatal(1, "%0d failures", failures);
