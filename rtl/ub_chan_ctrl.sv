@@ -4,15 +4,18 @@ module ub_chan_ctrl
 (
   input  logic                         clk_i,
   input  logic                         rst_ni,
-  input  timing_t                      timing_i,
+  input  timing_t                      timing_i,          // loop timing
   input  chan_bank_t                   bank_i,
   input  logic                         commit_i,
-  input  logic                         mode_change_i,     // first clock of a new active mode
+  input  logic                         mode_change_i,     // first clock of a new mode or role
   input  logic                         trip_i,
-  input  iq_t                          cav_iq_i,
+  input  logic                         follower_i,
+  input  iq_t                          cav_iq_i,          // vector-sum output y
   input  logic                         cav_iq_valid_i,
-  input  polar_t                       cav_polar_i,
+  input  polar_t                       cav_polar_i,       // detector output of y
   input  logic                         cav_polar_valid_i,
+  input  polar_t                       own_polar_i,       // detector output of the own cavity
+  input  logic                         own_polar_valid_i,
   input  polar_t                       drive_polar_i,
   input  logic                         drive_polar_valid_i,
   input  logic signed [SEL_FREQ_W-1:0] sel_freq_i,
@@ -23,9 +26,9 @@ module ub_chan_ctrl
   input  ff_value_t                    ff_value_i,
   input  logic                         ff_clear_i,
   output ff_error_t                    ff_error_o,
-  output logic                         ff_error_valid_o,  // clock 4m + 20
+  output logic                         ff_error_valid_o,  // clock 4m + 21
   output ff_clamp_t                    ff_clamp_o,
-  output logic                         ff_clamp_valid_o   // clock 4m + 28
+  output logic                         ff_clamp_valid_o   // clock 4m + 29
 );
 
 `include "ub_assert.svh"
@@ -33,6 +36,8 @@ module ub_chan_ctrl
   localparam int unsigned POLAR_TO_IQ_LATENCY = 7;
   localparam logic [1:0] CAV_IQ_PHASE = 2'd3;
   localparam logic [1:0] CAV_POLAR_PHASE = 2'd2;
+  localparam logic [1:0] OWN_POLAR_PHASE = 2'd1;
+  localparam logic [1:0] LANDING_PHASE = 2'd3;  // slot boundary of the true timing
 
   // The setpoint conversion uses this frame phase, which the drive conversion
   // of the amplitude/phase loop never does
@@ -47,20 +52,46 @@ module ub_chan_ctrl
   assign ap_active  = (bank_i.mode == MODE_AP);
   assign sel_active = (bank_i.mode == MODE_SEL);
 
+  // HOLD
+  // A follower's loop is held exactly as a tripped one, without tripping the channel
+  logic hold;
+
+  assign hold = trip_i || follower_i;
+
+  // OWN CAVITY
+  // Held one clock, so SEL reads it together with the detector output of the sum
+  polar_t own_polar_q;
+  logic   own_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      own_polar_q <= '0;
+      own_valid_q <= 1'b0;
+    end else begin
+      own_valid_q <= own_polar_valid_i;
+      if (own_polar_valid_i) begin
+        own_polar_q <= own_polar_i;
+      end
+    end
+  end
+
   // FRAME PHASE
-  // A local copy, so the multiply schedule of the loops starts from a register
+  // A local copy, so the multiply schedule of the loops starts from a register.
+  // It resets to the loop phase that clock 0 shows.
+  localparam logic [1:0] RESET_PHASE = 2'd3;
+
   logic [1:0] phase_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      phase_q <= '0;
+      phase_q <= RESET_PHASE;
     end else begin
       phase_q <= timing_i.frame_phase + 2'd1;
     end
   end
 
   // SETPOINT RAMP
-  // In SEL the phase follows the cavity in live frames and holds otherwise
+  // In SEL the phase takes the phase of the sum in live frames and holds otherwise
   polar_t target;
   polar_t ramp;
   logic   ramp_update;
@@ -73,7 +104,7 @@ module ub_chan_ctrl
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
     .timing_i          (timing_i),
-    .trip_i            (trip_i),
+    .trip_i            (hold),
     .target_i          (target),
     .amp_step_i        (bank_i.ramp_amp_step),
     .phase_step_i      (bank_i.ramp_phase_step),
@@ -98,17 +129,24 @@ module ub_chan_ctrl
   // The input is chosen by a register of the frame phase in which an A/P drive
   // can arrive, not by the drive's valid, whose fan-out made the lookup clock
   // behind it too long. In the other clocks of that phase nothing is converted.
+  // The setpoint request comes from a register too, so it stays low in reset and
+  // in clock 0, where the loop timing already shows phase 3. The converter takes
+  // no two requests in consecutive clocks, and clock 0 would only convert the
+  // zero ramp of reset.
   logic drive_turn_q;
+  logic setpoint_turn_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      drive_turn_q <= 1'b0;
+      drive_turn_q    <= 1'b0;
+      setpoint_turn_q <= 1'b0;
     end else begin
-      drive_turn_q <= (timing_i.frame_phase + 2'd1 == AP_DRIVE_PHASE);
+      drive_turn_q    <= (timing_i.frame_phase + 2'd1 == AP_DRIVE_PHASE);
+      setpoint_turn_q <= (timing_i.frame_phase + 2'd1 == SETPOINT_PHASE);
     end
   end
 
-  assign setpoint_request = (timing_i.frame_phase == SETPOINT_PHASE);
+  assign setpoint_request = setpoint_turn_q;
   assign convert_valid    = ap_drive_valid || setpoint_request;
   assign convert_polar    = drive_turn_q ? ap_drive : ramp;
 
@@ -117,12 +155,12 @@ module ub_chan_ctrl
     .rst_ni (rst_ni),
     .polar_i(convert_polar),
     .valid_i(convert_valid),
-    .flush_i(trip_i),
+    .flush_i(hold),
     .iq_o   (convert_iq),
     .valid_o(convert_done)
   );
 
-  // A trip drops every conversion in flight, drives and setpoints alike, so
+  // A hold drops every conversion in flight, drives and setpoints alike, so
   // nothing computed before it lands after the re-arm. A drive keeps the mode
   // its frame entered in.
   logic [POLAR_TO_IQ_LATENCY-1:0] convert_drive_q;  // the conversion is a drive
@@ -134,7 +172,7 @@ module ub_chan_ctrl
       convert_drive_q    <= '0;
       convert_sel_q      <= '0;
       convert_setpoint_q <= '0;
-    end else if (trip_i) begin
+    end else if (hold) begin
       convert_drive_q    <= '0;
       convert_sel_q      <= '0;
       convert_setpoint_q <= '0;
@@ -153,7 +191,7 @@ module ub_chan_ctrl
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       setpoint_iq_q <= '0;
-    end else if (trip_i) begin
+    end else if (hold) begin
       setpoint_iq_q <= '0;
     end else if (convert_setpoint_q[POLAR_TO_IQ_LATENCY-1]) begin
       setpoint_iq_q <= convert_iq;
@@ -166,7 +204,7 @@ module ub_chan_ctrl
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       drive_polar_q <= '0;
-    end else if (trip_i) begin
+    end else if (hold) begin
       drive_polar_q <= '0;
     end else if (drive_polar_valid_i) begin
       drive_polar_q <= drive_polar_i;
@@ -211,7 +249,7 @@ module ub_chan_ctrl
   );
 
   // I/Q LOOP
-  // Besides the trip and the mode, which the loop sees itself, a clear or a
+  // Besides the hold and the mode, which the loop sees itself, a clear or a
   // disable stops a pulse, and none runs while the active bank is disabled
   iq_t  iq_drive;
   logic iq_drive_valid;
@@ -222,8 +260,9 @@ module ub_chan_ctrl
   ub_ctrl_iq u_ctrl_iq (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
-    .trip_i        (trip_i),
+    .trip_i        (hold),
     .active_i      (iq_active),
+    .switch_i      (mode_change_i),
     .phase_i       (phase_q),
     .setpoint_i    (setpoint_iq_q),
     .cav_iq_i      (cav_iq_i),
@@ -253,11 +292,12 @@ module ub_chan_ctrl
   assign ff_clamp_valid_o = iq_drive_valid;
 
   // SEL PHASE
-  // A frame of any mode that enters its loop ends the fresh start after a trip
+  // A frame of any mode that enters its loop ends the fresh start after a hold.
+  // The drive phase and the live test take the own cavity.
   logic [PHASE_W-1:0] sel_phase;
   logic               frame_formed;
 
-  assign frame_formed = !trip_i && ((cav_iq_valid_i && iq_active)
+  assign frame_formed = !hold && ((cav_iq_valid_i && iq_active)
                                  || (cav_polar_valid_i && (ap_active || sel_active)));
 
   // The delay term rests on a valid estimate only, never on one left over from
@@ -269,7 +309,7 @@ module ub_chan_ctrl
   ub_ctrl_sel u_ctrl_sel (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
-    .trip_i           (trip_i),
+    .trip_i           (hold),
     .active_i         (sel_active),
     .switch_i         (mode_change_i),
     .formed_i         (frame_formed),
@@ -279,7 +319,7 @@ module ub_chan_ctrl
     .target_i         (bank_i.sel_phase),
     .step_i           (bank_i.ramp_phase_step),
     .min_amp_i        (bank_i.sel_min_amp),
-    .cav_polar_i      (cav_polar_i),
+    .cav_polar_i      (own_polar_q),
     .cav_polar_valid_i(cav_polar_valid_i),
     .drive_phase_i    (drive_polar_q.phase),
     .phase_o          (sel_phase),
@@ -287,10 +327,11 @@ module ub_chan_ctrl
   );
 
   // AMPLITUDE/PHASE LOOP
+  // In SEL it forms the drive amplitude from the sum
   ub_ctrl_ap u_ctrl_ap (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
-    .trip_i           (trip_i),
+    .trip_i           (hold),
     .active_i         (ap_active),
     .sel_active_i     (sel_active),
     .switch_i         (mode_change_i),
@@ -339,7 +380,7 @@ module ub_chan_ctrl
       candidate.iq    = convert_iq;
       candidate_valid = 1'b1;
     end
-    if (trip_i) begin
+    if (hold) begin
       candidate.iq = '0;
     end
   end
@@ -351,7 +392,7 @@ module ub_chan_ctrl
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_q <= '0;
-    end else if (trip_i) begin
+    end else if (hold) begin
       held_q.mode <= bank_i.mode;
       held_q.iq   <= '0;
     end else begin
@@ -364,25 +405,37 @@ module ub_chan_ctrl
 
   `UB_ASSERT_KNOWN(a_commit_known, commit_i)
   `UB_ASSERT_KNOWN(a_trip_known, trip_i)
+  `UB_ASSERT_KNOWN(a_follower_known, follower_i)
   `UB_ASSERT_KNOWN(a_drive_valid_known, drive_valid_o)
   `UB_ASSERT(a_cav_iq_frame, cav_iq_valid_i |-> timing_i.frame_phase == CAV_IQ_PHASE)
   `UB_ASSERT(a_cav_polar_frame, cav_polar_valid_i |-> timing_i.frame_phase == CAV_POLAR_PHASE)
+  `UB_ASSERT(a_own_polar_frame, own_polar_valid_i |-> timing_i.frame_phase == OWN_POLAR_PHASE)
+  `UB_ASSERT(a_own_with_sum, own_valid_q == cav_polar_valid_i)
   `UB_ASSERT(a_phase_copy, phase_q == timing_i.frame_phase)
+  `UB_ASSERT(a_bank_landing, commit_i |-> timing_i.frame_phase == LANDING_PHASE)
   `UB_ASSERT(a_mode_on_commit, bank_i.mode != $past(bank_i.mode) |-> commit_i)
   `UB_ASSERT(a_one_conversion, !(ap_drive_valid && setpoint_request))
   `UB_ASSERT(a_drive_turn, ap_drive_valid |-> drive_turn_q)
   `UB_ASSERT(a_setpoint_turn, setpoint_request |-> !drive_turn_q)
-  `UB_ASSERT(
-      a_conversion_tracked,
-      convert_done == (convert_drive_q[POLAR_TO_IQ_LATENCY-1] || convert_setpoint_q[POLAR_TO_IQ_LATENCY-1]))
+  `UB_ASSERT(a_setpoint_phase, reset_age >= 5'd1 |-> setpoint_request
+                                                   == (timing_i.frame_phase == SETPOINT_PHASE))
+  `UB_ASSERT(a_conversion_tracked,
+             convert_done == (convert_drive_q[POLAR_TO_IQ_LATENCY-1]
+                              || convert_setpoint_q[POLAR_TO_IQ_LATENCY-1]))
   `UB_ASSERT(a_one_drive_per_frame, drive_valid_o |-> !$past(drive_valid_o, 1) && !$past
                                     (drive_valid_o, 2) && !$past(drive_valid_o, 3))
   `UB_ASSERT(a_tripped_drive_zero, trip_i && $past(trip_i) |-> drive_o.iq == '0)
   `UB_ASSERT(a_trip_drops_drives, $past(trip_i) |-> !drive_valid_o && drive_o.iq == '0)
   `UB_ASSERT(a_ramp_zero_after_trip, $past(trip_i) |-> ramp == '0)
-  `UB_ASSERT(a_switch_on_commit, mode_change_i |-> commit_i)
+  `UB_ASSERT(a_follower_drive_zero, $past(follower_i) |-> !drive_valid_o && drive_o.iq == '0)
+  `UB_ASSERT(a_follower_ramp_zero, $past(follower_i) |-> ramp == '0)
+
+  // A change of the follower role strobes a mode change without a commit of this channel
+  `UB_ASSERT(a_switch_on_commit, mode_change_i |-> commit_i || $changed(follower_i))
   `UB_ASSERT_KNOWN(a_mode_change_known, mode_change_i)
-  `UB_ASSERT(a_mode_change_with_bank, reset_age >= 5'd1 |-> mode_change_i == $changed(bank_i.mode))
+  `UB_ASSERT(a_mode_change_with_bank, reset_age >= 5'd1
+                                      |-> mode_change_i == ($changed(bank_i.mode)
+                                                            || $changed(follower_i)))
   `UB_ASSERT(a_ff_error_phase, ff_error_valid_o |-> timing_i.frame_phase == 2'd0)
   `UB_ASSERT(a_ff_clamp_of_frame, ff_clamp_valid_o |-> $past(ff_error_valid_o, 8))
   `UB_ASSERT(a_ff_clamp_with_iq_drive, ff_clamp_valid_o |-> timing_i.frame_phase == 2'd0)
@@ -404,5 +457,9 @@ module ub_chan_ctrl
   `UB_COVER(c_ff_clamped, ff_clamp_valid_o && ff_clamp_o != '0)
   `UB_COVER(c_candidates_meet, iq_drive_valid && convert_drive_q[POLAR_TO_IQ_LATENCY-1])
   `UB_COVER(c_ramp_update, ramp_update)
+  `UB_COVER(c_follower_entry, $rose(follower_i) && !trip_i)
+  `UB_COVER(c_follower_exit, $fell(follower_i) && !trip_i)
+  `UB_COVER(c_follower_exit_same_mode, $fell(follower_i) && !trip_i && $stable(bank_i.mode))
+  `UB_COVER(c_mode_change_at_iq_input, mode_change_i && $changed(bank_i.mode) && cav_iq_valid_i)
 
 endmodule

@@ -6,6 +6,7 @@ module ub_ctrl_iq
   input  logic                        rst_ni,
   input  logic                        trip_i,
   input  logic                        active_i,        // I/Q mode selected
+  input  logic                        switch_i,        // first clock of a new mode or role
   input  logic        [          1:0] phase_i,         // frame phase, from a register
   input  iq_t                         setpoint_i,
   input  iq_t                         cav_iq_i,
@@ -17,7 +18,7 @@ module ub_ctrl_iq
   input  logic        [     IQ_W-2:0] int_limit_i,
   input  logic        [     IQ_W-2:0] out_limit_i,
   input  iq_t                         load_i,          // taken while the mode is not selected
-  input  ff_value_t                   ff_value_i,      // frame m in clocks 4m + 23 to 4m + 26
+  input  ff_value_t                   ff_value_i,      // frame m in clocks 4m + 24 to 4m + 27
   input  logic                        ff_stop_i,       // no table value from the next clock
   output logic signed [   GAIN_W-1:0] gain_a_o,        // operands of the shared multiplies
   output logic signed [       IQ_W:0] value_a_o,
@@ -89,10 +90,30 @@ module ub_ctrl_iq
   assign error_o       = error_q;
   assign error_valid_o = error_valid_q;
 
+  // BANK OF A FRAME
+  // A bank lands at the start of phase 3, the clock of the Ki product and the
+  // clamp of Q. Both read copies made in phase 0, so that every part of a frame
+  // uses one bank.
+  logic signed [GAIN_W-1:0] ki_re_q;
+  logic signed [GAIN_W-1:0] ki_im_q;
+  logic        [  IQ_W-2:0] out_limit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ki_re_q     <= '0;
+      ki_im_q     <= '0;
+      out_limit_q <= '0;
+    end else if (phase_i == 2'd0) begin
+      ki_re_q     <= ki_re_i;
+      ki_im_q     <= ki_im_i;
+      out_limit_q <= out_limit_i;
+    end
+  end
+
   // MULTIPLY OPERANDS
   // Phases 0 and 1 take Kp and Ki against (e_i, e_q), phases 2 and 3 against (e_q, e_i)
-  assign gain_a_o  = phase_i[0] ? ki_re_i : kp_re_i;
-  assign gain_b_o  = phase_i[0] ? ki_im_i : kp_im_i;
+  assign gain_a_o  = phase_i[0] ? ki_re_q : kp_re_i;
+  assign gain_b_o  = phase_i[0] ? ki_im_q : kp_im_i;
   assign value_a_o = phase_i[1] ? error_q.q : error_q.i;
   assign value_b_o = phase_i[1] ? error_q.i : error_q.q;
 
@@ -176,9 +197,9 @@ module ub_ctrl_iq
   logic signed [RAW_W-1:0] out_bound;
   logic signed [RAW_W-1:0] raw_lifted;
 
-  assign out_limit  = $signed({1'b0, out_limit_i});
-  assign out_bound  = $signed(RAW_W'({out_limit_i, HALF}));
-  assign raw_lifted = raw_q + $signed(RAW_W'({out_limit_i, FRAC_W'(0)}));
+  assign out_limit  = $signed({1'b0, out_limit_q});
+  assign out_bound  = $signed(RAW_W'({out_limit_q, HALF}));
+  assign raw_lifted = raw_q + $signed(RAW_W'({out_limit_q, FRAC_W'(0)}));
   assign above      = raw_q > out_bound;
   assign below      = raw_lifted < $signed(RAW_W'(HALF));
 
@@ -260,7 +281,7 @@ module ub_ctrl_iq
   end
 
   // Both components of a frame are clamped to the limit of its phase 2, so
-  // a bank that lands between their updates waits for the next frame.
+  // a bank that lands in the clock of the I update waits for the next frame.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       int_limit_q <= '0;
@@ -284,7 +305,8 @@ module ub_ctrl_iq
     end
   end
 
-  // Trip wins over the bumpless load, and the load over an update
+  // Trip wins over the bumpless load, and the load over an update. A change of
+  // the follower role loads as a switch into the same mode does.
   logic [1:0] write;
 
   assign write[0] = run_q[I_WRITE];
@@ -299,7 +321,7 @@ module ub_ctrl_iq
       integrator_d[part] = integrator_q[part];
       if (trip_i) begin
         integrator_d[part] = $signed(INT_W'(HALF));
-      end else if (!active_i) begin
+      end else if (!active_i || switch_i) begin
         integrator_d[part] = integrator_load;
       end else if (write[part]) begin
         integrator_d[part] = integrator_next;
@@ -328,6 +350,9 @@ module ub_ctrl_iq
              $past(trip_i) |-> integrator_q[0] == INT_W'(HALF) && integrator_q[1] == INT_W'(HALF))
   `UB_ASSERT(a_trip_drops_drive, $past(trip_i) |-> !valid_o)
   `UB_ASSERT(a_one_write, !(write[0] && write[1]))
+  `UB_ASSERT(a_switch_loads, $past(switch_i && !trip_i)
+                             |-> integrator_q[0] == $signed({$past(load_i.i), HALF})
+                             && integrator_q[1] == $signed({$past(load_i.q), HALF}))
   `UB_ASSERT(a_write_phases, (!write[0] || phase_i == 2'd3) && (!write[1] || phase_i == 2'd1))
   `UB_ASSERT(a_valid_latency, valid_o |-> $past(cav_iq_valid_i, LATENCY))
   `UB_ASSERT(a_phase_steps, $past(rst_ni) |-> phase_i == $past(phase_i) + 2'd1)
@@ -352,8 +377,10 @@ module ub_ctrl_iq
   `UB_ASSERT(a_clamp_one_side, !(above && below))
   `UB_ASSERT(a_clamp_high_limits, above |-> drive == out_limit)
   `UB_ASSERT(a_clamp_low_limits, below |-> drive == -out_limit)
-  `UB_ASSERT(a_clamp_with_drive, valid_o |-> clamp_o.q_high == $past(above) && clamp_o.q_low == $past
-             (below) && clamp_o.i_high == $past(above, 3) && clamp_o.i_low == $past(below, 3))
+  `UB_ASSERT(a_clamp_with_drive, valid_o |-> clamp_o.q_high == $past(above)
+                                 && clamp_o.q_low == $past(below)
+                                 && clamp_o.i_high == $past(above, 3)
+                                 && clamp_o.i_low == $past(below, 3))
   `UB_COVER(c_table_in_sum, valid_o && raw_table_q != '0)
   `UB_COVER(c_clamp_high, valid_o && clamp_o.i_high)
   `UB_COVER(c_clamp_low, valid_o && clamp_o.q_low)

@@ -14,7 +14,7 @@ module ub_ctrl_sel
   input  logic        [    PHASE_W-1:0] target_i,           // SEL_PHASE
   input  logic        [    PHASE_W-1:0] step_i,             // RAMP_PHASE_STEP, 0 jumps
   input  logic        [      AMP_W-1:0] min_amp_i,
-  input  polar_t                        cav_polar_i,
+  input  polar_t                        cav_polar_i,        // own cavity
   input  logic                          cav_polar_valid_i,
   input  logic        [    PHASE_W-1:0] drive_phase_i,      // latest drive detector output
   output logic        [    PHASE_W-1:0] phase_o,            // up(m), from the select clock on
@@ -23,10 +23,10 @@ module ub_ctrl_sel
 
 `include "ub_assert.svh"
 
-  // Frame m is detected in phase 2 (clock 4m + 34). Its bank values and
+  // Frame m is read in phase 2 (clock 4m + 35). Its bank values and
   // frequency are sampled in the phase 2 before, the delay term and the offset
   // ramp fill the three clocks between, and the drive phase is selected in
-  // phase 3 (clock 4m + 35).
+  // phase 3 (clock 4m + 36).
   localparam logic [1:0] SAMPLE_PHASE = 2'd2;
   localparam int unsigned DELAY_LOW_W = SEL_DELAY_W / 2;
   localparam int unsigned PARTIAL_W = SEL_FREQ_W + DELAY_LOW_W + 1;
@@ -285,9 +285,9 @@ module ub_ctrl_sel
   // The move is registered from the step of the clock before
   `UB_ASSERT(a_move_bound, reset_age >= 5'd1 && $past(step_q) != '0
                            |-> move_wide <= $past(limit) && move_wide >= -$past(limit))
-  `UB_ASSERT(
-      a_offset_step_bound,
-      frame_q && !frame_fresh_q && !frame_entry_q && frame_step_q != '0 |-> offset_move <= frame_limit && offset_move >= -frame_limit)
+  `UB_ASSERT(a_offset_step_bound,
+             frame_q && !frame_fresh_q && !frame_entry_q && frame_step_q != '0
+             |-> offset_move <= frame_limit && offset_move >= -frame_limit)
   `UB_ASSERT(a_fresh_offset, frame_q && frame_fresh_q |-> offset_next == frame_target_q)
   `UB_ASSERT(a_held_only_not_live,
              frame_q && live_q |-> phase_next == (frame_entry_q ? entry_sum_q : live_sum_q))
@@ -297,9 +297,9 @@ module ub_ctrl_sel
                             |-> fresh_q && !entry_q && !frame_q && offset_q == '0 && phase_o == '0)
   `UB_ASSERT(a_ramp_load_in_sel, ramp_load_o |-> active_i && cav_polar_valid_i)
   `UB_COVER(c_not_live_frame, frame_q && !live_q && !frame_fresh_q)
-  `UB_COVER(
-      c_offset_reaches_target,
-      frame_q && !frame_fresh_q && !frame_entry_q && offset_q != frame_target_q && offset_next == frame_target_q && frame_step_q != '0)
+  `UB_COVER(c_offset_reaches_target,
+            frame_q && !frame_fresh_q && !frame_entry_q && offset_q != frame_target_q
+            && offset_next == frame_target_q && frame_step_q != '0)
   `UB_COVER(c_entry_frame, frame_q && frame_entry_q)
   `UB_COVER(c_fresh_live_frame, frame_q && frame_fresh_q && live_q)
 

@@ -24,10 +24,15 @@ AP_INTEGRATOR_OFFSET = 6
 ROUND_BOUND = 0.5 + 1e-6  # drive against the unrounded model
 CONVERT_BOUND = 3.0  # polar to I/Q against the float model, per component
 BUMPLESS_MARGIN = 0.001 * FULL_SCALE
-# The specification's 32 and 64 clocks less what the front end, detector and
-# upconverter take (20 clocks in I/Q mode, a budget of 50 in amplitude/phase mode)
-IQ_LATENCY_LIMIT = 12
+# The specification's 32 clocks in I/Q mode, and our budget of 50 in
+# amplitude/phase mode and SEL, less the clocks before the controller's input
+# and the upconverter's 4. The input is the sum y in I/Q mode (17 clocks), its
+# detector output in amplitude/phase mode (32) and the own cavity's detector
+# output in SEL (31).
+IQ_LATENCY_LIMIT = 11
 AP_LATENCY_LIMIT = 14
+SEL_LATENCY_LIMIT = 15
+OWN_LEAD = 1  # the own cavity's detector output comes one clock before the sum's
 
 BANK_NAMES = ["mode", "sp_amp", "sp_phase", "ramp_amp_step", "ramp_phase_step", "kp_re",
               "kp_im", "ki_re", "ki_im", "ap_kp_amp", "ap_kp_phase", "ap_ki_amp",
@@ -37,6 +42,11 @@ SEL_SAMPLE_OFFSET = 4  # SEL_FREQ and the bank are taken four clocks before the 
 SEL_DELAY_SHIFT = 22
 TABLE_UNIT = 1 << 14  # feedforward table LSB is 2^-14 drive LSB
 ERROR_OFFSET = 1  # loop error of a frame in the clock after its cavity sample
+
+
+def loop_phase(clock):
+    # The controller's frame phase, one clock behind the true timing
+    return (clock - 1) % 4
 
 
 def _clamp(value, limit):
@@ -63,20 +73,54 @@ class TableIqController(ctrl.IqController):
 
 
 class Dump:
+    # A follower's loop is held exactly as a tripped one, so trips and the
+    # follower role join in one hold, which self.trips lists by its edges
     def __init__(self, path):
         self.records = defaultdict(dict)
         self.banks = []
-        self.trips = []
+        self.trip_inputs = []
+        self.followers = []
         for line in Path(path).read_text().splitlines():
             fields = line.split()
             kind, clock, values = fields[0], int(fields[1]), [int(v) for v in fields[2:]]
             if kind == "B":
                 self.banks.append((clock, dict(zip(BANK_NAMES, values))))
             elif kind == "T":
-                self.trips.append((clock, values[0]))
+                self.trip_inputs.append((clock, values[0]))
+            elif kind == "W":
+                self.followers.append((clock, values[0]))
             else:
                 self.records[kind][clock] = values
         self.bank_clocks = [clock for clock, _ in self.banks]
+        self.trips = self.hold_edges()
+
+    def hold_edges(self):
+        changes = defaultdict(dict)
+        for clock, level in self.trip_inputs:
+            changes[clock]["trip"] = level
+        for clock, level in self.followers:
+            changes[clock]["follower"] = level
+        levels = {"trip": 0, "follower": 0}
+        hold = 0
+        edges = []
+        for clock in sorted(changes):
+            levels.update(changes[clock])
+            level = int(levels["trip"] or levels["follower"])
+            if level != hold:
+                edges.append((clock, level))
+                hold = level
+        return edges
+
+    def follower(self, clock):
+        level = 0
+        for edge, value in self.followers:
+            if edge <= clock:
+                level = value
+        return level
+
+    def own(self, clock):
+        # The own cavity's detector output of the frame whose sum output is in this clock
+        return self.records["O"].get(clock - OWN_LEAD)
 
     def bank(self, clock):
         return self.banks[bisect_right(self.bank_clocks, clock) - 1][1]
@@ -173,12 +217,17 @@ class Checker:
             expected = ramp.step()
             apply_bank = self.dump.bank(clock - 1)
             if apply_bank["mode"] == 2:
-                # SEL: the phase takes the cavity phase in a live frame and holds otherwise
+                # SEL: the phase takes the phase of the sum in a frame that the own
+                # cavity makes live, and holds otherwise
                 frame = self.dump.records["P"].get(clock - 1)
-                live = frame is not None and frame[0] > apply_bank["sel_min_amp"]
+                own = self.dump.own(clock - 1)
+                live = (frame is not None and own is not None
+                        and own[0] > apply_bank["sel_min_amp"])
                 ramp.phase = frame[1] if live else held
                 expected = (expected[0], ramp.phase)
                 self.counts["SEL ramp loads" if live else "SEL ramp holds"] += 1
+                if live and own[1] != frame[1]:
+                    self.counts["SEL ramp loads with the own phase apart"] += 1
             if (amp, phase) != expected:
                 self.fail(f"ramp at clock {clock}: {(amp, phase)}, model {expected}")
                 ramp.amp, ramp.phase = amp, phase
@@ -249,7 +298,15 @@ class Checker:
                 if tripped and drive is not None and (drive[1], drive[2]) != (0, 0):
                     self.fail(f"drive at clock {clock + IQ_LATENCY} not zero while tripped")
                 continue
-            if clock + IQ_LATENCY > self.last_clock or self.dump.bank(clock + IQ_LATENCY)["mode"] != 0:
+            if clock + IQ_LATENCY > self.last_clock:
+                continue
+            if self.dump.bank(clock + IQ_LATENCY)["mode"] != 0:
+                # Caught by a switch away from I/Q mode, which lands in a clock of an
+                # I/Q input, so its drive and the one of the frame before must be dropped
+                self.counts["I/Q frames caught by a switch"] += 1
+                if drive is not None and drive[0] == 0:
+                    self.fail(f"I/Q drive in clock {clock + IQ_LATENCY} after the switch "
+                              "away from I/Q mode")
                 continue
             if drive is None or drive[0] != 0:
                 self.fail(f"no I/Q drive in clock {clock + IQ_LATENCY} for the sample of {clock}")
@@ -327,6 +384,9 @@ class Checker:
                               f"model {(model.int_amp, model.int_phase)}")
                     model.load(int_amp, int_phase)
             previous = clock
+            own = self.dump.own(clock)
+            if own is not None and own[0] != amp:
+                self.counts[f"{MODE_NAMES[mode]} frames with the own amplitude apart"] += 1
             ua, up = model.step(ramp_amp - amp, ctrl.wrap_phase(ramp_phase - phase))
             out = self.dump.records["A"].get(clock + AP_LATENCY)
             if self.dump.trip_between(clock, clock + AP_LATENCY + POLAR_TO_IQ_LATENCY):
@@ -373,6 +433,15 @@ class Checker:
             if error > CONVERT_BOUND:
                 self.fail(f"{name} drive at clock {drive_clock}: {drive[1:]}, model {expected:.2f}")
 
+    # Every drive presented carries the mode that is active in its clock
+    def check_drive_tags(self):
+        for clock, drive in sorted(self.dump.records["D"].items()):
+            mode = self.dump.bank(clock)["mode"]
+            self.counts["drive tags compared"] += 1
+            if drive[0] != mode:
+                self.fail(f"{MODE_NAMES[drive[0]]} drive in clock {clock} "
+                          f"in {MODE_NAMES[mode]} mode")
+
     # MODE SWITCHES
     def check_bumpless(self):
         drives = sorted(self.dump.records["D"].items())
@@ -401,7 +470,7 @@ class Checker:
                 hardware = self.dump.records["I"][sample + AP_INTEGRATOR_OFFSET]
                 out = self.dump.records["A"][sample + AP_LATENCY]
                 loaded = ctrl.polar_to_iq((hardware[2] - HALF) / FRAC, out[1])
-                entry = self.dump.records["P"][sample]
+                entry = self.dump.own(sample)
                 if entry[0] <= self.dump.bank(sample)["sel_min_amp"] and first:
                     # An entry without field turns to SEL_PHASE, so only the amplitude carries over
                     last = abs(last) * first / abs(first)
@@ -429,14 +498,16 @@ class Checker:
         for edge in trip_edges:
             bank = self.dump.bank(edge)
             commit = any(c == edge for c, _ in self.dump.banks)
-            print(f"trip at clock {edge}, commit in the same clock: {commit}, mode {bank['mode']}")
+            cause = "follower" if self.dump.follower(edge) else "trip"
+            print(f"hold ({cause}) from clock {edge}, commit in the same clock: {commit}, "
+                  f"mode {bank['mode']}")
         for edge in clear_edges:
             later = [c for c in trip_edges if c > edge]
             end = min(later) if later else 1 << 62
             start = max(c for c in trip_edges if c < edge)
             self.check_rearm(edge, end)
             self.check_first_drive(start, edge, end)
-            self.rearm_phases.add(edge % 4)
+            self.rearm_phases.add(loop_phase(edge))
 
     # From the trip to the first drive formed from a frame measured after the
     # re-arm, no drive is presented but the zero of the trip clock, and the DAC
@@ -499,8 +570,9 @@ class Checker:
         if step_bank["ramp_amp_step"] == 0:
             self.counts["re-arms with a zero ramp step"] += 1
         if measured != expected:
-            self.fail(f"first ramp step after the re-arm in clock {edge} (phase {edge % 4}) "
-                      f"reached {measured}, a step from zero gives {expected}")
+            self.fail(f"first ramp step after the re-arm in clock {edge} "
+                      f"(loop phase {loop_phase(edge)}) reached {measured}, a step from zero "
+                      f"gives {expected}")
         if bank["mode"] == 0:
             kind, offset, parts, name = "Z", IQ_INTEGRATOR_OFFSET, (0, 1), "I/Q"
         elif bank["mode"] == 1:
@@ -521,8 +593,9 @@ class Checker:
             if any(values[k] != HALF for k in parts):
                 self.fail(f"{name} integrators {values} in clock {clock} after the re-arm in clock "
                           f"{edge}, before the first frame after it could update them")
-        print(f"re-arm in clock {edge} (frame phase {edge % 4}, mode {bank['mode']}): first full "
-              f"ramp step {measured}, {name} integrators zero through clock {inputs[0] + offset}")
+        print(f"re-arm in clock {edge} (loop phase {loop_phase(edge)}, mode {bank['mode']}): "
+              f"first full ramp step {measured}, {name} integrators zero through clock "
+              f"{inputs[0] + offset}")
 
     # A ramp step that applies in SEL loads the phase of a live frame and holds
     # the phase otherwise, from zero after a re-arm
@@ -531,9 +604,47 @@ class Checker:
         if bank["mode"] != 2:
             return stepped
         frame = self.dump.records["P"].get(update - 1)
-        if frame is None or self.dump.tripped(update - 1) or frame[0] <= bank["sel_min_amp"]:
+        own = self.dump.own(update - 1)
+        if (frame is None or own is None or self.dump.tripped(update - 1)
+                or own[0] <= bank["sel_min_amp"]):
             return 0
         return frame[1]
+
+    # FOLLOWER
+    # A follower's loop is held as a tripped one: no drive is presented, the
+    # integrators, the ramped setpoint and its I/Q form stay at zero and the DAC
+    # is zero. The role changes without a commit. Leaving the group starts the
+    # loop as a re-arm does, which check_trip judges on the joined hold.
+    def check_follower(self):
+        records = self.dump.records
+        for rise, level in self.dump.followers:
+            if not level:
+                continue
+            falls = [c for c, v in self.dump.followers if c > rise and not v]
+            fall = min(falls) if falls else self.last_clock + 1
+            self.counts[f"follower entries, mode {self.dump.bank(rise)['mode']}"] += 1
+            for edge in [rise] + falls[:1]:
+                if edge not in self.dump.bank_clocks:
+                    self.counts["role changes without a commit"] += 1
+            if falls:
+                self.counts[f"follower exits, mode {self.dump.bank(fall)['mode']}"] += 1
+            for clock in range(rise + 1, min(fall, self.last_clock) + 1):
+                self.counts["follower clocks held"] += 1
+                if clock in records["D"]:
+                    self.fail(f"drive {records['D'][clock]} in clock {clock} of a follower")
+                if records["I"].get(clock) != [HALF] * 4:
+                    self.fail(f"integrators {records['I'].get(clock)} in clock {clock} "
+                              "of a follower")
+                if clock in records["R"] and records["R"][clock] != [0, 0]:
+                    self.fail(f"ramp {records['R'][clock]} in clock {clock} of a follower")
+                if clock in records["P"] and records["P"][clock][2:4] != [0, 0]:
+                    self.fail(f"ramp {records['P'][clock][2:4]} in clock {clock} of a follower")
+                if clock in records["Z"] and records["Z"][clock][2:4] != [0, 0]:
+                    self.fail(f"setpoint {records['Z'][clock][2:4]} in clock {clock} "
+                              "of a follower")
+            for clock in range(rise, min(fall, self.last_clock + 1)):
+                if records["V"].get(clock) != [0, 0]:
+                    self.fail(f"DAC {records['V'].get(clock)} after clock {clock} of a follower")
 
     # HALF TURN
     def check_half_turn(self):
@@ -614,7 +725,7 @@ class Checker:
     def check_latency(self):
         for label, kind, limit in (("latency_iq_step", "Z", IQ_LATENCY_LIMIT),
                                    ("latency_ap_step", "P", AP_LATENCY_LIMIT),
-                                   ("latency_sel_step", "P", AP_LATENCY_LIMIT)):
+                                   ("latency_sel_step", "O", SEL_LATENCY_LIMIT)):
             start, end = self.segment_clocks(label)
             inputs = sorted(c for c in self.dump.records[kind] if c >= start)
             before = self.dump.records[kind][max(c for c in self.dump.records[kind] if c < start)]
@@ -650,6 +761,8 @@ class Checker:
             return 0, 0
         return tuple(self.dump.records["Q"][latest])
 
+    # The phase and the live test come from the own cavity, held one clock to the
+    # clock of the sum's detector output.
     def check_sel(self):
         formed = self.formed_frames()
         switches = self.dump.mode_switches()
@@ -657,9 +770,20 @@ class Checker:
         previous_up = None
         last_sel_frame = -1
         for clock in sorted(self.dump.records["P"]):
-            amp, phase, _, _, mode = self.dump.records["P"][clock]
+            sum_amp, sum_phase, _, _, mode = self.dump.records["P"][clock]
             if mode != 2:
                 continue
+            own = self.dump.own(clock)
+            if own is None:
+                self.fail(f"SEL frame in clock {clock} has no own cavity output")
+                continue
+            amp, phase = own
+            min_amp = self.dump.bank(clock)["sel_min_amp"]
+            if (amp, phase) != (sum_amp, sum_phase):
+                self.counts["SEL frames with the own cavity apart"] += 1
+            if (amp > min_amp) != (sum_amp > min_amp):
+                self.counts["SEL frames live by the own cavity only" if amp > min_amp
+                            else "SEL frames live by the sum only"] += 1
             sel_frame_before = last_sel_frame
             last_sel_frame = clock
             if self.dump.tripped(clock):
@@ -674,7 +798,7 @@ class Checker:
             switch = max(c for c, _, new in switches if c <= clock)
             first_sel = sel_frame_before < switch
             entry = not fresh and first_sel and not self.dump.tripped_between(switch, clock - 1)
-            live = amp > self.dump.bank(clock)["sel_min_amp"]
+            live = amp > min_amp
             if fresh:
                 offset, held, kind = target, target, "fresh"
             elif entry and live:
@@ -729,13 +853,14 @@ class Checker:
         for check in (self.check_ramp, self.check_setpoint, self.check_iq, self.check_ap,
                       self.check_bumpless, self.check_trip, self.check_half_turn,
                       self.check_windup, self.check_latency, self.check_sel,
-                      self.check_switch_loads, self.check_loop_error):
+                      self.check_switch_loads, self.check_loop_error, self.check_follower,
+                      self.check_drive_tags):
             try:
                 check()
             except Exception as error:  # a crash in a check is a failure
                 self.fail(f"{check.__name__} crashed: {error!r}")
         if self.rearm_phases != {0, 1, 2, 3}:
-            self.fail(f"re-arms only in frame phases {sorted(self.rearm_phases)}")
+            self.fail(f"re-arms only in loop phases {sorted(self.rearm_phases)}")
         for key in sorted(self.counts):
             value = self.counts[key]
             print(f"{key}: {value:.3f}" if isinstance(value, float) else f"{key}: {value}")
@@ -755,7 +880,18 @@ class Checker:
                    "bumpless switches SEL to I/Q": 2, "bumpless switches SEL to A/P": 1,
                    "tripped integrator samples": 10, "setpoints converted": 100,
                    "I/Q drives with a table value": 200, "clamp flags compared": 500,
-                   "clamped high": 40, "clamped low": 40, "loop errors compared": 1000}
+                   "clamped high": 40, "clamped low": 40, "loop errors compared": 1000,
+                   "SEL frames with the own cavity apart": 100,
+                   "SEL frames live by the own cavity only": 20,
+                   "SEL frames live by the sum only": 20,
+                   "SEL ramp loads with the own phase apart": 50,
+                   "SEL frames with the own amplitude apart": 50,
+                   "A/P frames with the own amplitude apart": 50,
+                   "follower entries, mode 0": 2, "follower entries, mode 1": 1,
+                   "follower entries, mode 2": 2, "follower exits, mode 0": 2,
+                   "follower exits, mode 1": 1, "follower exits, mode 2": 3,
+                   "role changes without a commit": 8, "follower clocks held": 400,
+                   "I/Q frames caught by a switch": 6, "drive tags compared": 5000}
         for key, count in minimum.items():
             if self.counts.get(key, 0) < count:
                 self.fail(f"only {self.counts.get(key, 0)} {key}, expected at least {count}")

@@ -22,11 +22,11 @@ CONVERT_BOUND = 3.0  # polar to I/Q per component, as in the controller test
 FULL_SCALE = (1 << 17) - 1
 SLOT_CLOCKS = 16
 FRAME_CLOCKS = 4
-CAV_IQ_OFFSET = 19  # clock of the cavity sample of frame m is 4m + 19
-CAV_POLAR_OFFSET = 34  # and of its detector output 4m + 34
+CAV_IQ_OFFSET = 20  # clock of the sum of frame m is 4m + 20
+CAV_POLAR_OFFSET = 35  # and of its detector output 4m + 35
 LOOP_DELAY = 7  # frames from a cavity sample to the first cavity sample its drive reaches
 TRIP_REACH = 8  # clocks before a detector output in which a trip still clears the loop
-REAL_FIELDS = {"gain_re", "gain_im", "rate", "detune"}
+REAL_FIELDS = {"gain_re", "gain_im", "rate", "detune", "own_gain", "own_turn"}
 
 
 def read_stimulus(path):

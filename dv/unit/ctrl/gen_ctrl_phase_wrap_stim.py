@@ -5,7 +5,8 @@ import sys
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
-from gen_ctrl_stim import BANK_FIELDS, PLANT_FIELDS, SEL_DEFAULTS, TABLE_DEFAULTS  # noqa: E402
+from gen_ctrl_stim import (BANK_FIELDS, GROUP_DEFAULTS, PLANT_FIELDS, SEL_DEFAULTS,  # noqa: E402
+                           TABLE_DEFAULTS)
 
 TURN = 1 << 18
 HALF_SCALE = 1 << 16
@@ -32,6 +33,7 @@ def base_slot():
         "value_re": 0, "value_im": 0,
         **SEL_DEFAULTS,
         **TABLE_DEFAULTS,
+        **GROUP_DEFAULTS,
     }
 
 

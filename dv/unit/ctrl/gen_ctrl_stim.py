@@ -14,7 +14,7 @@ BANK_FIELDS = ["mode", "sp_amp", "sp_phase", "ramp_amp_step", "ramp_phase_step",
                "sel_phase", "sel_delay", "sel_min_amp"]
 PLANT_FIELDS = ["trip_set", "trip_clear", "gain_re", "gain_im", "rate", "open_loop",
                 "value_re", "value_im", "detune", "sel_freq", "freq_random",
-                "table_i", "table_q", "table_spread"]
+                "table_i", "table_q", "table_spread", "follower", "own_gain", "own_turn"]
 # Defaults of the fields that only SEL reads, shared with the other stimulus generators
 SEL_DEFAULTS = {"sel_phase": 0, "sel_delay": 0, "sel_min_amp": 2000, "detune": 0.0,
                 "sel_freq": 0, "freq_random": 0}
@@ -24,6 +24,8 @@ SEL_DEFAULTS = {"sel_phase": 0, "sel_delay": 0, "sel_min_amp": 2000, "detune": 0
 TABLE_UNIT = 1 << 14
 TABLE_DEFAULTS = {"table_i": 0, "table_q": 0, "table_spread": 0}
 TABLE_OFF = dict(TABLE_DEFAULTS)
+# A standalone channel: not a follower, and its own cavity is the sum (gain 1, no turn)
+GROUP_DEFAULTS = {"follower": 0, "own_gain": 1.0, "own_turn": 0.0}
 
 
 def default_slot():
@@ -37,16 +39,17 @@ def default_slot():
         "value_re": 0, "value_im": 0,
         **SEL_DEFAULTS,
         **TABLE_DEFAULTS,
+        **GROUP_DEFAULTS,
     }
 
 
 def rearm_segments():
-    # Re-arms in I/Q mode in every frame phase (slot offset 8 is phase 0), four
-    # with zero ramp steps and one with steps
+    # Re-arms in I/Q mode in every loop frame phase (slot offset 9 is loop phase
+    # 0), four with zero ramp steps and one with steps
     cases = [(8, 0, 0), (9, 0, 0), (10, 0, 0), (11, 0, 0), (11, 3000, 4000)]
     segments = []
     for index, (offset, amp_step, phase_step) in enumerate(cases):
-        name = f"phase{offset % 4}_{index}"
+        name = f"phase{(offset - 1) % 4}_{index}"
         segments += [
             (f"trip_{name}", 1, {"trip_set": 2, "ramp_amp_step": amp_step,
                                  "ramp_phase_step": phase_step}),
@@ -86,10 +89,14 @@ def sel_blip_segments():
     return segments
 
 
+def still_offset(own_turn=0.0):
+    # The plant turns the phase by its gain's angle, and the own cavity by its
+    # turn from the sum, so this offset holds the self-excited loop still
+    return round(-(math.atan2(0.25, 0.75) + own_turn) * TURN / (2 * math.pi)) % TURN
+
+
 def sel_segments():
-    # The plant turns the phase by its gain's angle, so this offset holds the
-    # self-excited loop still
-    still = round(-math.atan2(0.25, 0.75) * TURN / (2 * math.pi)) % TURN
+    still = still_offset()
     return [
         # Open-loop phase step for the latency, as in the locked modes
         ("latency_sel", 8, {"mode": 2, "ramp_phase_step": 0, "sel_phase": 0}),
@@ -146,6 +153,50 @@ def table_segments():
     ]
 
 
+def group_segments():
+    # The own cavity apart from the sum, in amplitude and phase, so that a loop
+    # reading the wrong one is caught. The gains straddle SEL_MIN_AMP in turn, so
+    # that the live test is caught too.
+    turn = 0.35
+    apart = {"own_gain": 0.7, "own_turn": turn}
+    # A leader's drive holds a follower's sum up, so the plant has a value then
+    leader = {"value_re": 30000, "value_im": 10000}
+    alone = {"value_re": 0, "value_im": 0}
+    return [
+        ("iq_own_apart", 15, {"mode": 0, "sp_amp": 60000, "sp_phase": 20000, **apart}),
+        ("ap_own_apart", 30, {"mode": 1}),
+        ("sel_own_apart", 40, {"mode": 2, "sel_phase": still_offset(turn)}),
+        ("sel_live_by_own", 15, {"own_gain": 1.5, "sel_min_amp": 75000}),
+        ("sel_live_by_sum", 15, {"own_gain": 0.5, "sel_min_amp": 45000}),
+        ("sel_own_apart_again", 20, {"own_gain": 0.7, "sel_min_amp": 2000}),
+        # Followers in every mode, joining and leaving without a commit
+        ("sel_follower", 6, {"follower": 1, **leader}),
+        ("sel_leave_group", 40, {"follower": 0, **alone}),
+        ("sel_to_ap_in_group", 30, {"mode": 1}),
+        ("ap_follower", 6, {"follower": 1, **leader}),
+        ("ap_leave_group", 40, {"follower": 0, **alone}),
+        ("ap_to_iq_in_group", 30, {"mode": 0}),
+        ("iq_follower", 6, {"follower": 1, **leader}),
+        ("iq_leave_group", 30, {"follower": 0, **alone}),
+        # The role and the mode change in one clock
+        ("iq_follower_to_ap", 6, {"follower": 1, "mode": 1, **leader}),
+        ("leave_group_to_sel", 40, {"follower": 0, "mode": 2, **alone}),
+        # A trip across the role change: tripped, then a follower, the trip
+        # cleared while a follower, and the loop starting when it leaves
+        ("sel_trip_in_group", 1, {"trip_set": 4}),
+        ("sel_tripped_follower", 4, {"follower": 1, **leader}),
+        ("sel_follower_rearm", 1, {"trip_clear": 6}),
+        ("sel_follower_after_rearm", 4, {}),
+        ("sel_leave_group_again", 30, {"follower": 0, **alone}),
+        # A follower that leaves while tripped starts on the re-arm
+        ("iq_follower_again", 6, {"mode": 0, "follower": 1, **leader}),
+        ("iq_follower_trip", 1, {"trip_set": 7}),
+        ("iq_leave_group_tripped", 3, {"follower": 0, **alone}),
+        ("iq_rearm_after_group", 1, {"trip_clear": 10}),
+        ("group_end", 25, {"own_gain": 1.0, "own_turn": 0.0, "sel_phase": still_offset()}),
+    ]
+
+
 def scenario():
     # Each segment is (label, number of slots, changes from the previous slot)
     segments = [
@@ -177,6 +228,7 @@ def scenario():
         ("latency_ap", 8, {"mode": 1, "ap_ki_amp": 0, "ap_ki_phase": 0}),
         ("latency_ap_step", 6, {"value_re": 40000}),
         *sel_segments(),
+        *group_segments(),
     ]
     slot = default_slot()
     rows = []

@@ -5,11 +5,12 @@ module tb_ub_chan_ctrl;
 
   localparam real G = 0.8233801270156461;
   localparam real TWO_PI = 6.283185307179586;
-  localparam int unsigned CAV_IQ_OFFSET = 19;  // clock of z(m) is 4m + 19
-  localparam int unsigned CAV_POLAR_OFFSET = 34;
-  localparam int unsigned DRIVE_SAMPLE_OFFSET = 21;
-  localparam int unsigned DRIVE_POLAR_OFFSET = 36;
-  localparam int unsigned TABLE_OFFSET = 23;  // table value of frame m from clock 4m + 23
+  localparam int unsigned CAV_IQ_OFFSET = 20;  // clock of y(m) is 4m + 20
+  localparam int unsigned OWN_POLAR_OFFSET = 34;
+  localparam int unsigned CAV_POLAR_OFFSET = 35;
+  localparam int unsigned DRIVE_SAMPLE_OFFSET = 22;
+  localparam int unsigned DRIVE_POLAR_OFFSET = 37;
+  localparam int unsigned TABLE_OFFSET = 24;  // table value of frame m from clock 4m + 24
   localparam int unsigned MAX_SLOTS = 4096;
 
   logic         clk;
@@ -18,10 +19,14 @@ module tb_ub_chan_ctrl;
   chan_bank_t   bank;
   logic         commit;
   logic         trip;
+  logic         follower;
+  logic         gate;
   iq_t          cav_iq;
   logic         cav_iq_valid;
   polar_t       cav_polar;
   logic         cav_polar_valid;
+  polar_t       own_polar;
+  logic         own_polar_valid;
   polar_t       drive_polar;
   logic         drive_polar_valid;
   drive_t       drive;
@@ -37,8 +42,10 @@ module tb_ub_chan_ctrl;
   ff_clamp_t    ff_clamp;
   logic         ff_clamp_valid;
 
-  // TIMING
+  // LOOP TIMING
+  // The timer's timing of the clock before, so clock 0 shows frame phase 3
   longint       count;
+  longint       loop_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -48,28 +55,36 @@ module tb_ub_chan_ctrl;
     end
   end
 
+  assign loop_count = count - 1;
+
   always_comb begin
     timing             = '0;
-    timing.timestamp   = 64'(count);
-    timing.slot_phase  = 4'(count);
-    timing.frame_phase = 2'(count);
-    timing.frame_last  = (count % 4) == 3;
-    timing.slot_last   = (count % 16) == 15;
+    timing.timestamp   = 64'(loop_count);
+    timing.slot_phase  = 4'(loop_count);
+    timing.frame_phase = 2'(loop_count);
+    timing.frame_last  = &timing.frame_phase;
+    timing.slot_last   = &timing.slot_phase;
   end
 
-  // The mode-change strobe as the channel forms it
+  // The mode-change strobe as the channel forms it, also for a change of the follower role
   loop_mode_e mode_q;
+  logic       follower_q;
   logic       mode_change;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mode_q <= MODE_IQ;
+      mode_q     <= MODE_IQ;
+      follower_q <= 1'b0;
     end else begin
-      mode_q <= bank.mode;
+      mode_q     <= bank.mode;
+      follower_q <= follower;
     end
   end
 
-  assign mode_change = bank.mode != mode_q;
+  assign mode_change = (bank.mode != mode_q) || (follower != follower_q);
+
+  // The upconverter's gate, as the channel forms it with the group's gate
+  assign gate = trip || follower;
 
   ub_chan_ctrl u_dut (
     .clk_i              (clk),
@@ -79,10 +94,13 @@ module tb_ub_chan_ctrl;
     .commit_i           (commit),
     .mode_change_i      (mode_change),
     .trip_i             (trip),
+    .follower_i         (follower),
     .cav_iq_i           (cav_iq),
     .cav_iq_valid_i     (cav_iq_valid),
     .cav_polar_i        (cav_polar),
     .cav_polar_valid_i  (cav_polar_valid),
+    .own_polar_i        (own_polar),
+    .own_polar_valid_i  (own_polar_valid),
     .drive_polar_i      (drive_polar),
     .drive_polar_valid_i(drive_polar_valid),
     .sel_freq_i         (sel_freq),
@@ -104,7 +122,7 @@ module tb_ub_chan_ctrl;
     .drive_valid_i(drive_valid),
     .mode_i       (bank.mode),
     .carrier_i    (carrier),
-    .trip_i       (trip),
+    .trip_i       (gate),
     .dac_o        (dac)
   );
 
@@ -115,7 +133,8 @@ module tb_ub_chan_ctrl;
   // One line per slot: bank fields, trip clock offset (-1 none), trip release,
   // plant gain, plant rate, open loop flag, the open loop or disturbance value,
   // the plant's turn per frame (radians), SEL_FREQ, constant or new in every clock,
-  // and the feedforward table value with its random spread per frame (-1 for any value)
+  // the feedforward table value with its random spread per frame (-1 for any value),
+  // the follower role, and the own cavity as a gain and turn (radians) of the sum
   typedef struct {
     int  mode;
     int  sp_amp;
@@ -149,6 +168,9 @@ module tb_ub_chan_ctrl;
     int  table_i;
     int  table_q;
     int  table_spread;
+    int  follower;
+    real own_gain;
+    real own_turn;
   } slot_t;
 
   slot_t       slots     [MAX_SLOTS];
@@ -181,7 +203,7 @@ module tb_ub_chan_ctrl;
       slot_t s;
       fields = $fscanf(
         stim_fd,
-        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %f %f %f %d %d %d %f %d %d %d %d %d\n",
+        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %f %f %f %d %d %d %f %d %d %d %d %d %d %f %f\n",
         s.mode,
         s.sp_amp,
         s.sp_phase,
@@ -213,9 +235,12 @@ module tb_ub_chan_ctrl;
         s.freq_random,
         s.table_i,
         s.table_q,
-        s.table_spread
+        s.table_spread,
+        s.follower,
+        s.own_gain,
+        s.own_turn
       );
-      if (fields == 32) begin
+      if (fields == 35) begin
         slots[num_slots] = s;
         num_slots++;
       end else if (fields > 0) begin
@@ -264,10 +289,16 @@ module tb_ub_chan_ctrl;
   slot_t  current;
 
   // CAVITY MODEL
+  // The plant gives the sum y, and the own cavity is a gain and turn of it. With a
+  // gain of 1 and no turn both come from one stream, as for a standalone channel.
   real    cav_re;
   real    cav_im;
   iq_t    cav_history  [8];
+  iq_t    own_history  [8];
+  logic   same_history [8];
   iq_t    drive_history[8];
+  logic   same_stream;
+  int unsigned same_checked;
 
   function automatic int sat18(input real value);
     int rounded;
@@ -275,6 +306,13 @@ module tb_ub_chan_ctrl;
     if (rounded > 131071) return 131071;
     if (rounded < -131072) return -131072;
     return rounded;
+  endfunction
+
+  function automatic iq_t own_cavity(input iq_t y, input real gain, input real turn);
+    iq_t own;
+    own.i = IQ_W'(sat18(gain * ($cos(turn) * real'(y.i) - $sin(turn) * real'(y.q))));
+    own.q = IQ_W'(sat18(gain * ($sin(turn) * real'(y.i) + $cos(turn) * real'(y.q))));
+    return own;
   endfunction
 
   function automatic polar_t detect(input iq_t z);
@@ -334,10 +372,15 @@ module tb_ub_chan_ctrl;
     bank              = '0;
     commit            = 1'b0;
     trip              = 1'b0;
+    follower          = 1'b0;
     cav_iq            = '0;
     cav_iq_valid      = 1'b0;
     cav_polar         = '0;
     cav_polar_valid   = 1'b0;
+    own_polar         = '0;
+    own_polar_valid   = 1'b0;
+    same_stream       = 1'b0;
+    same_checked      = 0;
     drive_polar       = '0;
     drive_polar_valid = 1'b0;
     sel_freq          = '0;
@@ -351,6 +394,8 @@ module tb_ub_chan_ctrl;
     failures          = 0;
     for (int k = 0; k < 8; k++) begin
       cav_history[k]   = '0;
+      own_history[k]   = '0;
+      same_history[k]  = 1'b0;
       drive_history[k] = '0;
     end
     for (int k = 0; k < 5; k++) begin
@@ -404,11 +449,17 @@ module tb_ub_chan_ctrl;
         trip = 1'b0;
         $fdisplay(dump_fd, "T %0d 0", clock);
       end
+      // The role changes where a bank lands
+      if (clock % SLOT_CLOCKS == 0 && follower != (current.follower != 0)) begin
+        follower = current.follower != 0;
+        $fdisplay(dump_fd, "W %0d %0d", clock, follower);
+      end
 
-      // Cavity sample of frame m in clock 4m + 19, from the drive held in that clock
+      // Sum of frame m in clock 4m + 20, from the drive held in that clock
       frame_offset = int'(clock % FRAME_CLOCKS);
       cav_iq_valid = 1'b0;
       cav_polar_valid = 1'b0;
+      own_polar_valid = 1'b0;
       drive_polar_valid = 1'b0;
       if (clock >= CAV_IQ_OFFSET && frame_offset == CAV_IQ_OFFSET % FRAME_CLOCKS) begin
         frame = int'((clock - CAV_IQ_OFFSET) / FRAME_CLOCKS);
@@ -435,11 +486,19 @@ module tb_ub_chan_ctrl;
         cav_iq.q = IQ_W'(sat18(cav_im));
         cav_iq_valid = 1'b1;
         cav_history[frame%8] = cav_iq;
+        own_history[frame%8] = own_cavity(cav_iq, current.own_gain, current.own_turn);
+        same_history[frame%8] = (current.own_gain == 1.0) && (current.own_turn == 0.0);
+      end
+      if (clock >= OWN_POLAR_OFFSET && frame_offset == OWN_POLAR_OFFSET % FRAME_CLOCKS) begin
+        frame = int'((clock - OWN_POLAR_OFFSET) / FRAME_CLOCKS);
+        own_polar = detect(own_history[frame%8]);
+        own_polar_valid = 1'b1;
       end
       if (clock >= CAV_POLAR_OFFSET && frame_offset == CAV_POLAR_OFFSET % FRAME_CLOCKS) begin
         frame = int'((clock - CAV_POLAR_OFFSET) / FRAME_CLOCKS);
         cav_polar = detect(cav_history[frame%8]);
         cav_polar_valid = 1'b1;
+        same_stream = same_history[frame%8];
       end
       if (clock >= DRIVE_SAMPLE_OFFSET && frame_offset == DRIVE_SAMPLE_OFFSET % FRAME_CLOCKS) begin
         frame = int'((clock - DRIVE_SAMPLE_OFFSET) / FRAME_CLOCKS);
@@ -471,6 +530,9 @@ module tb_ub_chan_ctrl;
       if (cav_polar_valid) begin
         $fdisplay(dump_fd, "P %0d %0d %0d %0d %0d %0d", clock, cav_polar.amp, cav_polar.phase,
                   u_dut.ramp.amp, u_dut.ramp.phase, bank.mode);
+      end
+      if (own_polar_valid) begin
+        $fdisplay(dump_fd, "O %0d %0d %0d", clock, own_polar.amp, own_polar.phase);
       end
       if (drive_polar_valid) begin
         $fdisplay(dump_fd, "Q %0d %0d %0d", clock, drive_polar.amp, drive_polar.phase);
@@ -509,15 +571,15 @@ module tb_ub_chan_ctrl;
       end else begin
         up_drive[0] = up_held;
       end
-      up_held = trip ? '0 : up_drive[0];
-      // A trip drops every drive still on its way to the DAC
-      if (trip) begin
+      up_held = gate ? '0 : up_drive[0];
+      // The gate drops every drive still on its way to the DAC
+      if (gate) begin
         for (int k = 0; k < 5; k++) begin
           up_drive[k] = '0;
         end
       end
       up_carrier[0] = carrier;
-      up_trip[0]    = trip;
+      up_trip[0]    = gate;
 
       @(posedge clk);
       #1;
@@ -526,7 +588,7 @@ module tb_ub_chan_ctrl;
         dac_zero_checked++;
         if (dac != '0) begin
           failures++;
-          $error("clock %0d: DAC %0d %0d is not zero after a tripped clock", clock, int'(dac.s0),
+          $error("clock %0d: DAC %0d %0d is not zero after a gated clock", clock, int'(dac.s0),
                  int'(dac.s1));
         end
       end else if (clock >= 4) begin
@@ -546,16 +608,32 @@ module tb_ub_chan_ctrl;
     end
 
     $fclose(dump_fd);
-    $display("upconverter: %0d DAC words against the formula, %0d zero after trip", dac_checked,
-             dac_zero_checked);
+    $display("upconverter: %0d DAC words against the formula, %0d zero after the gate",
+             dac_checked, dac_zero_checked);
+    $display("own cavity copies compared with the sum: %0d", same_checked);
     if (dac_checked == 0 || dac_zero_checked == 0) begin
       $fatal(1, "upconverter checks did not run");
+    end
+    if (same_checked == 0) begin
+      $fatal(1, "no frame had the own cavity and the sum from one stream");
     end
     if (failures != 0) begin
       $fatal(1, "%0d upconverter mismatches", failures);
     end
     $display("TEST PASSED");
     $finish;
+  end
+
+  // OWN CAVITY COPY
+  // From one stream, the copy the controller holds equals the sum's detector output
+  a_own_copy_is_sum :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cav_polar_valid && same_stream |-> u_dut.own_polar_q == cav_polar);
+
+  always @(posedge clk) begin
+    if (rst_n && cav_polar_valid && same_stream) begin
+      same_checked++;
+    end
   end
 
   // WATCHDOG
