@@ -6,14 +6,16 @@ module ub_ratio_nco
   parameter int unsigned CHANNEL     = 0,
   parameter int unsigned PHASE_WIDTH = ACC_W  // reduced only for proofs
 ) (
-  input  logic         clk_i,
-  input  logic         rst_ni,
-  input  timing_t      timing_i,
-  input  synth_bus_t   synth_bus_i,
-  input  ratio_t       ratio_shadow_i,
-  output logic         refuse_o,        // last clock of a slot, the pending load is refused
-  output sincos_pair_t carrier_o,
-  output nco_phase_t   phase_o
+  input  logic           clk_i,
+  input  logic           rst_ni,
+  input  timing_t        timing_i,
+  input  synth_bus_t     synth_bus_i,
+  input  ratio_t         ratio_shadow_i,
+  output logic           refuse_o,         // last clock of a slot, the pending load is refused
+  output carrier_phase_t phase_next_o,     // top phase bits of the next clock
+  input  carrier_phase_t carrier_phase_i,  // selected phase for the carrier pair
+  output sincos_pair_t   carrier_o,
+  output nco_phase_t     phase_o
 );
 
 `include "ub_assert.svh"
@@ -443,11 +445,13 @@ module ub_ratio_nco
   // The remainder wraps are found a clock ahead, so each phase update is one add with a carry in.
   ratio_t        acc_ratio_q;
   phase_t        theta_even_q;
+  phase_t        theta_even_d;
   rem_t          rem_even_q;
   rem_t          rem_even_d;
   logic          even_wrap_q;   // rem_even_q + even_inc_rem_q reaches q_cur
   logic          even_wrap_d;
   phase_t        theta_odd_q;
+  phase_t        theta_odd_d;
   rem_t          rem_odd_q;
   rem_t          rem_odd_d;
   logic          odd_wrap_q;
@@ -460,11 +464,15 @@ module ub_ratio_nco
     odd_rem_sum  = {1'b0, rem_odd_q} + {1'b0, odd_inc_rem_q};
 
     if (load_apply_q) begin
-      rem_even_d = load_even_rem_q;
-      rem_odd_d  = load_odd_rem_q;
+      theta_even_d = load_even_q;
+      theta_odd_d  = load_odd_q;
+      rem_even_d   = load_even_rem_q;
+      rem_odd_d    = load_odd_rem_q;
     end else begin
-      rem_even_d = even_wrap_q ? rem_t'(even_rem_sum - {1'b0, q_cur}) : rem_t'(even_rem_sum);
-      rem_odd_d  = odd_wrap_q ? rem_t'(odd_rem_sum - {1'b0, q_cur}) : rem_t'(odd_rem_sum);
+      theta_even_d = theta_even_q + even_inc_q + phase_t'(even_wrap_q);
+      theta_odd_d  = theta_odd_q + odd_inc_q + phase_t'(odd_wrap_q);
+      rem_even_d   = even_wrap_q ? rem_t'(even_rem_sum - {1'b0, q_cur}) : rem_t'(even_rem_sum);
+      rem_odd_d    = odd_wrap_q ? rem_t'(odd_rem_sum - {1'b0, q_cur}) : rem_t'(odd_rem_sum);
     end
 
     even_wrap_d = (({1'b0, rem_even_d} + {1'b0, even_inc_rem_d}) >= {1'b0, q_next});
@@ -481,17 +489,14 @@ module ub_ratio_nco
       rem_odd_q    <= '0;
       odd_wrap_q   <= 1'b0;
     end else begin
-      rem_even_q  <= rem_even_d;
-      rem_odd_q   <= rem_odd_d;
-      even_wrap_q <= even_wrap_d;
-      odd_wrap_q  <= odd_wrap_d;
+      theta_even_q <= theta_even_d;
+      theta_odd_q  <= theta_odd_d;
+      rem_even_q   <= rem_even_d;
+      rem_odd_q    <= rem_odd_d;
+      even_wrap_q  <= even_wrap_d;
+      odd_wrap_q   <= odd_wrap_d;
       if (load_apply_q) begin
-        acc_ratio_q  <= ratio_q;
-        theta_even_q <= load_even_q;
-        theta_odd_q  <= load_odd_q;
-      end else begin
-        theta_even_q <= theta_even_q + even_inc_q + phase_t'(even_wrap_q);
-        theta_odd_q  <= theta_odd_q + odd_inc_q + phase_t'(odd_wrap_q);
+        acc_ratio_q <= ratio_q;
       end
     end
   end
@@ -526,28 +531,28 @@ module ub_ratio_nco
   end
 
   // CARRIER
-  logic [TRIG_PHASE_W-1:0] even_top;
-  logic [TRIG_PHASE_W-1:0] odd_top;
-
+  // The top bits of the next phases go out a clock early. The vector sum
+  // registers those of the group leader and hands them back to the lookups,
+  // so a channel that is not a follower looks up the phase it holds.
   if (W >= TRIG_PHASE_W) begin : g_top_bits
-    assign even_top = theta_even_q[W-1-:TRIG_PHASE_W];
-    assign odd_top  = theta_odd_q[W-1-:TRIG_PHASE_W];
+    assign phase_next_o.even = theta_even_d[W-1-:TRIG_PHASE_W];
+    assign phase_next_o.odd  = theta_odd_d[W-1-:TRIG_PHASE_W];
   end else begin : g_pad_bits
-    assign even_top = {theta_even_q, {(TRIG_PHASE_W - W) {1'b0}}};
-    assign odd_top  = {theta_odd_q, {(TRIG_PHASE_W - W) {1'b0}}};
+    assign phase_next_o.even = {theta_even_d, {(TRIG_PHASE_W - W) {1'b0}}};
+    assign phase_next_o.odd  = {theta_odd_d, {(TRIG_PHASE_W - W) {1'b0}}};
   end
 
   ub_sincos u_sincos_even (
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
-    .phase_i (even_top),
+    .phase_i (carrier_phase_i.even),
     .sincos_o(carrier_o.s0)
   );
 
   ub_sincos u_sincos_odd (
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
-    .phase_i (odd_top),
+    .phase_i (carrier_phase_i.odd),
     .sincos_o(carrier_o.s1)
   );
 

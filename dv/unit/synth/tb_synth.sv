@@ -90,19 +90,57 @@ module tb_synth;
     .rot_refused_o  (rot_refused)
   );
 
+  // Each NCO's next phase comes back through a register, as the vector sum
+  // selects it for a channel that is not a follower.
   for (genvar k = 0; k < NUM_CHANNELS; k++) begin : g_nco
+    carrier_phase_t phase_next;
+    carrier_phase_t carrier_phase_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        carrier_phase_q <= '0;
+      end else begin
+        carrier_phase_q <= phase_next;
+      end
+    end
+
     ub_ratio_nco #(
       .CHANNEL(k)
     ) u_nco (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .timing_i      (timing),
-      .synth_bus_i   (synth_bus),
-      .ratio_shadow_i(chan_shadow[k]),
-      .refuse_o      (refuse[k]),
-      .carrier_o     (carrier[k]),
-      .phase_o       (phase[k])
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .timing_i       (timing),
+      .synth_bus_i    (synth_bus),
+      .ratio_shadow_i (chan_shadow[k]),
+      .refuse_o       (refuse[k]),
+      .phase_next_o   (phase_next),
+      .carrier_phase_i(carrier_phase_q),
+      .carrier_o      (carrier[k]),
+      .phase_o        (phase[k])
     );
+
+    // The carrier must be exactly the pair that the channel's own phase gives
+    sincos_pair_t own_carrier;
+
+    ub_sincos u_own_even (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .phase_i (phase[k].theta_even[ACC_W-1-:TRIG_PHASE_W]),
+      .sincos_o(own_carrier.s0)
+    );
+
+    ub_sincos u_own_odd (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .phase_i (phase[k].theta_odd[ACC_W-1-:TRIG_PHASE_W]),
+      .sincos_o(own_carrier.s1)
+    );
+
+    always @(posedge clk) begin
+      if (rst_n && carrier[k] != own_carrier) begin
+        fail($sformatf("channel %0d carrier %h, own phase gives %h", k, carrier[k], own_carrier));
+      end
+    end
   end
 
   bind ub_ratio_nco rational_invariant #(

@@ -1,6 +1,6 @@
 # Rational synthesizer and ratio NCOs against the exact integer model
 
-SYNTH_BUILD := build/synth
+SYNTH_BUILD := $(BUILD)/synth
 SYNTH_SEED ?= 1
 SYNTH_CLOCKS ?= 10000000
 SYNTH_SIM_CLOCKS ?= 50000
