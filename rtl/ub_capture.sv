@@ -15,6 +15,8 @@ module ub_capture
     input  logic                         fwd_valid_i,
     input  iq_t                          drive_iq_i,
     input  logic                         drive_valid_i,
+    input  iq_t                          sum_iq_i,
+    input  logic                         sum_valid_i,
     input  logic                         trip_event_i,
     input  logic                         trigger_i,
     input  logic                         rearm_i,
@@ -37,7 +39,6 @@ module ub_capture
   typedef logic [SKIP_W-1:0] skip_t;
 
   // SOURCE SELECT
-  // Source 3 is reserved and offers no frames.
   iq_t  source_iq;
   logic source_valid;
 
@@ -56,6 +57,10 @@ module ub_capture
       CAPTURE_DRIVE: begin
         source_iq    = drive_iq_i;
         source_valid = drive_valid_i;
+      end
+      CAPTURE_SUM: begin
+        source_iq    = sum_iq_i;
+        source_valid = sum_valid_i;
       end
       default: begin
       end

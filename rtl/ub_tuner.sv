@@ -5,7 +5,8 @@ module ub_tuner
     input  logic                         clk_i,
     input  logic                         rst_ni,
     input  chan_bank_t                   bank_i,
-    input  logic                         mode_change_i,  // first clock of a new active mode
+    input  logic                         mode_change_i,  // first clock of a new mode or follower role
+    input  logic                         follower_i,     // vector-sum follower, always driven
     input  polar_t                       cav_polar_i,
     input  logic                         cav_valid_i,
     input  logic        [   PHASE_W-1:0] fwd_phase_i,
@@ -41,13 +42,15 @@ module ub_tuner
   logic enable;
   logic sel_mode;
 
+  // A follower is driven through its leader's amplifier, so its own phase
+  // difference holds whatever the mode says
   assign enable   = bank_i.tuner_enable;
-  assign sel_mode = bank_i.mode == MODE_SEL;
+  assign sel_mode = (bank_i.mode == MODE_SEL) && !follower_i;
 
   // PHASE ERROR
-  // The forward detector output follows the cavity one of the same frame by a
-  // clock. A frame uses the active bank of the clock its forward value comes
-  // in. Its enable and trip are registered with its error, because a bank
+  // The forward detector output follows the cavity one of the same frame by
+  // two clocks. A frame uses the active bank of the clock its forward value
+  // comes in. Its enable and trip are registered with its error, because a bank
   // copied or a trip changing at that clock's edge would otherwise let a frame
   // formed with the old setpoint, or while tripped, into the next window.
   logic   [PHASE_W-1:0] cav_phase_q;
@@ -362,7 +365,9 @@ module ub_tuner
   `UB_ASSERT(a_no_step_when_tripped, fire |-> !trip_i)
   `UB_ASSERT_KNOWN(a_load_known, load_i)
   `UB_ASSERT_KNOWN(a_mode_change_known, mode_change_i)
-  `UB_ASSERT(a_mode_change_with_bank, reset_age >= 5'd1 && mode_change_i |-> $changed(bank_i.mode))
+  `UB_ASSERT(a_mode_change_with_bank, reset_age >= 5'd1 && mode_change_i |->
+             $changed(bank_i.mode) || $changed(follower_i))
+  `UB_ASSERT(a_follower_change_strobed, reset_age >= 5'd1 && $changed(follower_i) |-> mode_change_i)
   `UB_ASSERT(a_count_on_step, counted_q && !load_i |=> steps_q == $past(steps_q + count_delta))
   `UB_ASSERT(a_count_direction, counted_q |-> dir_q == $past(dir_q, 2))
   `UB_ASSERT(a_counts_apart, fired_q |-> !counted_q)
@@ -370,6 +375,8 @@ module ub_tuner
   `UB_ASSERT(a_count_held, !load_i && !counted_q |=> $stable(steps_q))
   `UB_ASSERT(a_stop_clears_decision, stopped |=> !request_q && frame_index_q == '0)
   `UB_ASSERT(a_stop_apart_from_average, stopped |-> !average_valid_q && !high_valid_q)
+  `UB_ASSERT(a_forward_pairs_cavity, fwd_valid_i && reset_age >= 5'd2 |->
+             $past(cav_valid_i, 2) && !$past(cav_valid_i) && !cav_valid_i)
   `UB_ASSERT(a_frame_gap, fwd_valid_i && reset_age >= 5'd3 |->
              !$past(fwd_valid_i) && !$past(fwd_valid_i, 2) && !$past(fwd_valid_i, 3))
   `UB_ASSERT(a_window_frame_enabled, high_valid_q |-> $past(fwd_valid_i && enable, 2))
@@ -402,5 +409,6 @@ module ub_tuner
   `UB_COVER(c_sel_cleared_by_tracker, sel_mode && enable && sel_request_q && !sel_valid_i)
   `UB_COVER(c_mode_change_clears_sel, mode_change_i && sel_request_q)
   `UB_COVER(c_mode_change_clears_phase, mode_change_i && request_q)
+  `UB_COVER(c_follower_steps_in_sel, follower_i && bank_i.mode == MODE_SEL && fire)
 
 endmodule

@@ -21,6 +21,8 @@ module tb_ub_capture;
   logic                         fwd_valid;
   iq_t                          drive_iq;
   logic                         drive_valid;
+  iq_t                          sum_iq;
+  logic                         sum_valid;
   logic                         trip_event;
   logic                         trigger;
   logic                         rearm;
@@ -47,6 +49,8 @@ module tb_ub_capture;
       .fwd_valid_i   (fwd_valid),
       .drive_iq_i    (drive_iq),
       .drive_valid_i (drive_valid),
+      .sum_iq_i      (sum_iq),
+      .sum_valid_i   (sum_valid),
       .trip_event_i  (trip_event),
       .trigger_i     (trigger),
       .rearm_i       (rearm),
@@ -74,6 +78,7 @@ module tb_ub_capture;
   int unsigned dropped_offers = 0;
   int unsigned taken_after_frozen_frame = 0;
   int unsigned taken_after_skipped_frame = 0;
+  int unsigned sum_freezes = 0;
 
   always @(posedge clk) begin
     clocks <= clocks + 1;
@@ -94,8 +99,11 @@ module tb_ub_capture;
   // SOURCES
   // Each stream presents one word per frame at its own phase, counted from
   // the clock after reset. The words carry a running number, so every stored
-  // word names its frame. A drive phase change can put two drive words in one
-  // frame, so the drive stream numbers its own words.
+  // word names its frame. The sum follows the cavity and forward words by a
+  // clock, as the vector-sum register presents it. A drive phase change can
+  // put two drive words in one frame, so the drive stream numbers its own words.
+  localparam int unsigned SUM_PHASE = 1;
+
   int unsigned phase = 0;
   int unsigned drive_phase = 2;
   logic        streams_on = 1'b1;
@@ -119,15 +127,20 @@ module tb_ub_capture;
       phase = 0;
       cav_valid   <= 1'b0;
       fwd_valid   <= 1'b0;
+      sum_valid   <= 1'b0;
       drive_valid <= 1'b0;
     end else begin
       cav_valid   <= streams_on && phase == 0;
       fwd_valid   <= streams_on && phase == 0;
+      sum_valid   <= streams_on && phase == SUM_PHASE;
       drive_valid <= streams_on && phase == drive_phase;
       if (phase == 0) begin
         frame_number++;
         cav_iq <= frame_word(0, frame_number);
         fwd_iq <= frame_word(1, frame_number);
+      end
+      if (phase == SUM_PHASE) begin
+        sum_iq <= frame_word(3, frame_number);
       end
       if (phase == drive_phase) begin
         drive_number++;
@@ -188,6 +201,7 @@ module tb_ub_capture;
       CAPTURE_CAVITY: return cav_valid;
       CAPTURE_FORWARD: return fwd_valid;
       CAPTURE_DRIVE: return drive_valid;
+      CAPTURE_SUM: return sum_valid;
       default: return 1'b0;
     endcase
   endfunction
@@ -196,6 +210,7 @@ module tb_ub_capture;
     unique case (source)
       CAPTURE_FORWARD: return fwd_iq;
       CAPTURE_DRIVE: return drive_iq;
+      CAPTURE_SUM: return sum_iq;
       default: return cav_iq;
     endcase
   endfunction
@@ -391,7 +406,11 @@ module tb_ub_capture;
   // Wait for the clock in which a trigger can be placed clear of any write.
   task automatic wait_clear_phase();
     int unsigned source_phase;
-    source_phase = (source == CAPTURE_DRIVE) ? drive_phase : 0;
+    unique case (source)
+      CAPTURE_DRIVE: source_phase = drive_phase;
+      CAPTURE_SUM: source_phase = SUM_PHASE;
+      default: source_phase = 0;
+    endcase
     do @(negedge clk); while (phase != (source_phase + 2) % FRAME_CLOCKS);
   endtask
 
@@ -417,7 +436,7 @@ module tb_ub_capture;
 
     for (int unsigned back = 0; back < DEPTH && back < written; back++) begin
       if (with_changes && $urandom_range(0, 1) == 1) begin
-        source      = capture_source_e'($urandom_range(0, 2));
+        source      = capture_source_e'($urandom_range(0, 3));
         drive_phase = $urandom_range(1, 3);
       end
       window_read(pointer - ADDR_W'(back), data);
@@ -456,6 +475,9 @@ module tb_ub_capture;
     check(after_trigger == post_count, $sformatf(
           "%0d words after the trigger, post count %0d", after_trigger, post_count));
     freezes++;
+    if (source == CAPTURE_SUM) begin
+      sum_freezes++;
+    end
     check_ring(1'b0);
   endtask
 
@@ -475,10 +497,8 @@ module tb_ub_capture;
   task automatic change_sources();
     int unsigned pick;
     pick = $urandom_range(0, 15);
-    if (pick < 5) begin
-      source = capture_source_e'($urandom_range(0, 2));
-    end else if (pick == 5) begin
-      source = capture_source_e'(2'd3);
+    if (pick < 6) begin
+      source = capture_source_e'($urandom_range(0, 3));
     end
     if ($urandom_range(0, 7) == 0) begin
       drive_phase = $urandom_range(1, 3);
@@ -543,7 +563,11 @@ module tb_ub_capture;
     rearm = 1'b1;
     @(negedge clk);
     rearm  = 1'b0;
-    source = (source == CAPTURE_DRIVE) ? capture_source_e'($urandom_range(0, 1)) : CAPTURE_DRIVE;
+    if (source == CAPTURE_DRIVE) begin
+      source = ($urandom_range(0, 2) == 2) ? CAPTURE_SUM : capture_source_e'($urandom_range(0, 1));
+    end else begin
+      source = CAPTURE_DRIVE;
+    end
   endtask
 
   task automatic close_read();
@@ -641,6 +665,7 @@ module tb_ub_capture;
     cav_iq     = '0;
     fwd_iq     = '0;
     drive_iq   = '0;
+    sum_iq     = '0;
 
     #23 rst_n = 1'b1;
 
@@ -648,7 +673,7 @@ module tb_ub_capture;
       int unsigned lead;
 
       // Settings change only while the buffer is frozen or just re-armed.
-      source      = capture_source_e'($urandom_range(0, 2));
+      source      = capture_source_e'(run % 4);
       decim_log2  = 4'($urandom_range(0, 2));
       post_count  = ADDR_W'($urandom_range(0, DEPTH - 1));
       drive_phase = $urandom_range(1, 3);
@@ -689,13 +714,14 @@ module tb_ub_capture;
     idle(5 * FRAME_CLOCKS + 4);
     check(frozen && after_trigger == 5, "re-arm with trigger did not freeze after five words");
 
-    // Source 3 offers nothing, so a count never ends.
+    // Source 3 takes the sum, a clock after the cavity word of the same frame.
     post_count = ADDR_W'(2);
-    source     = capture_source_e'(2'd3);
+    source     = CAPTURE_SUM;
+    decim_log2 = '0;
     rearm_buffer();
-    pulse(trigger);
-    idle(200);
-    check(!frozen, "source 3 advanced a count");
+    idle(8 * FRAME_CLOCKS);
+    trigger_and_check(1'b0);
+    check(read_data[31:30] == 2'd3, $sformatf("source 3 stored %h, not a sum word", read_data));
 
     // Source and drive phase changes under window reads put frames of two
     // sources one to three clocks apart, and each round ends in a freeze.
@@ -734,7 +760,7 @@ module tb_ub_capture;
     idle(3);
     trigger_and_check(1'b0);
 
-    $display("freezes %0d", freezes);
+    $display("freezes %0d, of the sum source %0d", freezes, sum_freezes);
     $display("freezes under source changes %0d", change_freezes);
     $display("words checked %0d", words_checked);
     $display("reads during writes %0d", busy_reads);
@@ -746,7 +772,7 @@ module tb_ub_capture;
     $display("frames dropped at a re-arm or freeze %0d, taken 1 to 3 clocks after a skipped frame %0d, after one that met a frozen buffer %0d",
              dropped_offers, taken_after_skipped_frame, taken_after_frozen_frame);
     $display("frames taken 4 clocks after another source %0d", taken_across_sources);
-    if (errors != 0 || freezes < NUM_RUNS || change_freezes < NUM_CHANGE_ROUNDS) begin
+    if (errors != 0 || freezes < NUM_RUNS || change_freezes < NUM_CHANGE_ROUNDS || sum_freezes == 0) begin
       $fatal(1, "capture check failed with %0d errors", errors);
     end
     $display("TEST PASSED");

@@ -1,4 +1,4 @@
-// Tuner steps against the phase error or the SEL estimate, deadband, pulse timing, stop conditions and count loads
+// Tuner steps against the phase error or the SEL estimate, deadband, pulse timing, stop conditions, count loads and followers
 module tb_ub_tuner;
   import ub_pkg::*;
 
@@ -15,6 +15,7 @@ module tb_ub_tuner;
   logic                         sel_valid;
   logic                         sel_done;
   logic                         trip;
+  logic                         follower;
   logic        [           1:0] limit_n;
   logic                         load;
   logic signed [          31:0] load_value;
@@ -25,25 +26,29 @@ module tb_ub_tuner;
 
   always #5 clk = ~clk;
 
-  // The mode-change strobe as the channel forms it
+  // The mode-change strobe as the channel forms it, with the follower role
   loop_mode_e mode_q;
+  logic       follower_q;
   logic       mode_change;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mode_q <= MODE_IQ;
+      mode_q     <= MODE_IQ;
+      follower_q <= 1'b0;
     end else begin
-      mode_q <= bank.mode;
+      mode_q     <= bank.mode;
+      follower_q <= follower;
     end
   end
 
-  assign mode_change = bank.mode != mode_q;
+  assign mode_change = (bank.mode != mode_q) || (follower != follower_q);
 
   ub_tuner u_dut (
       .clk_i        (clk),
       .rst_ni       (rst_n),
       .bank_i       (bank),
       .mode_change_i(mode_change),
+      .follower_i   (follower),
       .cav_polar_i  (cav_polar),
       .cav_valid_i  (cav_valid),
       .fwd_phase_i  (fwd_phase),
@@ -82,7 +87,12 @@ module tb_ub_tuner;
   endtask
 
   // DETECTOR FRAMES
-  // The cavity frame comes at phase 1 and the forward frame of the same frame at phase 2.
+  // The cavity frame comes at phase 1 and the forward frame of the same frame
+  // at phase 3, two clocks later, as the channel's detector serves the sum
+  // between them.
+  localparam int unsigned CAV_PHASE = 1;
+  localparam int unsigned FWD_PHASE = 3;
+
   logic        [   PHASE_W-1:0] cav_phase_next;
   logic        [   PHASE_W-1:0] fwd_phase_next;
   logic        [     AMP_W-1:0] cav_amp_next;
@@ -110,15 +120,15 @@ module tb_ub_tuner;
       cav_valid <= 1'b0;
       fwd_valid <= 1'b0;
     end else begin
-      cav_valid <= phase == 1;
-      fwd_valid <= phase == 2;
-      if (phase == 1) begin
+      cav_valid <= phase == CAV_PHASE;
+      fwd_valid <= phase == FWD_PHASE;
+      if (phase == CAV_PHASE) begin
         cav_polar.phase <= cav_phase_next;
         cav_polar.amp   <= cav_amp_next;
       end else begin
         cav_polar <= polar_t'($urandom());
       end
-      fwd_phase <= (phase == 2) ? fwd_phase_next : PHASE_W'($urandom());
+      fwd_phase <= (phase == FWD_PHASE) ? fwd_phase_next : PHASE_W'($urandom());
       phase = (phase + 1) % FRAME_CLOCKS;
     end
   end
@@ -252,7 +262,7 @@ module tb_ub_tuner;
 
   // Changes made here reach the cavity and the forward value of the same frame.
   task automatic frame_edge();
-    @(posedge clk iff phase == 1);
+    @(posedge clk iff phase == CAV_PHASE);
   endtask
 
   // Waits for the edge that ends the clock of the nth forward frame from now.
@@ -374,6 +384,7 @@ module tb_ub_tuner;
     bank.tuner_min_amp     = AMP_W'(1000);
     cav_amp_next           = AMP_W'(5000);
     trip                   = 1'b0;
+    follower               = 1'b0;
     sel_valid              = 1'b0;
     limit_n                = 2'b11;
     load                   = 1'b0;
@@ -414,7 +425,9 @@ module tb_ub_tuner;
     check(!dir, "reversal under a long interval did not turn down");
     bank.tuner_interval = 16'd20;
 
-    // Averaging: -1 and 0 alternate, whose floor average is -1.
+    // Averaging: -1 and 0 alternate, whose floor average is -1. Each error is
+    // set between frames, clear of the clocks from a cavity value to its forward value.
+    frame_edge();
     bank.tuner_deadband = '0;
     bank.tuner_avg_log2 = 4'd1;
     earlier = pulses;
@@ -426,6 +439,7 @@ module tb_ub_tuner;
     expect_pulses(earlier, 10, 25, "floor average");
 
     // +3 and -3 cancel over a window of two, so nothing moves once settled.
+    frame_edge();
     for (int n = 0; n < 4; n++) begin
       set_error(3);
       frames(1);
@@ -838,7 +852,63 @@ module tb_ub_tuner;
     // Entering SEL ends a phase decision at once.
     bank.mode = MODE_SEL;
     expect_sel_pulses(100, 0, 0, "phase decision after entering SEL");
+
+    // FOLLOWER
+    // A follower in SEL steps on its phase difference as in a locked mode,
+    // and no SEL estimate moves it. Joining a group and leaving it each clear
+    // the window and the decision, as a mode change does. The SEL decision
+    // up is in force when the channel joins, and the phase error is negative.
+    sel_window(32'sd50000);
+    frames(10);
+    check(moving && dir, "SEL not stepping up before joining a group");
+    frame_edge();
+    follower <= 1'b1;
+    set_error(-5000);
+    earlier = pulses;
+    frames(15);
+    expect_pulses(earlier, 0, 0, "first phase window of a follower in SEL");
+    frames(20);
+    expect_pulses(earlier, 1, 4, "phase window of a follower in SEL");
+    check(!dir, "follower in SEL did not step down on its phase error");
+    earlier_up = pulses_up;
+    sel_window(32'sd50000);
+    frames(50);
+    check(pulses_up == earlier_up && !dir, "SEL estimate moved a follower");
+
+    // Inside the deadband a follower holds still, whatever the estimate says.
+    frame_edge();
+    set_error(0);
+    frames(40);
+    earlier = pulses;
+    sel_window(32'sd50000);
+    frames(50);
+    expect_pulses(earlier, 0, 0, "follower in SEL with its phase at the setpoint");
+
+    // Leaving the group returns the channel to SEL with no decision until a new window.
+    frame_edge();
+    follower <= 1'b0;
+    set_error(-5000);
+    expect_sel_pulses(100, 0, 0, "SEL after leaving a group, no new window");
+    sel_window(32'sd50000);
+    expect_sel_pulses(50, 9, 11, "SEL window after leaving a group");
+    check(dir, "SEL after leaving a group did not step up");
+
+    // A follower in a locked mode works as before, and joining clears its window.
+    bank.mode = MODE_IQ;
+    frame_edge();
+    set_error(-5000);
+    frames(40);
+    check(!dir && moving, "not stepping down in I/Q mode before joining");
+    frame_edge();
+    follower <= 1'b1;
+    earlier = pulses;
+    frames(15);
+    expect_pulses(earlier, 0, 1, "first phase window after joining in I/Q mode");
+    frames(20);
+    expect_pulses(earlier, 1, 5, "phase window of a follower in I/Q mode");
+    follower  <= 1'b0;
     sel_valid = 1'b0;
+    frames(1);
 
     $display("pulses %0d (%0d up, %0d down), loads %0d", pulses, pulses_up, pulses_down, loads);
     $display("scenarios %0d", scenarios);
