@@ -8,6 +8,7 @@ module ub_channel
     input  logic                 clk_i,
     input  logic                 rst_ni,
     input  timing_t              timing_i,
+    input  timing_t              loop_timing_i,           // one clock behind timing_i
     input  sample_pair_t         cav_adc_i,
     input  sample_pair_t         fwd_adc_i,
     input  fe_trim_t             cav_trim_i,
@@ -43,7 +44,20 @@ module ub_channel
     input  ff_access_t           ff_access_i,
     output logic          [31:0] ff_rdata_o,
     output logic                 ff_refused_o,
-    output ff_events_t           ff_events_o
+    output ff_events_t           ff_events_o,
+    // VECTOR SUM
+    output iq_t                  cav_iq_o,                // own cavity, clock 4m + 19
+    output logic                 cav_valid_o,
+    input  iq_t                  sum_iq_i,                // group sum, clock 4m + 20
+    input  logic                 sum_valid_i,
+    output carrier_phase_t       phase_next_o,
+    input  carrier_phase_t       carrier_phase_i,
+    input  vs_role_e             role_i,
+    input  logic                 group_trip_i,
+    input  logic                 rearm_block_i,
+    input  logic                 gate_i,                  // upconverter trip gate
+    output logic                 group_trip_event_o,
+    output logic                 rearm_group_o
 );
 
   `include "ub_assert.svh"
@@ -51,7 +65,8 @@ module ub_channel
   // ACTIVE BANK CHANGES
   // Each strobe is high in the first clock that shows the new value. The
   // ratio register resets to the register file's reset ratio, so reset
-  // itself raises no strobe.
+  // itself raises no strobe. Becoming or ceasing to be a follower counts as a
+  // mode change, and it can come from another channel's commit.
   localparam ratio_t RESET_RATIO = '{
       align: ub_reg_pkg::RATIO_RESET[ub_reg_pkg::RATIO_ALIGN_LSB+:RATIO_W],
       q: ub_reg_pkg::RATIO_RESET[ub_reg_pkg::RATIO_Q_LSB+:RATIO_W],
@@ -60,23 +75,32 @@ module ub_channel
 
   loop_mode_e mode_q;
   ratio_t     ratio_q;
+  logic       follower;
+  logic       follower_q;
   logic       iq_mode;
+  logic       bank_mode_change;
+  logic       role_change;
   logic       mode_change;
   logic       ratio_change;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mode_q  <= MODE_IQ;
-      ratio_q <= RESET_RATIO;
+      mode_q     <= MODE_IQ;
+      ratio_q    <= RESET_RATIO;
+      follower_q <= 1'b0;
     end else begin
-      mode_q  <= bank_i.mode;
-      ratio_q <= bank_i.ratio;
+      mode_q     <= bank_i.mode;
+      ratio_q    <= bank_i.ratio;
+      follower_q <= follower;
     end
   end
 
-  assign iq_mode      = bank_i.mode == MODE_IQ;
-  assign mode_change  = bank_i.mode != mode_q;
-  assign ratio_change = bank_i.ratio != ratio_q;
+  assign follower         = role_i == VS_FOLLOWER;
+  assign iq_mode          = bank_i.mode == MODE_IQ;
+  assign bank_mode_change = bank_i.mode != mode_q;
+  assign role_change      = follower != follower_q;
+  assign mode_change      = bank_mode_change || role_change;
+  assign ratio_change     = bank_i.ratio != ratio_q;
 
   // FRONT ENDS
   sample_pair_t cav_data;
@@ -104,18 +128,21 @@ module ub_channel
 
   // RATIO NCO
   sincos_pair_t carrier;
+  nco_phase_t   nco_phase;
 
   ub_ratio_nco #(
       .CHANNEL(CHANNEL)
   ) u_nco (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .timing_i      (timing_i),
-      .synth_bus_i   (synth_bus_i),
-      .ratio_shadow_i(ratio_shadow_i),
-      .refuse_o      (refuse_o),
-      .carrier_o     (carrier),
-      .phase_o       ()
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .timing_i       (timing_i),
+      .synth_bus_i    (synth_bus_i),
+      .ratio_shadow_i (ratio_shadow_i),
+      .refuse_o       (refuse_o),
+      .phase_next_o   (phase_next_o),
+      .carrier_phase_i(carrier_phase_i),
+      .carrier_o      (carrier),
+      .phase_o        (nco_phase)
   );
 
   // DDCS
@@ -146,11 +173,16 @@ module ub_channel
       .valid_o  (fwd_valid)
   );
 
+  assign cav_iq_o    = cav_iq;
+  assign cav_valid_o = cav_valid;
+
   // DETECTOR SCHEDULE
-  // The cavity enters in the clock its DDC output appears, the forward sample and the
-  // drive in the two clocks after, so one CORDIC serves all three streams.
+  // One CORDIC serves four streams in consecutive clocks: the own cavity as
+  // its DDC output appears, the group sum a clock later, then the forward
+  // sample and the drive. The forward DDC holds its output for the frame.
   drive_t  drive;
   logic    drive_valid;
+  logic    forward_wait_q;
   logic    forward_turn_q;
   logic    drive_turn_q;
   iq_t     detector_iq;
@@ -159,19 +191,24 @@ module ub_channel
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      forward_wait_q <= 1'b0;
       forward_turn_q <= 1'b0;
       drive_turn_q   <= 1'b0;
     end else begin
-      forward_turn_q <= fwd_valid;
+      forward_wait_q <= fwd_valid;
+      forward_turn_q <= forward_wait_q;
       drive_turn_q   <= forward_turn_q;
     end
   end
 
   always_comb begin
-    detector_valid = cav_valid || forward_turn_q || drive_turn_q;
+    detector_valid = cav_valid || sum_valid_i || forward_turn_q || drive_turn_q;
     if (cav_valid) begin
       detector_iq     = cav_iq;
       detector_stream = STREAM_CAVITY;
+    end else if (sum_valid_i) begin
+      detector_iq     = sum_iq_i;
+      detector_stream = STREAM_SUM;
     end else if (forward_turn_q) begin
       detector_iq     = fwd_iq;
       detector_stream = STREAM_FORWARD;
@@ -197,10 +234,12 @@ module ub_channel
   );
 
   logic cav_polar_valid;
-  logic drive_polar_valid;
+  logic sum_polar_valid;
   logic fwd_polar_valid;
+  logic drive_polar_valid;
 
   assign cav_polar_valid   = polar_valid && (polar_stream == STREAM_CAVITY);
+  assign sum_polar_valid   = polar_valid && (polar_stream == STREAM_SUM);
   assign fwd_polar_valid   = polar_valid && (polar_stream == STREAM_FORWARD);
   assign drive_polar_valid = polar_valid && (polar_stream == STREAM_DRIVE);
 
@@ -208,7 +247,7 @@ module ub_channel
   logic               trip;
   logic               established;
   trip_cause_e        first_cause;
-  logic        [ 2:0] causes;
+  logic        [ 3:0] causes;
   logic        [63:0] trip_time;
   logic               trip_event;
 
@@ -226,13 +265,17 @@ module ub_channel
       .fwd_amp_i           (polar.amp),
       .fwd_valid_i         (fwd_polar_valid),
       .rearm_i             (rearm_i),
+      .group_i             (group_trip_i),
+      .rearm_block_i       (rearm_block_i),
       .trip_o              (trip),
       .established_o       (established),
       .first_cause_o       (first_cause),
       .causes_o            (causes),
       .trip_time_o         (trip_time),
       .trip_event_o        (trip_event),
-      .rearm_refused_o     (rearm_refused_o)
+      .rearm_refused_o     (rearm_refused_o),
+      .group_trip_event_o  (group_trip_event_o),
+      .rearm_group_o       (rearm_group_o)
   );
 
   assign trip_o       = trip;
@@ -248,7 +291,7 @@ module ub_channel
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .bank_i           (bank_i),
-      .mode_change_i    (mode_change),
+      .mode_change_i    (bank_mode_change),
       .cav_polar_i      (polar),
       .cav_valid_i      (cav_polar_valid),
       .trip_event_i     (trip_event),
@@ -269,15 +312,18 @@ module ub_channel
   ub_chan_ctrl u_ctrl (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
-      .timing_i           (timing_i),
+      .timing_i           (loop_timing_i),
       .bank_i             (bank_i),
       .commit_i           (commit_i),
       .mode_change_i      (mode_change),
       .trip_i             (trip),
-      .cav_iq_i           (cav_iq),
-      .cav_iq_valid_i     (cav_valid),
+      .follower_i         (follower),
+      .cav_iq_i           (sum_iq_i),
+      .cav_iq_valid_i     (sum_valid_i),
       .cav_polar_i        (polar),
-      .cav_polar_valid_i  (cav_polar_valid),
+      .cav_polar_valid_i  (sum_polar_valid),
+      .own_polar_i        (polar),
+      .own_polar_valid_i  (cav_polar_valid),
       .drive_polar_i      (polar),
       .drive_polar_valid_i(drive_polar_valid),
       .sel_freq_i         (sel_freq),
@@ -298,9 +344,9 @@ module ub_channel
   ub_ff_table u_ff_table (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .timing_i      (timing_i),
+      .timing_i      (loop_timing_i),
       .bank_i        (bank_i.ff),
-      .iq_mode_i     (iq_mode),
+      .iq_mode_i     (iq_mode && !follower),
       .mode_change_i (mode_change),
       .ratio_change_i(ratio_change),
       .trip_i        (trip),
@@ -320,6 +366,7 @@ module ub_channel
   );
 
   // UPCONVERTER
+  // The vector sum gates a follower, and a leader while a follower is tripped
   ub_upconv u_upconv (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -327,36 +374,40 @@ module ub_channel
       .drive_valid_i(drive_valid),
       .mode_i       (bank_i.mode),
       .carrier_i    (carrier),
-      .trip_i       (trip),
+      .trip_i       (trip || gate_i),
       .dac_o        (dac_o)
   );
 
   // CAPTURE
-  // A trip empties the controller and the upconverter. From the trip to the
-  // first drive after the re-arm the drive source still offers one word per
-  // frame in the drive clock, and that word is zero.
+  // A trip empties the controller and the upconverter, and a follower's
+  // controller is held the same way. From the trip or the follower's first
+  // clock to the first drive after it the drive source still offers one word
+  // per frame in the drive clock of the loop frame, and that word is zero.
   localparam logic [1:0] DRIVE_PHASE = 2'd0;
 
+  logic                      drive_hold;
   logic                      drive_slot;
-  logic                      drive_gap_q;  // no drive since the last trip
+  logic                      drive_gap_q;  // no drive since the last trip or follower clock
   iq_t                       capture_drive_iq;
   logic                      capture_drive_valid;
   logic                      capture_frozen;
   logic [CAPTURE_ADDR_W-1:0] capture_pointer;
 
+  assign drive_hold = trip || follower;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       drive_gap_q <= 1'b0;
-    end else if (trip) begin
+    end else if (drive_hold) begin
       drive_gap_q <= 1'b1;
     end else if (drive_valid) begin
       drive_gap_q <= 1'b0;
     end
   end
 
-  assign drive_slot          = timing_i.frame_phase == DRIVE_PHASE;
-  assign capture_drive_valid = drive_valid || ((trip || drive_gap_q) && drive_slot);
-  assign capture_drive_iq    = trip ? '0 : drive.iq;
+  assign drive_slot          = loop_timing_i.frame_phase == DRIVE_PHASE;
+  assign capture_drive_valid = drive_valid || ((drive_hold || drive_gap_q) && drive_slot);
+  assign capture_drive_iq    = drive_hold ? '0 : drive.iq;
 
   ub_capture u_capture (
       .clk_i         (clk_i),
@@ -370,6 +421,8 @@ module ub_channel
       .fwd_valid_i   (fwd_valid),
       .drive_iq_i    (capture_drive_iq),
       .drive_valid_i (capture_drive_valid),
+      .sum_iq_i      (sum_iq_i),
+      .sum_valid_i   (sum_valid_i),
       .trip_event_i  (trip_event),
       .trigger_i     (capture_trigger_i),
       .rearm_i       (capture_rearm_i),
@@ -390,6 +443,7 @@ module ub_channel
       .rst_ni       (rst_ni),
       .bank_i       (bank_i),
       .mode_change_i(mode_change),
+      .follower_i   (follower),
       .cav_polar_i  (polar),
       .cav_valid_i  (cav_polar_valid),
       .fwd_phase_i  (polar.phase),
@@ -409,15 +463,20 @@ module ub_channel
 
   // READBACK
   polar_t cav_polar_q;
+  polar_t sum_polar_q;
   polar_t fwd_polar_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cav_polar_q <= '0;
+      sum_polar_q <= '0;
       fwd_polar_q <= '0;
     end else begin
       if (cav_polar_valid) begin
         cav_polar_q <= polar;
+      end
+      if (sum_polar_valid) begin
+        sum_polar_q <= polar;
       end
       if (fwd_polar_valid) begin
         fwd_polar_q <= polar;
@@ -443,21 +502,40 @@ module ub_channel
     status_o.sel_valid       = sel_valid;
     status_o.sel_in_window   = sel_in_window;
     status_o.ff              = ff_status;
+    status_o.vsum            = sum_polar_q;
+    status_o.vs_role         = role_i;
   end
 
   // ASSERTIONS
+  localparam int unsigned TOP_LSB = ACC_W - TRIG_PHASE_W;
+
+  `UB_RESET_AGE(reset_age)
+
   `UB_ASSERT(a_ddcs_aligned, cav_valid == fwd_valid)
-  `UB_ASSERT(a_detector_slots_apart, cav_valid |-> !(forward_turn_q || drive_turn_q))
+  `UB_ASSERT(a_sum_after_cavity, reset_age >= 5'd1 |-> sum_valid_i == $past(cav_valid))
+  `UB_ASSERT(a_detector_slots_apart, $onehot0({cav_valid, sum_valid_i, forward_turn_q, drive_turn_q}))
+  `UB_ASSERT(a_forward_held, forward_turn_q |-> fwd_iq == $past(fwd_iq, 2))
+  `UB_ASSERT(a_sum_in_loop_frame, sum_valid_i |-> loop_timing_i.frame_phase == 2'd3)
   `UB_ASSERT(a_drive_in_slot, drive_valid |-> drive_slot)
   `UB_ASSERT(a_capture_drive_in_slot, capture_drive_valid |-> drive_slot)
-  `UB_ASSERT(a_capture_drive_every_frame, (trip || drive_gap_q) && drive_slot |-> capture_drive_valid)
-  `UB_ASSERT(a_capture_fill_zero, capture_drive_valid && (trip || (drive_gap_q && !drive_valid))
+  `UB_ASSERT(a_capture_drive_every_frame, (drive_hold || drive_gap_q) && drive_slot |-> capture_drive_valid)
+  `UB_ASSERT(a_capture_fill_zero, capture_drive_valid && (drive_hold || (drive_gap_q && !drive_valid))
                                   |-> capture_drive_iq == '0)
   `UB_ASSERT(a_mode_change_one_clock, mode_change |=> !mode_change)
   `UB_ASSERT(a_ratio_change_one_clock, ratio_change |=> !ratio_change)
-  `UB_ASSERT(a_mode_change_on_commit, mode_change |-> commit_i)
+  `UB_ASSERT(a_mode_change_on_commit, bank_mode_change |-> commit_i)
+  `UB_ASSERT(a_role_change_at_boundary, role_change |-> loop_timing_i.slot_last)
   `UB_ASSERT(a_ratio_change_on_commit, ratio_change |-> commit_i)
+  `UB_ASSERT(a_follower_gated, follower |-> gate_i)
+
+  // A channel that was not a follower in the clock before looks up its own phase
+  `UB_ASSERT(a_own_carrier, reset_age >= 5'd1 && $past(!follower) |->
+             carrier_phase_i.even == nco_phase.theta_even[ACC_W-1:TOP_LSB]
+             && carrier_phase_i.odd == nco_phase.theta_odd[ACC_W-1:TOP_LSB])
+
   `UB_COVER(c_capture_drive_filled, capture_drive_valid && !drive_valid)
   `UB_COVER(c_drive_after_gap, drive_gap_q && !trip && drive_valid)
+  `UB_COVER(c_follower_drive_filled, follower && !trip && capture_drive_valid)
+  `UB_COVER(c_role_change, role_change && !commit_i)
 
 endmodule

@@ -42,11 +42,13 @@ module ub_llrf
 
   // TIMER
   timing_t timing;
+  timing_t loop_timing;
 
   ub_timer u_timer (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .timing_o(timing)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .timing_o     (timing),
+      .loop_timing_o(loop_timing)
   );
 
   // REGISTER FILE
@@ -290,13 +292,60 @@ module ub_llrf
 
   assign trigger_edge = trigger_level && !trigger_level_q;
 
+  // VECTOR SUM
+  logic           [NUM_CHANNELS-1:0][CHAN_INDEX_W-1:0] vs_leader;
+  logic           [NUM_CHANNELS-1:0][  VS_SHIFT_W-1:0] vs_shift;
+  iq_t            [NUM_CHANNELS-1:0]                   cav_iq;
+  logic           [NUM_CHANNELS-1:0]                   cav_valid;
+  iq_t            [NUM_CHANNELS-1:0]                   sum_iq;
+  logic                                                sum_valid;
+  logic           [NUM_CHANNELS-1:0]                   vs_overflow;
+  carrier_phase_t [NUM_CHANNELS-1:0]                   phase_next;
+  carrier_phase_t [NUM_CHANNELS-1:0]                   carrier_phase;
+  vs_role_e       [NUM_CHANNELS-1:0]                   vs_role;
+  logic           [NUM_CHANNELS-1:0]                   chan_trip_event;
+  logic           [NUM_CHANNELS-1:0]                   group_trip;
+  logic           [NUM_CHANNELS-1:0]                   rearm_block;
+  logic           [NUM_CHANNELS-1:0]                   vs_gate;
+
+  always_comb begin
+    for (int k = 0; k < NUM_CHANNELS; k++) begin
+      vs_leader[k] = chan_active[k].vs_leader;
+      vs_shift[k]  = chan_active[k].vs_shift;
+    end
+  end
+
+  // Every DDC of the build presents its frame in the same clock
+  ub_vsum #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_vsum (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .leader_i       (vs_leader),
+      .shift_i        (vs_shift),
+      .cav_iq_i       (cav_iq),
+      .cav_valid_i    (cav_valid[0]),
+      .sum_iq_o       (sum_iq),
+      .sum_valid_o    (sum_valid),
+      .overflow_o     (vs_overflow),
+      .phase_next_i   (phase_next),
+      .carrier_phase_o(carrier_phase),
+      .role_o         (vs_role),
+      .trip_i         (trip_o),
+      .trip_event_i   (chan_trip_event),
+      .group_trip_o   (group_trip),
+      .rearm_block_o  (rearm_block),
+      .gate_o         (vs_gate)
+  );
+
   // CHANNELS
   for (genvar k = 0; k < NUM_CHANNELS; k++) begin : g_channel
     logic       [1:0] chan_overrange;
-    logic             chan_trip_event;
     logic             chan_rearm_refused;
     logic             chan_capture_frozen;
     logic             chan_sel_in_window;
+    logic             chan_group_trip;
+    logic             chan_rearm_group;
     ff_events_t       chan_ff_events;
     logic       [1:0] limit_n;
 
@@ -306,6 +355,7 @@ module ub_llrf
         .clk_i                 (clk_i),
         .rst_ni                (rst_ni),
         .timing_i              (timing),
+        .loop_timing_i         (loop_timing),
         .cav_adc_i             (adc_data_i[1+2*k]),
         .fwd_adc_i             (adc_data_i[2+2*k]),
         .cav_trim_i            (ctrl_active.fe_trim[1+2*k]),
@@ -328,7 +378,7 @@ module ub_llrf
         .tuner_step_o          (tuner_step_o[k]),
         .tuner_dir_o           (tuner_dir_o[k]),
         .trip_o                (trip_o[k]),
-        .trip_event_o          (chan_trip_event),
+        .trip_event_o          (chan_trip_event[k]),
         .rearm_refused_o       (chan_rearm_refused),
         .sel_in_window_event_o (chan_sel_in_window),
         .dac_o                 (dac_data_o[k]),
@@ -340,7 +390,19 @@ module ub_llrf
         .ff_access_i           (ff_access[k]),
         .ff_rdata_o            (ff_rdata[k]),
         .ff_refused_o          (ff_refused[k]),
-        .ff_events_o           (chan_ff_events)
+        .ff_events_o           (chan_ff_events),
+        .cav_iq_o              (cav_iq[k]),
+        .cav_valid_o           (cav_valid[k]),
+        .sum_iq_i              (sum_iq[k]),
+        .sum_valid_i           (sum_valid),
+        .phase_next_o          (phase_next[k]),
+        .carrier_phase_i       (carrier_phase[k]),
+        .role_i                (vs_role[k]),
+        .group_trip_i          (group_trip[k]),
+        .rearm_block_i         (rearm_block[k]),
+        .gate_i                (vs_gate[k]),
+        .group_trip_event_o    (chan_group_trip),
+        .rearm_group_o         (chan_rearm_group)
     );
 
     assign overrange[1+2*k] = chan_overrange[0];
@@ -360,11 +422,14 @@ module ub_llrf
     always_comb begin
       chan_events[k]                = '0;
       chan_events[k].tuner_limit    = !(&limit_n);
-      chan_events[k].trip           = chan_trip_event;
+      chan_events[k].trip           = chan_trip_event[k];
       chan_events[k].rearm_refused  = chan_rearm_refused;
       chan_events[k].capture_frozen = chan_capture_frozen;
       chan_events[k].sel_in_window  = chan_sel_in_window;
       chan_events[k].ff             = chan_ff_events;
+      chan_events[k].vs_overflow    = vs_overflow[k];
+      chan_events[k].group_trip     = chan_group_trip;
+      chan_events[k].rearm_group    = chan_rearm_group;
     end
   end
 
@@ -382,5 +447,31 @@ module ub_llrf
   `UB_COVER(c_trigger_both_sources, trigger_edge && ff_soft_trigger)
   `UB_COVER(c_trigger_input, trigger_edge)
   `UB_COVER(c_trigger_software, ff_soft_trigger)
+
+  // GROUP TRIPS
+  // A follower's interlock sample low at edge s zeroes its leader's DAC from
+  // edge s + 3, the fourth edge, and the leader's latch holds it there until
+  // its re-arm. Membership is that of the sample.
+`ifndef UB_NO_ASSERT
+  `UB_ASSERT(a_ddcs_together, cav_valid == '0 || cav_valid == '1)
+
+  for (genvar k = 0; k < NUM_CHANNELS; k++) begin : g_group_check
+    `UB_ASSERT(a_follower_dac_zero, reset_age >= 5'd1 && $past(vs_role[k] == VS_FOLLOWER) |->
+               dac_data_o[k] == '0)
+    `UB_ASSERT(a_tripped_dac_zero, reset_age >= 5'd1 && $past(trip_o[k]) |-> dac_data_o[k] == '0)
+
+    for (genvar j = 0; j < NUM_CHANNELS; j++) begin : g_follower
+      if (j != k) begin : g_other
+        logic follows;
+
+        assign follows = (vs_role[j] == VS_FOLLOWER) && (vs_leader[j] == CHAN_INDEX_W'(k));
+
+        `UB_ASSERT(a_follower_interlock_zeroes_leader, !interlock_ni[j] && follows |->
+                   ##4 dac_data_o[k] == '0 && trip_o[k])
+        `UB_COVER(c_follower_interlock, !interlock_ni[j] && follows && !trip_o[k])
+      end
+    end
+  end
+`endif
 
 endmodule

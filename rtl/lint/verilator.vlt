@@ -26,3 +26,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ub_polar_to_iq.sv" -match "Bits of signa
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ub_polar_to_iq.sv" -match "Bits of signal are not used: 'product_q'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ub_sincos.sv" -match "Bits of signal are not used: 'sum'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ub_rational_synth.sv" -match "Bits of signal are not used: 'base_odd_sum'*"
+
+// The channel reads its NCO's phases only to check the selected carrier
+// phase against them, so the ratio and remainders stay unloaded.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ub_channel.sv" -match "Bits of signal are not used: 'nco_phase'*"
