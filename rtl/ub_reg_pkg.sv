@@ -5,7 +5,7 @@ package ub_reg_pkg;
   localparam int unsigned DATA_W = 32;
 
   localparam logic [31:0] ID_VALUE = 32'h5542_4C52;
-  localparam logic [15:0] REVISION = 16'h0003;
+  localparam logic [15:0] REVISION = 16'h0004;
 
   // REGION BASES
   localparam logic [ADDR_W-1:0] GLOBAL_BASE = 18'h0_0000;
@@ -127,6 +127,7 @@ package ub_reg_pkg;
   localparam logic [9:0] REG_FF_LEAK = 10'h0CC;
   localparam logic [9:0] REG_FF_LIMIT = 10'h0D0;
   localparam logic [9:0] REG_FF_ERR_LIMIT = 10'h0D4;
+  localparam logic [9:0] REG_VS_CTRL = 10'h0D8;
 
   // CHANNEL LOCAL REGISTERS
   localparam logic [9:0] REG_CH_STATUS = 10'h100;
@@ -150,6 +151,8 @@ package ub_reg_pkg;
   localparam logic [9:0] REG_FF_STATE = 10'h148;
   localparam logic [9:0] REG_FF_COUNT = 10'h14C;
   localparam logic [9:0] REG_FF_CAUSE = 10'h150;
+  localparam logic [9:0] REG_VS_AMP = 10'h154;
+  localparam logic [9:0] REG_VS_PHASE = 10'h158;
 
   // CHANNEL STATUS BITS
   localparam int unsigned CH_STATUS_TRIP = 0;
@@ -161,7 +164,10 @@ package ub_reg_pkg;
   localparam int unsigned CH_STATUS_FF_LEARNED = 6;
   localparam int unsigned CH_STATUS_FF_DROPPED = 7;
   localparam int unsigned CH_STATUS_FF_REFUSED = 8;
-  localparam int unsigned CH_STATUS_W = 9;
+  localparam int unsigned CH_STATUS_VS_OVERFLOW = 9;
+  localparam int unsigned CH_STATUS_GROUP_TRIP = 10;
+  localparam int unsigned CH_STATUS_REARM_GROUP = 11;
+  localparam int unsigned CH_STATUS_W = 12;
 
   // CHANNEL STATE BITS
   localparam int unsigned CH_STATE_TRIPPED = 0;
@@ -173,6 +179,8 @@ package ub_reg_pkg;
   localparam int unsigned CH_STATE_MODE_HIGH = 6;  // the active mode is {bit 6, bit 2}
   localparam int unsigned CH_STATE_SEL_VALID = 7;
   localparam int unsigned CH_STATE_SEL_IN_WINDOW = 8;
+  localparam int unsigned CH_STATE_ROLE_LSB = 9;  // vs_role_e
+  localparam int unsigned CH_STATE_ROLE_W = 2;
 
   // FIELD POSITIONS
   localparam int unsigned RATIO_P_LSB = 0;
@@ -184,6 +192,8 @@ package ub_reg_pkg;
   localparam int unsigned CAPTURE_POST_LSB = 16;
   localparam int unsigned FE_GAIN_LSB = 16;
   localparam int unsigned ROT_REMAINING_LSB = 16;
+  localparam int unsigned VS_LEADER_LSB = 0;
+  localparam int unsigned VS_SHIFT_LSB = 4;
 
   localparam int unsigned BUILD_CHANNELS_LSB = 0;
   localparam int unsigned BUILD_INPUTS_LSB = 8;
@@ -224,7 +234,7 @@ package ub_reg_pkg;
   // FIELD WIDTHS
   localparam int unsigned BUILD_COUNT_W = 8;
   localparam int unsigned ROT_REMAINING_W = 16;
-  localparam int unsigned TRIP_CAUSE_W = 3;
+  localparam int unsigned TRIP_CAUSE_W = 4;
   localparam int unsigned FE_OFFSET_W = 16;
   localparam int unsigned FE_GAIN_W = 16;
   localparam int unsigned TUNER_AVG_W = 4;
@@ -279,7 +289,9 @@ package ub_reg_pkg;
     return bank;
   endfunction
 
-  function automatic ub_pkg::chan_bank_t chan_bank_reset();
+  // Channel k resets as its own leader, so every channel starts standalone
+  function automatic ub_pkg::chan_bank_t chan_bank_reset(
+      input logic [ub_pkg::CHAN_INDEX_W-1:0] channel = '0);
     ub_pkg::chan_bank_t bank;
     bank = '0;
     bank.int_limit = LIMIT_MAX;
@@ -292,6 +304,7 @@ package ub_reg_pkg;
     bank.fwd_threshold = FWD_THRESHOLD_RESET;
     bank.ff.length = FF_LENGTH_RESET;
     bank.ff.limit = LIMIT_MAX;
+    bank.vs_leader = channel;
     return bank;
   endfunction
 

@@ -1,6 +1,7 @@
 // APB4 register file with shadowed banks, status, capture and feedforward windows
 module ub_regfile
   import ub_pkg::*;
+  import ub_reg_pkg::*;
 #(
   parameter  int unsigned NUM_CHANNELS = 3,
   localparam int unsigned NUM_INPUTS   = 2 * NUM_CHANNELS + 1
@@ -126,7 +127,9 @@ module ub_regfile
 
   // CHANNELS
   for (genvar k = 0; k < NUM_CHANNELS; k++) begin : g_chan
-    ub_regfile_bank_chan u_chan (
+    ub_regfile_bank_chan #(
+      .CHANNEL(k)
+    ) u_chan (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .word_i       (chan_word),
@@ -161,5 +164,27 @@ module ub_regfile
   `UB_ASSERT(a_no_land_in_hold,
              hold_i && ctrl_active_o.pll_enable |-> !synth_land_i && !(|chan_land_i))
   `UB_ASSERT(a_chan_active_at_boundary, !$past(timing_i.slot_last) |-> $stable(chan_active_o))
+
+  // LEADER FIELD
+  // The core refuses a leader outside the build. The checks sit here, where the
+  // shadow and active banks of every channel are seen together.
+`ifndef UB_NO_ASSERT
+  for (genvar k = 0; k < NUM_CHANNELS; k++) begin : g_leader_check
+    logic leader_refused;
+
+    assign leader_refused = pready_o && pwrite_i && paddr_i[17:14] == CHAN_BASE[17:14]
+                          && 32'(paddr_i[13:10]) == k && paddr_i[9:2] == REG_VS_CTRL[9:2]
+                          && 32'(pwdata_i[VS_LEADER_LSB+:CHAN_INDEX_W]) >= NUM_CHANNELS;
+
+    `UB_ASSERT(a_shadow_leader_in_build, 32'(chan_shadow_o[k].vs_leader) < NUM_CHANNELS)
+    `UB_ASSERT(a_active_leader_in_build, 32'(chan_active_o[k].vs_leader) < NUM_CHANNELS)
+    `UB_ASSERT(a_leader_write_in_build,
+               chan_write[k] && chan_word == REG_VS_CTRL[9:2]
+               |-> 32'(pwdata_i[VS_LEADER_LSB+:CHAN_INDEX_W]) < NUM_CHANNELS)
+    `UB_ASSERT(a_leader_refused, leader_refused |-> pslverr_o)
+    `UB_ASSERT(a_leader_refusal_keeps_shadow, leader_refused |=> $stable(chan_shadow_o[k]))
+    `UB_COVER(c_leader_refused, leader_refused)
+  end
+`endif
 
 endmodule

@@ -2,7 +2,9 @@
 module ub_regfile_bank_chan
   import ub_pkg::*;
   import ub_reg_pkg::*;
-(
+#(
+  parameter int unsigned CHANNEL = 0  // sets the reset leader only
+) (
   input  logic                clk_i,
   input  logic                rst_ni,
   input  logic         [ 7:0] word_i,         // word offset in the channel
@@ -32,7 +34,7 @@ module ub_regfile_bank_chan
 
 `include "ub_assert.svh"
 
-  localparam chan_bank_t BANK_RESET = chan_bank_reset();
+  localparam chan_bank_t BANK_RESET = chan_bank_reset(CHAN_INDEX_W'(CHANNEL));
   localparam logic [7:0] CAV_TAP_WORD = REG_CAV_TAP[9:2];
   localparam logic [7:0] FWD_TAP_WORD = REG_FWD_TAP[9:2];
   localparam int unsigned TAP_WORD_STRIDE = 32'(TAP_STRIDE[11:2]);
@@ -259,6 +261,12 @@ module ub_regfile_bank_chan
         bank_rdata               = 32'(shadow.ff.err_limit);
         shadow_next.ff.err_limit = wdata_i[IQ_W-1:0];
       end
+      REG_VS_CTRL[9:2]: begin
+        bank_rdata[VS_LEADER_LSB+:CHAN_INDEX_W] = shadow.vs_leader;
+        bank_rdata[VS_SHIFT_LSB+:VS_SHIFT_W]    = shadow.vs_shift;
+        shadow_next.vs_leader                   = wdata_i[VS_LEADER_LSB+:CHAN_INDEX_W];
+        shadow_next.vs_shift                    = wdata_i[VS_SHIFT_LSB+:VS_SHIFT_W];
+      end
       default: begin
         bank_hit = 1'b0;
       end
@@ -315,6 +323,7 @@ module ub_regfile_bank_chan
         local_rdata[CH_STATE_MODE_HIGH]      = active.mode[1];
         local_rdata[CH_STATE_SEL_VALID]      = status_i.sel_valid;
         local_rdata[CH_STATE_SEL_IN_WINDOW]  = status_i.sel_in_window;
+        local_rdata[CH_STATE_ROLE_LSB+:CH_STATE_ROLE_W] = status_i.vs_role;
       end
       REG_TRIP_CAUSE[9:2]: begin
         local_rdata[TRIP_CAUSE_FIRST_LSB+:TRIP_CAUSE_W] = status_i.first_cause;
@@ -369,6 +378,12 @@ module ub_regfile_bank_chan
       end
       REG_FF_CAUSE[9:2]: begin
         local_rdata[FF_CAUSE_W-1:0] = status_i.ff.cause;
+      end
+      REG_VS_AMP[9:2]: begin
+        local_rdata = 32'(status_i.vsum.amp);
+      end
+      REG_VS_PHASE[9:2]: begin
+        local_rdata = 32'(status_i.vsum.phase);
       end
       default: begin
         local_hit = 1'b0;
@@ -427,6 +442,9 @@ module ub_regfile_bank_chan
   assign status_event[CH_STATUS_FF_LEARNED]     = events_i.ff.learned;
   assign status_event[CH_STATUS_FF_DROPPED]     = events_i.ff.dropped;
   assign status_event[CH_STATUS_FF_REFUSED]     = events_i.ff.refused;
+  assign status_event[CH_STATUS_VS_OVERFLOW]    = events_i.vs_overflow;
+  assign status_event[CH_STATUS_GROUP_TRIP]     = events_i.group_trip;
+  assign status_event[CH_STATUS_REARM_GROUP]    = events_i.rearm_group;
 
   always_comb begin
     status_clear   = '0;
@@ -521,5 +539,20 @@ module ub_regfile_bank_chan
   `UB_COVER(c_sel_refuse_within_sel,
             sel_refuse && active.mode == MODE_SEL && shadow.mode == MODE_SEL)
   `UB_COVER(c_sel_commit_same_ratio, commit_o && active.mode == MODE_SEL)
+  `UB_STATIC_ASSERT(s_channel_fits, CHANNEL < MAX_CHANNELS)
+  `UB_ASSERT(a_role_read, read_i && word_i == REG_CH_STATE[9:2]
+                          |-> rdata_o[CH_STATE_ROLE_LSB+:CH_STATE_ROLE_W] == status_i.vs_role)
+  `UB_COVER(c_role_leader_read,
+            read_i && word_i == REG_CH_STATE[9:2] && status_i.vs_role == VS_LEADER)
+  `UB_COVER(c_role_follower_read,
+            read_i && word_i == REG_CH_STATE[9:2] && status_i.vs_role == VS_FOLLOWER)
+  `UB_COVER(c_role_invalid_read,
+            read_i && word_i == REG_CH_STATE[9:2] && status_i.vs_role == VS_INVALID)
+  `UB_COVER(c_vs_overflow_set,
+            status_event[CH_STATUS_VS_OVERFLOW] && !status_q[CH_STATUS_VS_OVERFLOW])
+  `UB_COVER(c_group_trip_set,
+            status_event[CH_STATUS_GROUP_TRIP] && !status_q[CH_STATUS_GROUP_TRIP])
+  `UB_COVER(c_rearm_group_set,
+            status_event[CH_STATUS_REARM_GROUP] && !status_q[CH_STATUS_REARM_GROUP])
 
 endmodule

@@ -63,7 +63,7 @@ module ub_regfile_core
 
   `include "ub_assert.svh"
 
-  localparam int unsigned CHAN_INDEX_W = 4;  // paddr[13:10]
+  localparam int unsigned CHAN_ADDR_W = 4;  // paddr[13:10]
   localparam int unsigned WINDOW_INDEX_W = 3;  // paddr[16:14]
   localparam int unsigned TABLE_INDEX_W = 3;  // paddr[15:13]
   localparam int unsigned WAIT_W = 3;
@@ -94,7 +94,7 @@ module ub_regfile_core
   logic                      synth_sel;
   logic                      chan_space;
   logic                      window_space;
-  logic [  CHAN_INDEX_W-1:0] chan_index;
+  logic [   CHAN_ADDR_W-1:0] chan_index;
   logic [WINDOW_INDEX_W-1:0] window_index;
   logic                      chan_sel_valid;
   logic                      window_sel_valid;
@@ -143,11 +143,13 @@ module ub_regfile_core
   logic                      setup_commit;
   logic                      setup_chan;
   logic                      mode_error;
+  logic                      leader_error;
   logic                      value_error;
   logic                      data_error;
   logic                      data_error_q;
   logic                      mode_write;
   logic                      range_write;
+  logic                      leader_write;
 
   // COMMIT
   logic                      commit_write;
@@ -186,6 +188,7 @@ module ub_regfile_core
   assign setup_commit = paddr_i[17:2] == {GLOBAL_BASE[17:12], REG_COMMIT[11:2]};
   assign setup_chan = paddr_i[17:14] == CHAN_BASE[17:14];
   assign mode_error = loop_mode_e'(pwdata_i[CH_CTRL_MODE+:CH_CTRL_MODE_W]) == MODE_RESERVED;
+  assign leader_error = 32'(pwdata_i[VS_LEADER_LSB+:CHAN_INDEX_W]) >= NUM_CHANNELS;
 
   // The feedforward ranges are judged on the whole written word, not on the stored bits
   always_comb begin
@@ -205,6 +208,9 @@ module ub_regfile_core
       end
       REG_FF_LEAK[9:2]: begin
         value_error = pwdata_i > FF_MAX_LEAK;
+      end
+      REG_VS_CTRL[9:2]: begin
+        value_error = leader_error;
       end
       default: begin
       end
@@ -249,7 +255,7 @@ module ub_regfile_core
   assign table_sel_valid  = table_space & (32'(table_index) < NUM_CHANNELS);
 
   for (genvar k = 0; k < NUM_CHANNELS; k++) begin : g_select
-    assign chan_sel[k]   = chan_space & (chan_index == CHAN_INDEX_W'(k));
+    assign chan_sel[k]   = chan_space & (chan_index == CHAN_ADDR_W'(k));
     assign window_sel[k] = window_space & (window_index == WINDOW_INDEX_W'(k));
     assign table_sel[k]  = table_space & (table_index == TABLE_INDEX_W'(k));
   end
@@ -325,6 +331,7 @@ module ub_regfile_core
                                                              REG_FF_LENGTH[9:2],
                                                              REG_FF_ADVANCE[9:2],
                                                              REG_FF_LEAK[9:2]});
+  assign leader_write = chan_space & (address_q[9:2] == REG_VS_CTRL[9:2]);
 
   // A read fails on the address alone, so the write checks stay off the read data
   always_comb begin
@@ -658,9 +665,11 @@ module ub_regfile_core
   `UB_COVER(c_table_write_refused, pready_o && table_sel_valid && write_q && table_refused)
   `UB_COVER(c_trigger, ff_trigger_o)
   `UB_ASSERT(a_data_error_decoded,
-             data_error_q && armed_q && write_q |-> commit_write || mode_write || range_write)
+             data_error_q && armed_q && write_q
+             |-> commit_write || mode_write || range_write || leader_write)
   `UB_COVER(c_commit_error, pready_o && commit_write && write_q && data_error_q)
   `UB_COVER(c_reserved_mode_error, pready_o && mode_write && write_q && data_error_q)
   `UB_COVER(c_range_error, pready_o && range_write && write_q && data_error_q)
+  `UB_COVER(c_leader_error, pready_o && leader_write && write_q && data_error_q)
 
 endmodule

@@ -72,6 +72,7 @@
       expect_read(chan_addr(ch, REG_FF_COUNT), 32'h0, "FF_COUNT reset");
       expect_read(chan_addr(ch, REG_FF_CAUSE), 32'h0, "FF_CAUSE reset");
       expect_read(chan_addr(ch, REG_FF_STATE), 32'h1 << FF_STATE_BUSY, "FF_STATE busy with the clear after reset");
+      expect_read(chan_addr(ch, REG_VS_CTRL), 32'(ch), "VS_CTRL reset, the channel leads itself");
     end
     expect_read(global_addr(REG_COMMIT), 32'h0, "COMMIT reset");
     expect_read(global_addr(REG_OVR_STATUS), 32'h0, "OVR_STATUS reset");
@@ -93,7 +94,7 @@
     expect_read(global_addr(REG_IRQ_ENABLE), 32'h1F, "IRQ_ENABLE width");
     apb.write_ok(global_addr(REG_IRQ_ENABLE), 32'h0);
     apb.write_ok(chan_addr(0, REG_CH_IRQ_ENABLE), 32'hFFFF_FFFF);
-    expect_read(chan_addr(0, REG_CH_IRQ_ENABLE), 32'h1FF, "CH_IRQ_ENABLE width");
+    expect_read(chan_addr(0, REG_CH_IRQ_ENABLE), 32'hFFF, "CH_IRQ_ENABLE width");
     apb.write_ok(chan_addr(0, REG_CH_IRQ_ENABLE), 32'h0);
     apb.write_ok(chan_addr(0, REG_FF_GAIN_IM), 32'h0000_8001);
     expect_read(chan_addr(0, REG_FF_GAIN_IM), 32'hFFFF_8001, "FF_GAIN_IM sign extension");
@@ -105,6 +106,19 @@
     expect_error(1'b1, chan_addr(0, REG_FF_LENGTH), 4'hF, "FF_LENGTH out of range");
     expect_read(chan_addr(0, REG_FF_LENGTH), 32'd1024, "FF_LENGTH after a refused write");
     apb.write_ok(chan_addr(0, REG_FF_LENGTH), 32'd1);
+    apb.write_ok(chan_addr(NUM_CHANNELS - 1, REG_VS_CTRL), 32'hFFFF_FFC0);
+    expect_read(chan_addr(NUM_CHANNELS - 1, REG_VS_CTRL), 32'h0, "VS_CTRL keeps [2:0] and [5:4]");
+    apb.write_ok(chan_addr(0, REG_VS_CTRL), 32'h0000_0030 | 32'(NUM_CHANNELS - 1));
+    expect_read(chan_addr(0, REG_VS_CTRL), 32'h0000_0030 | 32'(NUM_CHANNELS - 1), "VS_CTRL last leader of the build");
+    for (int leader = NUM_CHANNELS; leader < 8; leader++) begin
+      apb.write(chan_addr(0, REG_VS_CTRL), 32'h0000_0010 | 32'(leader), err);
+      check(err, $sformatf("VS_CTRL write with leader %0d: no pslverr", leader));
+    end
+    apb.write(chan_addr(0, REG_VS_CTRL), 32'hFFFF_FFFF, err);
+    check(err, "VS_CTRL write with every bit set: no pslverr");
+    expect_read(chan_addr(0, REG_VS_CTRL), 32'h0000_0030 | 32'(NUM_CHANNELS - 1), "VS_CTRL after refused leaders");
+    apb.write_ok(chan_addr(0, REG_VS_CTRL), 32'h0);
+    apb.write_ok(chan_addr(NUM_CHANNELS - 1, REG_VS_CTRL), 32'(NUM_CHANNELS - 1));
     apb.write_ok(chan_addr(0, REG_FF_GAIN_IM), 32'h0);
     apb.write_ok(chan_addr(0, REG_FF_DELAY), 32'h0);
     apb.write_ok(chan_addr(0, REG_FF_ERR_LIMIT), 32'h0);
@@ -116,8 +130,8 @@
     expect_error(1'b0, ctrl_addr(12'h028), 4'h0, "gap in the control bank");
     expect_error(1'b0, ctrl_addr(REG_FE_TRIM + 12'(4 * NUM_INPUTS)), 4'h0, "input beyond the build");
     expect_error(1'b0, synth_addr(12'h018), 4'h0, "past the synthesizer bank");
-    expect_error(1'b0, chan_addr(0, 10'h0D8), 4'h0, "past the channel bank");
-    expect_error(1'b0, chan_addr(0, 10'h154), 4'h0, "past the channel registers");
+    expect_error(1'b0, chan_addr(0, 10'h0DC), 4'h0, "past the channel bank");
+    expect_error(1'b0, chan_addr(0, 10'h15C), 4'h0, "past the channel registers");
     expect_error(1'b0, chan_addr(NUM_CHANNELS, REG_CH_CTRL), 4'h0, "channel beyond the build");
     expect_error(1'b0, CAPTURE_BASE + 18'(NUM_CHANNELS) * CAPTURE_STRIDE, 4'h0,
                  "capture window beyond the build");
@@ -127,6 +141,9 @@
     expect_error(1'b1, chan_addr(0, REG_FF_STATE), 4'hF, "write to FF_STATE");
     expect_error(1'b1, chan_addr(0, REG_FF_COUNT), 4'hF, "write to FF_COUNT");
     expect_error(1'b1, chan_addr(0, REG_FF_CAUSE), 4'hF, "write to FF_CAUSE");
+    expect_error(1'b1, chan_addr(0, REG_VS_AMP), 4'hF, "write to VS_AMP");
+    expect_error(1'b1, chan_addr(0, REG_VS_PHASE), 4'hF, "write to VS_PHASE");
+    expect_error(1'b1, chan_addr(0, REG_VS_CTRL), 4'h7, "VS_CTRL partial strobes");
     expect_error(1'b1, CAPTURE_BASE, 4'hF, "write to a capture window");
     expect_error(1'b1, chan_addr(0, REG_SP_AMP), 4'h7, "partial strobes");
     expect_error(1'b1, chan_addr(0, REG_SP_AMP), 4'h0, "no strobes");
@@ -311,6 +328,7 @@
     bit          ranged;       // the written word must lie in range_low to range_high
     logic [31:0] range_low;
     logic [31:0] range_high;
+    bit          leader;       // VS_CTRL, refused when [2:0] names no channel of the build
   } reg_entry_t;
 
   reg_entry_t reg_table[$];
@@ -328,6 +346,7 @@
     entry.ranged = 1'b0;
     entry.range_low = 0;
     entry.range_high = 0;
+    entry.leader = 1'b0;
     reg_table.push_back(entry);
     reg_shadow[addr] = reset_value;
   endfunction
@@ -341,7 +360,8 @@
   endfunction
 
   function automatic bit reg_out_of_range(input reg_entry_t entry, input logic [31:0] data);
-    return entry.ranged && (data < entry.range_low || data > entry.range_high);
+    return (entry.ranged && (data < entry.range_low || data > entry.range_high))
+        || (entry.leader && 32'(data[2:0]) >= NUM_CHANNELS);
   endfunction
 
   function automatic void build_reg_table();
@@ -420,7 +440,9 @@
       add_ranged_reg(chan_addr(ch, REG_FF_LEAK), 0, 0, FF_MAX_LEAK, bit_chan);
       add_reg(chan_addr(ch, REG_FF_LIMIT), 32'h1_FFFF, 0, 32'h1_FFFF, bit_chan);
       add_reg(chan_addr(ch, REG_FF_ERR_LIMIT), 32'h3_FFFF, 0, 0, bit_chan);
-      add_reg(chan_addr(ch, REG_CH_IRQ_ENABLE), 32'h1FF, 0, 0, -1);
+      add_reg(chan_addr(ch, REG_VS_CTRL), 32'h37, 0, 32'(ch), bit_chan);
+      reg_table[$].leader = 1'b1;
+      add_reg(chan_addr(ch, REG_CH_IRQ_ENABLE), 32'hFFF, 0, 0, -1);
     end
   endfunction
 
@@ -581,6 +603,7 @@
           data[20:16] = 5'($urandom_range(int'(data[12:8]) - 1, 0));
         end
         if (entry.ranged && $urandom_range(3, 0) != 0) data = $urandom_range(entry.range_high, entry.range_low);
+        if (entry.leader && $urandom_range(3, 0) != 0) data[2:0] = 3'($urandom_range(NUM_CHANNELS - 1, 0));
         data = legal_data(entry, data);
         strb = ($urandom_range(4, 0) == 0) ? 4'($urandom_range(14, 0)) : 4'hF;
         expect_err = strb != 4'hF || (entry.addr >= CHAN_BASE && entry.addr[9:0] == REG_CH_CTRL && data[1:0] == 2'd3)
@@ -623,8 +646,8 @@
           0: data = 32'(global_addr(12'h04C + 12'(4 * $urandom_range(900, 0))));
           1: data = 32'(ctrl_addr(REG_FE_TRIM + 12'(4 * (NUM_INPUTS + $urandom_range(20, 0)))));
           2: data = 32'(chan_addr(NUM_CHANNELS + $urandom_range(MAX_CHANNELS - NUM_CHANNELS, 0) % 8, 10'($urandom_range(255, 0) * 4)));
-          3: data = 32'(chan_addr($urandom_range(NUM_CHANNELS - 1, 0), 10'h154 + 10'(4 * $urandom_range(42, 0))));
-          4: data = 32'(chan_addr($urandom_range(NUM_CHANNELS - 1, 0), 10'h0D8 + 10'(4 * $urandom_range(9, 0))));
+          3: data = 32'(chan_addr($urandom_range(NUM_CHANNELS - 1, 0), 10'h15C + 10'(4 * $urandom_range(40, 0))));
+          4: data = 32'(chan_addr($urandom_range(NUM_CHANNELS - 1, 0), 10'h0DC + 10'(4 * $urandom_range(8, 0))));
           5: data = 32'(FF_TABLE_BASE + 18'(NUM_CHANNELS) * FF_TABLE_STRIDE + 18'(4 * $urandom_range(16383, 0)));
           default: data = 32'(synth_addr(12'h018 + 12'(4 * $urandom_range(1000, 0))));
         endcase

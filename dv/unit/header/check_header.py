@@ -11,7 +11,7 @@ ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", "..")
 SIZED = re.compile(r"^(\d+)?'([hdbo])([0-9a-fA-F_xz]+)$")
 LOCALPARAM = re.compile(r"^\s*localparam\s+(?:int\s+unsigned|int|logic(?:\s*\[[^\]]+\])?)\s+"
                         r"(\w+)\s*=\s*([^;]+);")
-ENUM_ITEM = re.compile(r"^\s*((?:CAUSE|MODE|FF)_\w+)\s*=\s*([^,\s]+)\s*,?")
+ENUM_ITEM = re.compile(r"^\s*((?:CAUSE|MODE|FF|VS|CAPTURE)_\w+)\s*=\s*([^,\s]+)\s*,?")
 STRUCT_FIELD = re.compile(r"^\s*logic\s+(\w+)\s*;")
 OTHER_PACKAGE = re.compile(r"^ub_pkg::(\w+)$")
 DEFINE = re.compile(r"^#define\s+(\w+)(\((\w)\))?\s+(.+?)\s*$")
@@ -23,6 +23,14 @@ FF_STATES = {"IDLE": "FF_IDLE", "DELAY": "FF_DELAY", "PLAY": "FF_PLAY", "OBSERVE
              "TAIL": "FF_TAIL"}
 FF_CAUSES = {"trip": "TRIP", "mode": "MODE", "hold": "HOLD", "err_limit": "ERR_LIMIT",
              "clear": "CLEAR", "disabled": "DISABLE", "ratio": "RATIO"}
+
+# Header names of the vector-sum roles (vs_role_e), capture sources (capture_source_e) and
+# trip causes (trip_cause_e)
+VS_ROLES = {"STANDALONE": "VS_STANDALONE", "LEADER": "VS_LEADER", "FOLLOWER": "VS_FOLLOWER",
+            "INVALID": "VS_INVALID"}
+CAPTURE_SOURCES = {"CAVITY": "CAPTURE_CAVITY", "FORWARD": "CAPTURE_FORWARD",
+                   "DRIVE": "CAPTURE_DRIVE", "SUM": "CAPTURE_SUM"}
+TRIP_CAUSES = ("INTERLOCK", "COLLAPSE", "FORWARD", "GROUP")
 
 
 class Failure(Exception):
@@ -253,6 +261,8 @@ def expected_values(reg, base):
     e["UB_TUNER_PULSE_INTERVAL_MASK"] = field(reg["TUNER_INTERVAL_LSB"], reg["TUNER_PULSE_W"])
     e["UB_CAPTURE_CTRL_SOURCE_SHIFT"] = reg["CAPTURE_SOURCE_LSB"]
     e["UB_CAPTURE_CTRL_SOURCE_MASK"] = field(reg["CAPTURE_SOURCE_LSB"], reg["CAPTURE_SOURCE_W"])
+    for name, source in CAPTURE_SOURCES.items():
+        e["UB_CAPTURE_CTRL_SOURCE_" + name] = base[source]
     e["UB_CAPTURE_CTRL_DECIM_SHIFT"] = reg["CAPTURE_DECIM_LSB"]
     e["UB_CAPTURE_CTRL_DECIM_MASK"] = field(reg["CAPTURE_DECIM_LSB"], reg["CAPTURE_DECIM_W"])
     e["UB_CAPTURE_CTRL_POST_SHIFT"] = reg["CAPTURE_POST_LSB"]
@@ -264,18 +274,27 @@ def expected_values(reg, base):
     e["UB_FF_LENGTH_MAX"] = reg["FF_LENGTH_MAX"]
     e["UB_FF_ADVANCE_MAX"] = reg["FF_ADVANCE_MAX"]
     e["UB_FF_LEAK_MAX"] = base["FF_MAX_LEAK"]
+    e["UB_VS_CTRL_LEADER_SHIFT"] = reg["VS_LEADER_LSB"]
+    e["UB_VS_CTRL_LEADER_MASK"] = field(reg["VS_LEADER_LSB"], base["CHAN_INDEX_W"])
+    e["UB_VS_CTRL_SHIFT_SHIFT"] = reg["VS_SHIFT_LSB"]
+    e["UB_VS_CTRL_SHIFT_MASK"] = field(reg["VS_SHIFT_LSB"], base["VS_SHIFT_W"])
 
     for name in ("TRIP", "REARM_REFUSED", "RATIO_REFUSED", "CAPTURE_FROZEN", "TUNER_LIMIT",
-                 "SEL_IN_WINDOW", "FF_LEARNED", "FF_DROPPED", "FF_REFUSED"):
+                 "SEL_IN_WINDOW", "FF_LEARNED", "FF_DROPPED", "FF_REFUSED", "VS_OVERFLOW",
+                 "GROUP_TRIP", "REARM_GROUP"):
         e["UB_CH_STATUS_" + name] = bit(reg["CH_STATUS_" + name])
     for name in ("TRIPPED", "ESTABLISHED", "MODE", "CAPTURE_FROZEN", "TUNER_MOVING",
                  "RATIO_PENDING", "MODE_HIGH", "SEL_VALID", "SEL_IN_WINDOW"):
         e["UB_CH_STATE_" + name] = bit(reg["CH_STATE_" + name])
+    e["UB_CH_STATE_ROLE_SHIFT"] = reg["CH_STATE_ROLE_LSB"]
+    e["UB_CH_STATE_ROLE_MASK"] = field(reg["CH_STATE_ROLE_LSB"], reg["CH_STATE_ROLE_W"])
+    for name, role in VS_ROLES.items():
+        e["UB_CH_STATE_ROLE_" + name] = base[role]
     e["UB_TRIP_CAUSE_FIRST_SHIFT"] = reg["TRIP_CAUSE_FIRST_LSB"]
     e["UB_TRIP_CAUSE_FIRST_MASK"] = field(reg["TRIP_CAUSE_FIRST_LSB"], reg["TRIP_CAUSE_W"])
     e["UB_TRIP_CAUSE_ALL_SHIFT"] = reg["TRIP_CAUSE_ALL_LSB"]
     e["UB_TRIP_CAUSE_ALL_MASK"] = field(reg["TRIP_CAUSE_ALL_LSB"], reg["TRIP_CAUSE_W"])
-    for name in ("INTERLOCK", "COLLAPSE", "FORWARD"):
+    for name in TRIP_CAUSES:
         e["UB_TRIP_CAUSE_" + name] = base["CAUSE_" + name]
     e["UB_REARM"] = bit(reg["REARM_BIT"])
     e["UB_CAPTURE_CMD_TRIGGER"] = bit(reg["CAPTURE_CMD_TRIGGER"])
@@ -305,6 +324,9 @@ def expected_values(reg, base):
     e["UB_FWD_THRESHOLD_RESET"] = reg["FWD_THRESHOLD_RESET"]
     e["UB_FF_LENGTH_RESET"] = reg["FF_LENGTH_RESET"]
     e["UB_FF_LIMIT_RESET"] = reg["LIMIT_MAX"]
+    # chan_bank_reset gives channel k the leader k
+    for k in range(ARG_RANGE["k"]):
+        e[f"UB_VS_CTRL_RESET({k})"] = k << reg["VS_LEADER_LSB"]
     return e
 
 
@@ -325,6 +347,31 @@ def package_self_checks(reg, base, causes):
         problems.append("CH_CTRL_MODE_W does not hold exactly the loop modes")
     if reg["CH_STATE_MODE_HIGH"] in (reg["CH_STATE_MODE"], reg["CH_STATE_RATIO_PENDING"]):
         problems.append("CH_STATE mode bits overlap")
+
+    # vector sum
+    roles = [base[name] for name in VS_ROLES.values()]
+    if roles != list(range(1 << reg["CH_STATE_ROLE_W"])):
+        problems.append("CH_STATE_ROLE_W does not hold exactly the vector-sum roles")
+    role_bits = range(reg["CH_STATE_ROLE_LSB"], reg["CH_STATE_ROLE_LSB"] + reg["CH_STATE_ROLE_W"])
+    for name, value in reg.values.items():
+        if name.startswith("CH_STATE_") and not name.startswith("CH_STATE_ROLE_") \
+                and value in role_bits:
+            problems.append(f"{name} overlaps the role field")
+    sources = [base[name] for name in CAPTURE_SOURCES.values()]
+    if sources != list(range(1 << reg["CAPTURE_SOURCE_W"])):
+        problems.append("CAPTURE_SOURCE_W does not hold exactly the capture sources")
+    if base["MAX_CHANNELS"] > 1 << base["CHAN_INDEX_W"]:
+        problems.append("CHAN_INDEX_W does not hold every channel")
+    if reg["VS_LEADER_LSB"] + base["CHAN_INDEX_W"] > reg["VS_SHIFT_LSB"]:
+        problems.append("VS_CTRL leader and shift fields overlap")
+    causes_all = 0
+    for name in TRIP_CAUSES:
+        causes_all |= base["CAUSE_" + name]
+    if causes_all != (1 << reg["TRIP_CAUSE_W"]) - 1 or \
+            bin(causes_all).count("1") != len(TRIP_CAUSES):
+        problems.append("TRIP_CAUSE_W does not hold exactly one bit per trip cause")
+    if reg["TRIP_CAUSE_FIRST_LSB"] + reg["TRIP_CAUSE_W"] > reg["TRIP_CAUSE_ALL_LSB"]:
+        problems.append("TRIP_CAUSE fields overlap")
     if reg["CHAN_LOCAL_BASE"] >= reg["CHAN_STRIDE"]:
         problems.append("channel local registers outside the channel")
     for name in ("GLOBAL_BASE", "CTRL_BANK_BASE", "SYNTH_BANK_BASE", "CHAN_BASE", "FF_TABLE_BASE",
@@ -592,6 +639,71 @@ def check_fields(tables, header):
             problems.append(f"{macro} is {header[macro]:#x}, specification bit {position}")
         checked += 1
 
+    role = re.search(r"\[(\d+):(\d+)\] vector-sum role \(([^)]*)\)", rows.get("CH_STATE", ""))
+    if not role:
+        raise Failure("CH_STATE role field not found in the specification")
+    high, low = int(role.group(1)), int(role.group(2))
+    if header["UB_CH_STATE_ROLE_SHIFT"] != low or \
+            header["UB_CH_STATE_ROLE_MASK"] != field(low, high - low + 1):
+        problems.append("UB_CH_STATE_ROLE field differs from the specification")
+    values = dict((text.strip(), int(n)) for n, text in re.findall(r"(\d+) (\w+)", role.group(3)))
+    if sorted(values) != sorted(name.lower() for name in VS_ROLES):
+        raise Failure("CH_STATE roles in the specification differ from the known list")
+    for text, value in values.items():
+        macro = "UB_CH_STATE_ROLE_" + text.upper()
+        if header[macro] != value:
+            problems.append(f"{macro} is {header[macro]}, specification {value}")
+        checked += 1
+
+    causes = re.fullmatch(r"\[(\d+):(\d+)\] first cause, \[(\d+):(\d+)\] all causes, bit (.+)",
+                          rows.get("TRIP_CAUSE", ""))
+    if not causes:
+        raise Failure("TRIP_CAUSE fields not found in the specification")
+    for macro, high, low in (("UB_TRIP_CAUSE_FIRST", causes.group(1), causes.group(2)),
+                             ("UB_TRIP_CAUSE_ALL", causes.group(3), causes.group(4))):
+        high, low = int(high), int(low)
+        if header[macro + "_SHIFT"] != low or header[macro + "_MASK"] != field(low, high - low + 1):
+            problems.append(f"{macro} field differs from the specification")
+        checked += 1
+    values = dict((text.strip(), int(n)) for n, text in re.findall(r"(\d+) (\w+)", causes.group(5)))
+    if sorted(values) != sorted(name.lower() for name in TRIP_CAUSES):
+        raise Failure("TRIP_CAUSE causes in the specification differ from the known list")
+    for text, position in values.items():
+        macro = "UB_TRIP_CAUSE_" + text.upper()
+        if header[macro] != bit(position):
+            problems.append(f"{macro} is {header[macro]:#x}, specification bit {position}")
+        checked += 1
+
+    leader = re.search(r"\[(\d+):(\d+)\] leader", rows.get("VS_CTRL", ""))
+    shift = re.search(r"\[(\d+):(\d+)\] shift, 0 to (\d+)", rows.get("VS_CTRL", ""))
+    if not leader or not shift:
+        raise Failure("VS_CTRL fields not found in the specification")
+    for macro, match in (("UB_VS_CTRL_LEADER", leader), ("UB_VS_CTRL_SHIFT", shift)):
+        high, low = int(match.group(1)), int(match.group(2))
+        if header[macro + "_SHIFT"] != low or header[macro + "_MASK"] != field(low, high - low + 1):
+            problems.append(f"{macro} field differs from the specification")
+        checked += 1
+    if int(shift.group(3)) != header["UB_VS_CTRL_SHIFT_MASK"] >> header["UB_VS_CTRL_SHIFT_SHIFT"]:
+        problems.append("VS_CTRL shift range is not the whole field")
+
+    source = re.search(r"\[(\d+):(\d+)\] source \(([^)]*)\)", rows.get("CAPTURE_CTRL", ""))
+    if not source:
+        raise Failure("CAPTURE_CTRL source field not found in the specification")
+    high, low = int(source.group(1)), int(source.group(2))
+    if header["UB_CAPTURE_CTRL_SOURCE_SHIFT"] != low or \
+            header["UB_CAPTURE_CTRL_SOURCE_MASK"] != field(low, high - low + 1):
+        problems.append("UB_CAPTURE_CTRL_SOURCE field differs from the specification")
+    values = dict((text.strip(), int(n))
+                  for n, text in re.findall(r"(\d+) ([^,]+)", source.group(3)))
+    source_names = {"cavity": "CAVITY", "forward": "FORWARD", "drive": "DRIVE", "vector sum": "SUM"}
+    if sorted(values) != sorted(source_names):
+        raise Failure("CAPTURE_CTRL sources in the specification differ from the known list")
+    for text, value in values.items():
+        macro = "UB_CAPTURE_CTRL_SOURCE_" + source_names[text]
+        if header[macro] != value:
+            problems.append(f"{macro} is {header[macro]}, specification {value}")
+        checked += 1
+
     mode = re.fullmatch(r"\[(\d+):(\d+)\] mode, (.+)", rows.get("CH_CTRL", ""))
     if not mode:
         raise Failure("CH_CTRL mode field not found in the specification")
@@ -742,6 +854,15 @@ def check_reset(name, text, header, used):
         used.add("UB_TAP_RE0_RESET")
         if header["UB_TAP_RE0_RESET"] != int(match.group(1), 16):
             problems.append("UB_TAP_RE0_RESET differs from the specification")
+        return problems
+    # a reset that names the channel index holds it in the leader field
+    if text == "k":
+        for k in range(ARG_RANGE["k"]):
+            macro = f"UB_{name}_RESET({k})"
+            if macro not in header:
+                problems.append(f"{macro} missing for the reset of channel {k}")
+            elif header[macro] != k << header["UB_VS_CTRL_LEADER_SHIFT"]:
+                problems.append(f"{macro} is {header[macro]:#x}, specification leader {k}")
         return problems
     if re.fullmatch(r"0x[0-9A-Fa-f]+", text):
         want = int(text, 16)

@@ -9,7 +9,8 @@ module tb_ub_regfile;
   localparam real PERIOD = 10.0;
   localparam logic [63:0] TIMESTAMP_BASE = 64'h0000_0123_FFFF_F000;
   localparam int unsigned TABLE_WAITS = 6;
-  localparam int unsigned CH_STATUS_BITS = 9;
+  localparam int unsigned CH_STATUS_BITS = 12;
+  localparam logic [31:0] CH_STATUS_ALL = 32'hFFF;
 
   // MAP MODEL
   typedef enum int {
@@ -230,6 +231,9 @@ module tb_ub_regfile;
   int                            n_table_partial;
   int                            n_table_outside;
   int                            n_ff_event;
+  int                            n_vs_event;
+  int                            n_leader_refused;
+  int                            n_leader_copy;
 
   // CLOCK AND WATCHDOG
   initial begin
@@ -276,7 +280,7 @@ module tb_ub_regfile;
   function automatic void build_map();
     int c;
     logic [31:0] build;
-    build = {16'h0003, 8'(NUM_INPUTS), 8'(NUM_CHANNELS)};
+    build = {16'h0004, 8'(NUM_INPUTS), 8'(NUM_CHANNELS)};
     add('h000, "ID", KIND_CONST, 32'h5542_4C52, '1, -1, -1);
     add('h004, "BUILD", KIND_CONST, build, '1, -1, -1);
     add('h008, "COMMIT", KIND_COMMIT, 0, '1, -1, -1);
@@ -363,10 +367,12 @@ module tb_ub_regfile;
       add(c + 'h0CC, "FF_LEAK", KIND_BANK, 0, 32'hF, -1, 2 + k);
       add(c + 'h0D0, "FF_LIMIT", KIND_BANK, 32'h1_FFFF, 32'h1_FFFF, -1, 2 + k);
       add(c + 'h0D4, "FF_ERR_LIMIT", KIND_BANK, 0, 32'h3_FFFF, -1, 2 + k);
-      add(c + 'h100, "CH_STATUS", KIND_W1C, 0, 32'h1FF, -1, -1);
-      add(c + 'h104, "CH_IRQ_ENABLE", KIND_RW, 0, 32'h1FF, -1, -1);
-      add(c + 'h108, "CH_STATE", KIND_RO, 0, 32'h1FF, -1, -1);
-      add(c + 'h10C, "TRIP_CAUSE", KIND_RO, 0, 32'h77, -1, -1);
+      // the leader of channel k resets to k
+      add(c + 'h0D8, "VS_CTRL", KIND_BANK, 32'(k), 32'h37, -1, 2 + k);
+      add(c + 'h100, "CH_STATUS", KIND_W1C, 0, CH_STATUS_ALL, -1, -1);
+      add(c + 'h104, "CH_IRQ_ENABLE", KIND_RW, 0, CH_STATUS_ALL, -1, -1);
+      add(c + 'h108, "CH_STATE", KIND_RO, 0, 32'h7FF, -1, -1);
+      add(c + 'h10C, "TRIP_CAUSE", KIND_RO, 0, 32'hFF, -1, -1);
       add(c + 'h110, "TRIP_TIME_LO", KIND_RO, 0, '1, -1, -1);
       add(c + 'h114, "TRIP_TIME_HI", KIND_HI, 0, '1, -1, -1);
       add(c + 'h118, "REARM", KIND_ACT, 0, 32'h1, -1, -1);
@@ -384,6 +390,8 @@ module tb_ub_regfile;
       add(c + 'h148, "FF_STATE", KIND_RO, 0, 32'h77, -1, -1);
       add(c + 'h14C, "FF_COUNT", KIND_RO, 0, '1, -1, -1);
       add(c + 'h150, "FF_CAUSE", KIND_RO, 0, 32'h7F, -1, -1);
+      add(c + 'h154, "VS_AMP", KIND_RO, 0, 32'h3_FFFF, -1, -1);
+      add(c + 'h158, "VS_PHASE", KIND_RO, 0, 32'h3_FFFF, -1, -1);
     end
   endfunction
 
@@ -440,8 +448,18 @@ module tb_ub_regfile;
     endcase
   endfunction
 
+  function automatic bit vs_ctrl_word(int addr);
+    return addr >= 'h4000 && addr < 'h4000 + 'h400 * NUM_CHANNELS && (addr % 'h400) == 'h0D8;
+  endfunction
+
+  // A leader that is not a channel of the build, whatever the other bits
+  function automatic bit leader_refused(int addr, logic [31:0] data);
+    return vs_ctrl_word(addr) && 32'(data[2:0]) >= NUM_CHANNELS;
+  endfunction
+
   function automatic bit value_refused(int addr, logic [31:0] data);
-    return (ch_ctrl_word(addr) && data[1:0] == 2'd3) || ff_range_refused(addr, data);
+    return (ch_ctrl_word(addr) && data[1:0] == 2'd3) || ff_range_refused(addr, data)
+        || leader_refused(addr, data);
   endfunction
 
   function automatic bit table_window(logic [17:0] addr);
@@ -609,6 +627,9 @@ module tb_ub_regfile;
     b.ff.limit = w[16:0];
     w = bank_word(active, c + 'h0D4);
     b.ff.err_limit = w[17:0];
+    w = bank_word(active, c + 'h0D8);
+    b.vs_leader = w[2:0];
+    b.vs_shift = w[5:4];
     return b;
   endfunction
 
@@ -693,8 +714,9 @@ module tb_ub_regfile;
           v[6] = active_m[chan_base(k)][1];
           v[7] = chan_status[k].sel_valid;
           v[8] = chan_status[k].sel_in_window;
+          v[10:9] = chan_status[k].vs_role;
         end
-        'h10C:   v = {25'd0, chan_status[k].causes, 1'b0, chan_status[k].first_cause};
+        'h10C:   v = {24'd0, chan_status[k].causes, chan_status[k].first_cause};
         'h110:   v = chan_status[k].trip_time[31:0];
         'h120:   v = {20'd0, chan_status[k].capture_pointer};
         'h124:   v = chan_status[k].tuner_steps;
@@ -721,6 +743,8 @@ module tb_ub_regfile;
           v[5] = chan_status[k].ff.cause.disabled;
           v[6] = chan_status[k].ff.cause.ratio;
         end
+        'h154:   v = {14'd0, chan_status[k].vsum.amp};
+        'h158:   v = {14'd0, chan_status[k].vsum.phase};
         default: v = '0;
       endcase
     end
@@ -907,6 +931,8 @@ module tb_ub_regfile;
       end
       if (copy[2+j] && (sel_mode(1'b1, j) || sel_mode(1'b0, j))) n_sel_copy++;
       if (copy[2+j] && ratio_change(j)) n_ratio_land++;
+      if (copy[2+j] && shadow_m[chan_base(j)+'h0D8] != active_m[chan_base(j)+'h0D8])
+        n_leader_copy++;
     end
     if (pending_m[1] && timing.slot_last && !synth_land) n_deferred++;
 
@@ -1038,6 +1064,7 @@ module tb_ub_regfile;
               if (value_refused(e.addr, pwdata)) begin
                 err = 1'b1;
                 if (ch_ctrl_word(e.addr)) n_reserved_mode++;
+                else if (vs_ctrl_word(e.addr)) n_leader_refused++;
                 else n_range_refused++;
               end else if (pending_m[e.bank] && !copy[e.bank]) begin
                 err = 1'b1;
@@ -1192,6 +1219,9 @@ module tb_ub_regfile;
     for (int j = 0; j < NUM_CHANNELS; j++) begin
       logic [CH_STATUS_BITS-1:0] ev;
       ev = {
+        chan_events[j].rearm_group,
+        chan_events[j].group_trip,
+        chan_events[j].vs_overflow,
         chan_events[j].ff.refused,
         chan_events[j].ff.dropped,
         chan_events[j].ff.learned,
@@ -1204,7 +1234,8 @@ module tb_ub_regfile;
       };
       if (refuse[j]) n_refuse++;
       if ((chan_clear[j] & ev) != 0) n_w1c_event++;
-      if ((chan_clear[j] & ev & 9'h1C0) != 0) n_ff_event++;
+      if ((chan_clear[j] & ev & 12'h1C0) != 0) n_ff_event++;
+      if ((chan_clear[j] & ev & 12'hE00) != 0) n_vs_event++;
       chan_status_m[j] = (chan_status_m[j] & ~chan_clear[j]) | ev;
     end
   endtask
@@ -1504,8 +1535,8 @@ module tb_ub_regfile;
     write(18'h0_1028, 32'hFFFF_FFFF, 1'b1);
     write(18'h0_1080 + 18'(4 * NUM_INPUTS), 32'hFFFF_FFFF, 1'b1);
     write(18'h0_2018, 32'hFFFF_FFFF, 1'b1);
-    write(18'h0_40D8, 32'hFFFF_FFFF, 1'b1);
-    write(18'h0_4154, 32'hFFFF_FFFF, 1'b1);
+    write(18'h0_40DC, 32'hFFFF_FFFF, 1'b1);
+    write(18'h0_415C, 32'hFFFF_FFFF, 1'b1);
     write(18'h0_40FC, 32'h0000_0002, 1'b1);
     write(18'h0_4000 + 18'(NUM_CHANNELS * 'h400), 32'hFFFF_FFFF, 1'b1);
     for (int k = NUM_CHANNELS; k < 8; k++) begin
@@ -1658,7 +1689,7 @@ module tb_ub_regfile;
     idle(2);
     write(18'h0_0010, 32'h1F);
     write(18'h0_0018, '1);
-    for (int k = 0; k < NUM_CHANNELS; k++) write(18'(chan_base(k) + 'h100), 32'h1FF);
+    for (int k = 0; k < NUM_CHANNELS; k++) write(18'(chan_base(k) + 'h100), CH_STATUS_ALL);
     read_expect(18'h0_0010, 32'h0);
     if (irq) fail("irq high with every status bit clear");
     write(18'h0_0014, 32'h1F);
@@ -1703,7 +1734,7 @@ module tb_ub_regfile;
       force_chan_events[k] = '0;
       next_clock();
       if (!irq) fail("channel irq");
-      write(18'(chan_base(k) + 'h100), 32'h1FF);
+      write(18'(chan_base(k) + 'h100), CH_STATUS_ALL);
       write(18'(chan_base(k) + 'h104), 32'h0);
     end
     write(18'h0_0014, 32'h0);
@@ -1944,7 +1975,7 @@ module tb_ub_regfile;
 
     // sel_in_window status, its enable and a clear that meets an event
     for (int k = 0; k < NUM_CHANNELS; k++) begin
-      write(18'(chan_base(k) + 'h100), 32'h1FF);
+      write(18'(chan_base(k) + 'h100), CH_STATUS_ALL);
       write(18'(chan_base(k) + 'h104), 32'h1F);
       force_chan_events[k] = '{sel_in_window: 1'b1, default: 1'b0};
       next_clock();
@@ -2215,8 +2246,8 @@ module tb_ub_regfile;
     // learned, dropped and refused: sticky, enabled into irq, cleared by one
     for (int k = 0; k < NUM_CHANNELS; k++) begin
       for (int b = 6; b < 9; b++) begin
-        write(18'(chan_base(k) + 'h100), 32'h1FF);
-        write(18'(chan_base(k) + 'h104), 32'h1FF ^ (32'h1 << b));
+        write(18'(chan_base(k) + 'h100), CH_STATUS_ALL);
+        write(18'(chan_base(k) + 'h104), CH_STATUS_ALL ^ (32'h1 << b));
         force_chan_events[k] = '0;
         force_chan_events[k].ff = ff_events_t'(3'b001 << (b - 6));
         next_clock();
@@ -2325,6 +2356,191 @@ module tb_ub_regfile;
     end
   endtask
 
+  // VECTOR SUM
+  // Reads the leader field that every shadow and active bank holds
+  task automatic expect_leaders(logic [2:0] shadow_leader[NUM_CHANNELS],
+                                logic [2:0] active_leader[NUM_CHANNELS], string what);
+    for (int k = 0; k < NUM_CHANNELS; k++) begin
+      if (chan_shadow[k].vs_leader !== shadow_leader[k])
+        fail($sformatf("%s: channel %0d shadow leader %0d, expected %0d", what, k,
+                       chan_shadow[k].vs_leader, shadow_leader[k]));
+      if (chan_active[k].vs_leader !== active_leader[k])
+        fail($sformatf("%s: channel %0d active leader %0d, expected %0d", what, k,
+                       chan_active[k].vs_leader, active_leader[k]));
+    end
+  endtask
+
+  task automatic test_vs_ctrl();
+    logic [2:0] own[NUM_CHANNELS];
+    logic [2:0] next[NUM_CHANNELS];
+    logic [31:0] data;
+    logic [31:0] word;
+    logic [31:0] kept;
+    bit err;
+    int refused_before;
+    quiet = 1'b1;
+    land_percent = 100;
+    refuse_percent = 0;
+    reset_block(3);
+
+    // every channel leads itself after reset, shift 0
+    for (int k = 0; k < NUM_CHANNELS; k++) begin
+      own[k] = 3'(k);
+      next[k] = 3'((k + 1) % NUM_CHANNELS);
+      read_expect(18'(chan_base(k) + 'h0D8), 32'(k));
+      if (chan_shadow[k].vs_shift !== 2'd0 || chan_active[k].vs_shift !== 2'd0)
+        fail($sformatf("channel %0d shift not zero after reset", k));
+    end
+    expect_leaders(own, own, "reset");
+
+    for (int k = 0; k < NUM_CHANNELS; k++) begin
+      // the last channel of the build is accepted, upper bits are ignored
+      write(18'(chan_base(k) + 'h0D8), 32'hFFFF_FF08 | 32'(NUM_CHANNELS - 1));
+      read_expect(18'(chan_base(k) + 'h0D8), 32'(NUM_CHANNELS - 1));
+      write(18'(chan_base(k) + 'h0D8), 32'h20 | 32'(next[k]));
+      read_expect(18'(chan_base(k) + 'h0D8), 32'h20 | 32'(next[k]));
+      kept = 32'h20 | 32'(next[k]);
+
+      // every leader from NUM_CHANNELS to 7 is refused whole, whatever the other bits
+      refused_before = n_leader_refused;
+      for (int leader = NUM_CHANNELS; leader < 8; leader++) begin
+        foreach (TRIGGER_WORDS[i]) begin
+          word = (TRIGGER_WORDS[i] & ~32'h7) | 32'(leader);
+          write(18'(chan_base(k) + 'h0D8), word, 1'b1);
+          read_expect(18'(chan_base(k) + 'h0D8), kept);
+          if (chan_shadow[k].vs_shift !== 2'd2 || chan_shadow[k].vs_leader !== next[k])
+            fail($sformatf("refused leader %0d changed the shadow of channel %0d", leader, k));
+        end
+      end
+      if (n_leader_refused - refused_before != 4 * (8 - NUM_CHANNELS))
+        fail($sformatf("channel %0d: %0d refused leader writes, expected %0d", k,
+                       n_leader_refused - refused_before, 4 * (8 - NUM_CHANNELS)));
+      if (chan_active[k].vs_leader !== own[k] || chan_active[k].vs_shift !== 2'd0)
+        fail($sformatf("channel %0d active bank moved without a commit", k));
+
+      // without a setup phase the write is refused even with a leader in range
+      write(18'h0_0014, 32'h0);
+      apb_no_setup(1'b1, 18'(chan_base(k) + 'h0D8), 32'(own[k]), 4'hF, data, err);
+      if (!err) fail("VS_CTRL write accepted without a setup phase");
+      read_expect(18'(chan_base(k) + 'h0D8), kept);
+    end
+
+    // the shadow lands with the commit at the slot boundary, in every channel at once
+    expect_leaders(next, own, "before the commit");
+    to_phase(3);
+    write(18'h0_0008, ((32'h1 << NUM_CHANNELS) - 1) << 8);
+    // a refused write while pending, and a refused one in the copy clock
+    write(18'(chan_base(0) + 'h0D8), 32'h7, 1'b1);
+    expect_leaders(next, own, "pending");
+    to_phase(14);
+    write(18'(chan_base(0) + 'h0D8), 32'h37, 1'b1);
+    expect_leaders(next, next, "after the copy");
+    for (int k = 0; k < NUM_CHANNELS; k++) begin
+      if (chan_active[k].vs_shift !== 2'd2) fail($sformatf("channel %0d shift did not land", k));
+    end
+    read_expect(18'h0_0008, 32'h0);
+
+    // a write accepted in the copy clock reaches only the shadow
+    write(18'(chan_base(0) + 'h0D8), 32'h10);
+    to_phase(3);
+    write(18'h0_0008, 32'h100);
+    to_phase(14);
+    write(18'(chan_base(0) + 'h0D8), 32'h30 | 32'(NUM_CHANNELS - 1));
+    if (chan_active[0].vs_leader !== 3'd0 || chan_active[0].vs_shift !== 2'd1)
+      fail("copy did not take the VS_CTRL shadow from before the racing write");
+    read_expect(18'(chan_base(0) + 'h0D8), 32'h30 | 32'(NUM_CHANNELS - 1));
+    reset_block(3);
+    expect_leaders(own, own, "second reset");
+  endtask
+
+  // Unit status and events in, register words out, as the map gives them
+  task automatic test_vs_status();
+    vs_role_e roles[4] = '{VS_STANDALONE, VS_LEADER, VS_FOLLOWER, VS_INVALID};
+    logic [3:0] first[5] = '{4'b0000, 4'b0001, 4'b0010, 4'b0100, 4'b1000};
+    logic [31:0] want;
+    int position;
+    quiet = 1'b1;
+    fixed_status = 1'b1;
+    for (int k = 0; k < NUM_CHANNELS; k++) fixed_chan_status[k] = '0;
+
+    for (int n = 0; n < 8; n++) begin
+      for (int k = 0; k < NUM_CHANNELS; k++) begin
+        fixed_chan_status[k] = '0;
+        fixed_chan_status[k].vsum.amp = 18'($urandom);
+        fixed_chan_status[k].vsum.phase = 18'($urandom);
+        fixed_chan_status[k].cavity.amp = ~fixed_chan_status[k].vsum.amp;
+        fixed_chan_status[k].vs_role = roles[(n + k) % 4];
+        fixed_chan_status[k].first_cause = trip_cause_e'(first[(n + k) % 5]);
+        fixed_chan_status[k].causes = 4'($urandom) | first[(n + k) % 5];
+        fixed_chan_status[k].tripped = first[(n + k) % 5] != 0;
+        fixed_chan_status[k].sel_in_window = n[0];
+      end
+      if (n == 7) begin
+        fixed_chan_status[0].vsum = '1;
+        fixed_chan_status[0].first_cause = CAUSE_GROUP;
+        fixed_chan_status[0].causes = 4'hF;
+      end
+      idle(1);
+      for (int k = 0; k < NUM_CHANNELS; k++) begin
+        read_expect(18'(chan_base(k) + 'h154), 32'(fixed_chan_status[k].vsum.amp));
+        read_expect(18'(chan_base(k) + 'h158), 32'(fixed_chan_status[k].vsum.phase));
+        // role in [10:9], the active mode stays I/Q
+        want = (32'(roles[(n + k) % 4]) << 9) | (32'(n[0]) << 8)
+             | 32'(fixed_chan_status[k].tripped);
+        read_expect(18'(chan_base(k) + 'h108), want);
+        want = (32'(fixed_chan_status[k].causes) << 4) | 32'(first[(n + k) % 5]);
+        if (n == 7 && k == 0) want = 32'hF8;
+        read_expect(18'(chan_base(k) + 'h10C), want);
+      end
+    end
+    for (int k = 0; k < NUM_CHANNELS; k++) fixed_chan_status[k] = '0;
+
+    // vs_overflow, group_trip and rearm_group: sticky, enabled into irq, cleared by one
+    for (int k = 0; k < NUM_CHANNELS; k++) begin
+      for (int flag = 0; flag < 3; flag++) begin
+        position = 9 + flag;
+        write(18'(chan_base(k) + 'h100), CH_STATUS_ALL);
+        write(18'(chan_base(k) + 'h104), CH_STATUS_ALL ^ (32'h1 << position));
+        force_chan_events[k] = '0;
+        force_chan_events[k].vs_overflow = flag == 0;
+        force_chan_events[k].group_trip = flag == 1;
+        force_chan_events[k].rearm_group = flag == 2;
+        next_clock();
+        force_chan_events[k] = '0;
+        next_clock();
+        if (irq) fail($sformatf("irq from CH_STATUS bit %0d with its enable low", position));
+        read_expect(18'(chan_base(k) + 'h100), 32'h1 << position);
+        write(18'(chan_base(k) + 'h104), 32'h1 << position);
+        if (!irq) fail($sformatf("irq low with CH_STATUS bit %0d enabled", position));
+        // a clear that meets an event on the same bit leaves it set
+        psel = 1'b1;
+        penable = 1'b0;
+        pwrite = 1'b1;
+        paddr = 18'(chan_base(k) + 'h100);
+        pwdata = 32'h1 << position;
+        pstrb = 4'hF;
+        next_clock();
+        penable = 1'b1;
+        force_chan_events[k].vs_overflow = flag == 0;
+        force_chan_events[k].group_trip = flag == 1;
+        force_chan_events[k].rearm_group = flag == 2;
+        next_clock();
+        psel = 1'b0;
+        penable = 1'b0;
+        force_chan_events[k] = '0;
+        read_expect(18'(chan_base(k) + 'h100), 32'h1 << position);
+        if (!irq) fail($sformatf("CH_STATUS bit %0d cleared by a write that met an event",
+                                 position));
+        write(18'(chan_base(k) + 'h100), 32'h1 << position);
+        read_expect(18'(chan_base(k) + 'h100), 32'h0);
+        if (irq) fail($sformatf("irq stayed high after the clear of CH_STATUS bit %0d", position));
+        write(18'(chan_base(k) + 'h104), 32'h0);
+      end
+    end
+    fixed_status = 1'b0;
+    reset_block(3);
+  endtask
+
   function automatic logic [31:0] random_data(int addr);
     int edges[8] = '{0, 6, 7, 13, 14, 62, 63, 1023};
     logic [31:0] v;
@@ -2335,6 +2551,7 @@ module tb_ub_regfile;
       v[20:16] = 5'($urandom_range(0, v[12:8] - 1));
     end
     if (ch_ctrl_word(addr) && chance(30)) v[1:0] = 2'd2;
+    if (vs_ctrl_word(addr) && chance(75)) v[2:0] = 3'($urandom_range(0, NUM_CHANNELS - 1));
     // values at and around the ends of the feedforward ranges
     if (addr >= 'h4000 && addr < 'h5800 && (addr % 'h400) inside {'h0B4, 'h0B8, 'h0C0, 'h0CC}
         && chance(70)) begin
@@ -2462,6 +2679,8 @@ module tb_ub_regfile;
     test_ff_actions();
     test_ff_status();
     test_ff_table();
+    test_vs_ctrl();
+    test_vs_status();
     test_random(RANDOM_TRANSFERS);
 
     // the run must have reached every case it claims to check
@@ -2491,6 +2710,9 @@ module tb_ub_regfile;
       fail("a table window response was not reached");
     if (n_table_outside == 0) fail("no table access beyond the build");
     if (n_ff_event == 0) fail("no feedforward status clear meeting an event");
+    if (n_leader_refused == 0) fail("no refused leader write");
+    if (n_leader_copy < NUM_CHANNELS) fail("leader changes did not land in every channel");
+    if (n_vs_event < 3 * NUM_CHANNELS) fail("vector-sum status clears did not meet events");
     $display("copies %0d %0d, refused writes %0d, writes in copy clock %0d, refused loads %0d",
              n_copy[0], n_copy[1], n_refused_write, n_write_in_copy, n_refuse);
     $display("commit errors %0d, window reads %0d, clears meeting events %0d, unmapped %0d",
@@ -2506,6 +2728,8 @@ module tb_ub_regfile;
              n_ff_trigger, n_ff_clear);
     $display("table reads %0d, writes %0d, refused %0d, partial %0d, beyond the build %0d",
              n_table_read, n_table_write, n_table_refused, n_table_partial, n_table_outside);
+    $display("refused leader writes %0d, leader copies %0d, vector-sum clears meeting events %0d",
+             n_leader_refused, n_leader_copy, n_vs_event);
     $display("clocks %0d, errors %0d", cyc, errors);
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
