@@ -64,7 +64,6 @@ module ub_polar_to_iq
   logic [AMP_PARTIAL_W-1:0] amp_mid_q;
   logic [AMP_PARTIAL_W-1:0] amp_high_q;
   logic signed [SCALED_W-1:0] scaled_q;
-  logic signed [SCALED_W-1:0] scaled_delay_q;
   logic [AMP_W+INVERSE_GAIN_W-1:0] scaled_sum;
 
   assign scaled_sum = ((AMP_W + INVERSE_GAIN_W)'(amp_high_q) << (2 * AMP_SLICE_W))
@@ -78,33 +77,36 @@ module ub_polar_to_iq
       amp_mid_q      <= '0;
       amp_high_q     <= '0;
       scaled_q       <= '0;
-      scaled_delay_q <= '0;
     end else begin
       amp_low_q      <= polar_i.amp[AMP_SLICE_W-1:0] * INVERSE_GAIN_W'(INVERSE_GAIN);
       amp_mid_q      <= polar_i.amp[2*AMP_SLICE_W-1:AMP_SLICE_W] * INVERSE_GAIN_W'(INVERSE_GAIN);
       amp_high_q     <= polar_i.amp[AMP_W-1:2*AMP_SLICE_W] * INVERSE_GAIN_W'(INVERSE_GAIN);
       scaled_q       <= $signed({1'b0, scaled_sum[SCALE_DROP_W+:SCALED_W-1]});
-      scaled_delay_q <= scaled_q;
     end
   end
 
   // COMPONENT PRODUCTS
   // One multiply serves both components: the cosine in the clock the lookup
   // is ready, the sine from a register in the clock after. Four quarter
-  // products keep the multiply stage as short as the sum after it.
+  // products keep the multiply stage as short as the sum after it. The scaled
+  // amplitude reaches the multiply from one register that holds through the
+  // sine clock, and the trigonometric select has a flop of its own, because
+  // the valid bit's fan-out in front of both selects set the slowest path.
   logic signed [TRIG_W-1:0] sine_q;
-  logic signed [SCALED_W-1:0] scaled_hold_q;
-  logic sine_turn;
-
-  assign sine_turn = valid_q[SINCOS_LATENCY];
+  logic signed [SCALED_W-1:0] scaled_operand_q;
+  logic sine_turn_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sine_q        <= '0;
-      scaled_hold_q <= '0;
+      sine_q           <= '0;
+      scaled_operand_q <= '0;
+      sine_turn_q      <= 1'b0;
     end else begin
-      sine_q        <= sincos.sin;
-      scaled_hold_q <= scaled_delay_q;
+      sine_q      <= sincos.sin;
+      sine_turn_q <= valid_q[SINCOS_LATENCY-1];
+      if (!valid_q[SINCOS_LATENCY-1]) begin
+        scaled_operand_q <= scaled_q;
+      end
     end
   end
 
@@ -124,8 +126,8 @@ module ub_polar_to_iq
   logic signed [                    IQ_W-1:0] component;
   logic signed [                    IQ_W-1:0] cosine_part_q;
 
-  assign scaled = sine_turn ? scaled_hold_q : scaled_delay_q;
-  assign trig = sine_turn ? sine_q : sincos.cos;
+  assign scaled = scaled_operand_q;
+  assign trig = sine_turn_q ? sine_q : sincos.cos;
   assign scaled_low = $signed({1'b0, scaled[SCALED_LOW_W-1:0]});
   assign scaled_high = scaled[SCALED_W-1:SCALED_LOW_W];
   assign trig_low = $signed({1'b0, trig[TRIG_LOW_W-1:0]});
@@ -202,6 +204,7 @@ module ub_polar_to_iq
                               |-> valid_o == ($past(valid_i, LATENCY) && flush_history_q == '0))
   `UB_ASSERT(a_zero_amplitude, (reset_age >= 5'(LATENCY)) && valid_o && $past(polar_i.amp, LATENCY)
                                == '0 |-> iq_o == '0)
+  `UB_ASSERT(a_sine_turn, reset_age >= 5'd1 && valid_q[SINCOS_LATENCY] |-> sine_turn_q)
   `UB_COVER(c_flush_drops, flush_i && valid_q != '0)
 
 endmodule
