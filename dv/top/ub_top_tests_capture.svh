@@ -38,7 +38,14 @@
   localparam real CAPTURE_AP_PHASE_TOLERANCE = 0.02 * PI / 180.0;
   localparam int CAPTURE_LAG_MAX = 40;  // clocks from a frame's last sample to its write, the loop latency and a frame
   localparam int CAPTURE_MATCH_WORDS = 32;
-  localparam int CAPTURE_SOURCES = 3;
+  localparam int CAPTURE_SOURCES = 4;
+
+  // Latency is counted from edge 4m + 3 to the edge that writes frame m, and
+  // the source presents the frame in the clock before that edge.
+  localparam int CAPTURE_LATENCY_DDC = CAVITY_OUT_CLOCK - 2;
+  localparam int CAPTURE_LATENCY_SUM = SUM_OUT_CLOCK - 2;
+  localparam int CAPTURE_LATENCY_DRIVE_IQ = DRIVE_CLOCK_IQ - 2;
+  localparam int CAPTURE_LATENCY_DRIVE_AP = DRIVE_CLOCK_AP - 2;
 
   int          capture_frames;
   int          capture_cavity_adc[];
@@ -152,7 +159,9 @@
 
   // EXPECTED WORDS
   // Every capture test runs the model's open loop with a proportional gain of
-  // -1 and a zero setpoint, so the drive follows the cavity DDC output.
+  // -1 and a zero setpoint, so the drive follows the cavity DDC output. Every
+  // channel stands alone with VS_SHIFT 0, so its vector-sum output is its own
+  // cavity DDC output.
   function automatic void capture_expected(input int ch, input int source, input longint frame, output int z_i,
                                        output int z_q);
     longint index;
@@ -746,18 +755,24 @@
                        "channel 0 re-armed and triggered in one write", last_frame);
     end
 
-    // Source 3 offers no frames, so its count waits until a real source returns.
-    write_chan(1, REG_CAPTURE_CTRL, capture_ctrl(3, 0, 5));
+    // Source 3 is the vector-sum output, written one clock after the cavity DDC output.
+    write_chan(1, REG_CAPTURE_CTRL, capture_ctrl(CAPTURE_SUM, 0, 5));
     capture_commit(32'h1 << (COMMIT_CHAN_BIT + 1));
-    expect_read(chan_addr(1, REG_CAPTURE_CTRL), capture_ctrl(3, 0, 5), "CAPTURE_CTRL source 3 reads back");
-    apb.write_ok(chan_addr(1, REG_CAPTURE_CMD), (32'h1 << CAPTURE_CMD_REARM) | (32'h1 << CAPTURE_CMD_TRIGGER));
-    wait_clocks(400);
-    capture_expect_frozen_state(1, 1'b0, "channel 1 counting under source 3");
-    write_chan(1, REG_CAPTURE_CTRL, capture_ctrl(CAPTURE_FORWARD, 0, 5));
-    capture_commit(32'h1 << (COMMIT_CHAN_BIT + 1));
-    done = clock_count;
-    capture_wait_frozen(1, done + 4 * 5 + 100, seen, exact);
-    check(seen >= done + 4 * 3, $sformatf("channel 1 froze in clock %0d, source back in clock %0d", seen, done));
+    expect_read(chan_addr(1, REG_CAPTURE_CTRL), capture_ctrl(CAPTURE_SUM, 0, 5), "CAPTURE_CTRL source 3 reads back");
+    timed_write(chan_addr(1, REG_CAPTURE_CMD), (32'h1 << CAPTURE_CMD_REARM) | (32'h1 << CAPTURE_CMD_TRIGGER), done);
+    capture_wait_frozen(1, done + 4 * (5 + 2) + 400, seen, exact);
+    if (seen >= 0) begin
+      capture_read_pointer(1, pointer);
+      check(pointer == 4 || pointer == 5, $sformatf("source 3: pointer %0d after a count of 5", pointer));
+      for (int a = 0; a <= pointer; a++) capture_window_read(1, a, capture_words[1][a]);
+      capture_check_buffer(1, CAPTURE_SUM, 0, 5, done + 1, pointer + 1, pointer, done + 1, seen, exact,
+                           "channel 1 re-armed and triggered under source 3", last_frame);
+      check(capture_lag_low[CAPTURE_SUM] < 3 + CAPTURE_LATENCY_SUM
+              && 3 + CAPTURE_LATENCY_SUM <= capture_lag_high[CAPTURE_SUM],
+            $sformatf("source 3: write lag %0d..%0d clocks after 4m, latency %0d gives %0d",
+                      capture_lag_low[CAPTURE_SUM], capture_lag_high[CAPTURE_SUM], CAPTURE_LATENCY_SUM,
+                      3 + CAPTURE_LATENCY_SUM));
+    end
 
     // Freezes at a post count of 0 in every clock of the frame, each followed
     // by a re-arm, so a word held back at one freeze would show at address 0
@@ -835,20 +850,28 @@
 
     // Nothing written since the re-arm: the pointer is the address before
     // address 0, whether the trigger shares the re-arm's write or follows it.
-    write_chan(0, REG_CAPTURE_CTRL, capture_ctrl(3, 0, 0));
+    // Every source offers a frame every 4 clocks, so the re-arm acts two clocks
+    // after a presentation and a separate trigger two clocks later, in the next
+    // presentation clock, whose frame the freeze drops.
+    write_chan(0, REG_CAPTURE_CTRL, capture_ctrl(CAPTURE_CAVITY, 0, 0));
     capture_commit(32'h1 << COMMIT_CHAN_BIT);
     capture_read_pointer(0, pointer);
     check(pointer != CAPTURE_DEPTH - 1, $sformatf("channel 0 pointer %0d before the empty freezes", pointer));
     for (int together = 1; together >= 0; together--) begin
+      longint planned;
       what = together ? "re-arm and trigger in one write" : "re-arm, then a trigger";
+      planned = clock_count + 12;
+      while ((planned - CAPTURE_LATENCY_DDC) % 4 != 0) planned++;
+      wait_clock(planned - 3);
       if (together) begin
         timed_write(chan_addr(0, REG_CAPTURE_CMD), (32'h1 << CAPTURE_CMD_REARM) | (32'h1 << CAPTURE_CMD_TRIGGER), done);
       end else begin
         timed_write(chan_addr(0, REG_CAPTURE_CMD), 32'h1 << CAPTURE_CMD_REARM, done);
-        wait_clocks(100);
-        capture_expect_frozen_state(0, 1'b0, $sformatf("%s: running under source 3", what));
+        check(done + 1 == planned, $sformatf("%s: re-arm acts in clock %0d, planned %0d", what, done + 1, planned));
         timed_write(chan_addr(0, REG_CAPTURE_CMD), 32'h1 << CAPTURE_CMD_TRIGGER, done);
+        planned += 2;
       end
+      check(done + 1 == planned, $sformatf("%s: trigger acts in clock %0d, planned %0d", what, done + 1, planned));
       capture_wait_frozen(0, done + 40, seen, exact);
       capture_read_pointer(0, pointer);
       note($sformatf("%s with nothing written since: CAPTURE_POINTER %0d", what, pointer));
@@ -949,15 +972,13 @@
   // latency alone, so a constant error of one write in the post count, or of
   // one clock up to one written frame in a latency, moves the pointer and the
   // word at CAPTURE_POINTER - CAPTURE_POST_COUNT.
-  localparam int CAPTURE_LATENCY_DDC = 17;  // clocks from edge 4m + 3 to the edge that writes frame m
-  localparam int CAPTURE_LATENCY_DRIVE_IQ = 26;
-  localparam int CAPTURE_LATENCY_DRIVE_AP = 46;
   localparam int CAPTURE_LEAD_WORDS = 8;  // words from the re-arm to the frame whose write edge is placed
   localparam int CAPTURE_INTERLOCK_PS = 3000;
   localparam int CAPTURE_HOST_CASES = 14;
   localparam int CAPTURE_TRIP_CASES = 8;
 
   function automatic int capture_latency(input int ch, input int source);
+    if (source == CAPTURE_SUM) return CAPTURE_LATENCY_SUM;
     if (source != CAPTURE_DRIVE) return CAPTURE_LATENCY_DDC;
     return capture_drive_ap[ch] ? CAPTURE_LATENCY_DRIVE_AP : CAPTURE_LATENCY_DRIVE_IQ;
   endfunction
@@ -1193,19 +1214,18 @@
 
   // DRIVE RECORD AT A TRIP
   // From the trip, and after the re-arm until the first new drive, the drive
-  // source presents a zero word in every clock 4k, so the record keeps one
+  // source presents a zero word in every clock 4k + 1, so the record keeps one
   // word per frame. Each case places the latch at one phase against the drive
-  // presentations and, where the count runs past it, the re-arm on a cavity
-  // output clock or one clock before it.
-  localparam int CAPTURE_CAVITY_OUT_IQ = 19;  // clock of the cavity DDC output of frame m, after 4m
-  localparam int CAPTURE_CAVITY_OUT_AP = 34;  // the same for the cavity detector output
+  // presentations and, where the count runs past it, the re-arm on a clock of
+  // the vector-sum output (I/Q) or of its detector output (A/P), or one clock
+  // before it.
   localparam int CAPTURE_DRIVE_CASES = 10;
 
   // A negative rearm_phase leaves the channel tripped until the freeze.
   task automatic capture_drive_trip_case(input int ch, input int decim_log2, input int post, input int phase,
                                          input int rearm_phase, input longint latch_offset);
     int latency;
-    int cavity_out;
+    int sum_out;
     longint step;
     longint rearm_clock;
     longint first;
@@ -1225,11 +1245,11 @@
     string what;
 
     latency = capture_latency(ch, CAPTURE_DRIVE);
-    cavity_out = capture_drive_ap[ch] ? CAPTURE_CAVITY_OUT_AP : CAPTURE_CAVITY_OUT_IQ;
+    sum_out = capture_drive_ap[ch] ? SUM_DETECTOR_CLOCK : SUM_OUT_CLOCK;
     step = longint'(1) << decim_log2;
     what = $sformatf("channel %0d, drive (%s), decimation 2^%0d, post %0d, trip %0d clocks after a presentation, %s", ch,
                      capture_drive_ap[ch] ? "A/P" : "I/Q", decim_log2, post, phase,
-                     (rearm_phase < 0) ? "no re-arm" : $sformatf("re-arm %0d clocks before a cavity output",
+                     (rearm_phase < 0) ? "no re-arm" : $sformatf("re-arm %0d clocks before a sum output",
                                                                  rearm_phase));
     write_chan(ch, REG_CAPTURE_CTRL, capture_ctrl(CAPTURE_DRIVE, decim_log2, post));
     capture_commit(32'h1 << (COMMIT_CHAN_BIT + ch));
@@ -1248,7 +1268,7 @@
       interlocks.close_chain(ch, 0);
       wait_clocks(8);
       channel_rearm = clock_count + 8;
-      while ((channel_rearm - cavity_out + rearm_phase) % 4 != 0) channel_rearm++;
+      while ((channel_rearm - sum_out + rearm_phase) % 4 != 0) channel_rearm++;
       check(channel_rearm + 4 * step < freeze_edge,
             $sformatf("%s: re-arm planned for clock %0d, freeze edge %0d", what, channel_rearm, freeze_edge));
       wait_clock(channel_rearm - 3);
@@ -1257,7 +1277,7 @@
                                                  channel_rearm - 1));
       channel_rearm = done + 1;
       expect_tripped(ch, 1'b0, $sformatf("%s: re-armed", what));
-      resume = (channel_rearm - cavity_out) / 4 + 1;
+      resume = (channel_rearm - sum_out) / 4 + 1;
     end
 
     // Drives presented up to the latch clock and from the first new drive on

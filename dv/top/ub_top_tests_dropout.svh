@@ -930,7 +930,7 @@
         zero_from = readable + TRIP_LATENCY_LIMIT - 2;
       end
     endcase
-    expect_cause(ch, cause, 3'(cause), what);
+    expect_cause(ch, cause, 4'(cause), what);
     expect_state(ch, 1'b1, 1'b0, what);
     read_chan(ch, REG_CH_STATUS, value);
     check(value[CH_STATUS_TRIP], $sformatf("%s: CH_STATUS %h shows the trip", what, value));
@@ -954,7 +954,7 @@
     rearm(ch, rearm_done);
     wait_clocks(REARM_WINDOW);
     expect_state(ch, 1'b0, 1'b0, $sformatf("%s, re-armed after the return", what));
-    expect_cause(ch, cause, 3'(cause), $sformatf("%s, kept after the re-arm", what));
+    expect_cause(ch, cause, 4'(cause), $sformatf("%s, kept after the re-arm", what));
     wait_clock(rearm_done + 110);
     record_dac = 1'b0;
     check_trip_record(ch, zero_from, rearm_done, trip_time, 1'b1, what);

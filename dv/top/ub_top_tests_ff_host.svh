@@ -10,6 +10,7 @@
   localparam real FF_HOST_DAC_TOLERANCE = 2.0;
   localparam int FF_HOST_POLL_CLOCKS = 32;
   localparam logic [31:0] FF_HOST_EVENT_BITS = 32'h7 << CH_STATUS_FF_LEARNED;
+  localparam int FF_HOST_ADD_I_CLOCK = 25;  // the controller adds the I value of loop frame m in clock 4m + 25
 
   typedef longint ff_host_values_t[];
 
@@ -76,7 +77,7 @@
 
   // First clock of pulse frame f
   function automatic longint ff_host_frame_clock(input longint accept, input longint frame);
-    return 4 * (ff_frame0(accept) + frame) + 16;
+    return ff_frame_clock(ff_frame0(accept), frame);
   endfunction
 
   // First idle clock after the pulse
@@ -400,8 +401,8 @@
   // The carrier phase stays 0 without a synthesizer word, so every DAC sample is the
   // drive I scaled by (2^17 - 1) / 2^19, with the sign of the carrier (polarity 0
   // compares magnitudes). Entry k fills the DAC words of loop frames m0 + D + k n
-  // to m0 + D + (k + 1) n - 1, from edge 4 m + 32. A pulse stopped at the edge
-  // ending clock stop adds no I value to a frame whose I sum comes later (clock 4 m + 24).
+  // to m0 + D + (k + 1) n - 1, from edge 4 m + 33. A pulse stopped at the edge
+  // ending clock stop adds no I value to a frame whose I sum comes later (clock 4 m + 25).
   task automatic ff_host_check_dac(input int ch, input longint accept, input ff_bank_t cfg,
                                    input ff_host_values_t values_i, input longint stop, input int polarity,
                                    input string what);
@@ -421,8 +422,8 @@
     m0 = ff_frame0(accept);
     delay = longint'(cfg.delay);
     play_frames = longint'(cfg.length) << cfg.entry_log2;
-    first_edge = 4 * (m0 + delay) + 24;
-    last_edge = 4 * (m0 + delay + play_frames) + 40;
+    first_edge = ff_dac_edge(m0 + delay) - 8;
+    last_edge = ff_dac_edge(m0 + delay + play_frames) + 8;
     bad = 0;
     played = 0;
     for (longint e = first_edge; e <= last_edge; e++) begin
@@ -430,10 +431,10 @@
         check(1'b0, $sformatf("%s: no DAC record at edge %0d", what, e));
         return;
       end
-      m = (e - 32) >>> 2;
+      m = ff_dac_frame(e);
       f = m - m0;
       drive = 0.0;
-      if (f >= delay && f < delay + play_frames && (stop < 0 || 4 * m + 24 <= stop)) begin
+      if (f >= delay && f < delay + play_frames && (stop < 0 || 4 * m + FF_HOST_ADD_I_CLOCK <= stop)) begin
         k = (f - delay) >> cfg.entry_log2;
         drive = real'(values_i[k]) / real'(FF_HOST_UNIT);
         if (drive > FF_HOST_DRIVE_MAX) drive = FF_HOST_DRIVE_MAX;
@@ -504,9 +505,9 @@
     twice_i = ff_host_learn_all(once_i, cfg);
 
     // FIRST PULSE
-    // The input rises at an edge of frame phase 1, so the pulse is accepted in a
-    // phase-0 clock and the next one lands on the first idle clock.
-    start = ((clock_count + 40) / 4) * 4 + 1;
+    // The input rises at an edge of loop frame phase 1, so the pulse is accepted
+    // in a clock of loop frame phase 0 and the next one lands on the first idle clock.
+    start = ((clock_count + 40) / 4) * 4 + 1 + LOOP_LAG;
     ff_host_pulse_input(start);
     accept[0] = start + 3;
     end_clock[0] = ff_host_end_clock(accept[0], cfg);
@@ -726,7 +727,7 @@
     // The bank without enable is first shown in clock boundary, near entry 400.
     ff_host_soft_trigger(accept);
     m0 = ff_frame0(accept);
-    boundary = ((4 * (m0 + cfg.delay + 400) + 24 + 15) / 16) * 16;
+    boundary = ((4 * (m0 + cfg.delay + 400) + FF_HOST_ADD_I_CLOCK + 15) / 16) * 16;
     ff_host_write_reg(chan_addr(CH, REG_FF_CTRL), 32'h1 << FF_CTRL_LEARN, "learn without enable");
     commit_at(bank, boundary);
     wait_clock(boundary + 2);
@@ -1202,7 +1203,7 @@
     wait_clock(ff_host_end_clock(accept, cfg) + 4);
     ff_host_expect_state(CH, FF_IDLE, 1'b0, 1'b1, 1'b0, "pending before the clear");
 
-    // Command clock of frame phase 3: the I sum of that frame comes after the stop edge.
+    // Command clock of loop frame phase 3: the I sum of that frame comes after the stop edge.
     ff_host_clear_events(CH);
     ff_host_soft_trigger(accept);
     ff_host_clear_in_play(CH, cfg, ff_host_learn_all(table_i, cfg), accept, 30, 3, 1'b1, 2, 1,
@@ -1224,7 +1225,7 @@
     ff_host_expect_cause(CH, 32'h1 << FF_CAUSE_CLEAR, "clear while idle");
     ff_host_wait_idle(command + 1, "clear with a trigger");
 
-    // Command clock of frame phase 0: the I sum of that frame is taken in it.
+    // Command clock of loop frame phase 0: the I sum of that frame is taken in it.
     ff_host_write_table(CH, table_i, table_q, "clear table again");
     ff_host_clear_events(CH);
     ff_host_soft_trigger(accept);
@@ -1316,9 +1317,9 @@
     longint accept;
     int lead;
     // The software trigger is seen in w + 1 and the input in s + 2. The first
-    // trigger is accepted in a phase-3 clock.
+    // trigger is accepted in a clock of loop frame phase 3.
     lead = (input_offset < 0) ? input_offset + 3 : 2;
-    write_done = ((clock_count + 40) / 4) * 4 + (7 - lead) % 4;
+    write_done = ((clock_count + 40) / 4) * 4 + (7 + LOOP_LAG - lead) % 4;
     accept = write_done + lead;
     ff_host_clear_events(ch);
     fork
@@ -1528,7 +1529,7 @@
 
     // Learning without leak or error writes the same table into the other half,
     // so every read has one expected value whichever half it meets.
-    start = ((clock_count + 40) / 4) * 4 + 2;
+    start = ((clock_count + 40) / 4) * 4 + 2 + LOOP_LAG;
     for (int p = 0; p < PULSES; p++) accept[p] = start + 3 + 4 * frames * p;
     reads = 0;
     bad = 0;

@@ -130,12 +130,26 @@
     apb.write_ok(global_addr(REG_FF_TRIGGER), 32'h1 << FF_TRIGGER_BIT);
   endtask
 
+  // PULSE TIMING
+  // Loop frame m0 of a trigger accepted in clock t, whose vector-sum output
+  // comes in the first clock at or after t with frame phase 0
   function automatic longint ff_frame0(input longint t);
-    return (t + (3 - t % 4) % 4 - 19) / 4;
+    return (t + (SUM_OUT_CLOCK + 4 - t % 4) % 4 - SUM_OUT_CLOCK) / 4;
   endfunction
 
+  // Pulse frame f of loop frame m0 spans the four clocks up to the vector-sum output of m0 + f.
+  function automatic longint ff_frame_clock(input longint m0, input longint f);
+    return 4 * (m0 + f) + SUM_OUT_CLOCK - (FRAME_CLOCKS - 1);
+  endfunction
+
+  // First DAC edge of the I/Q drive of loop frame m
   function automatic longint ff_dac_edge(input longint m);
-    return 4 * m + 32;
+    return 4 * m + DRIVE_CLOCK_IQ + UPCONV_DEPTH;
+  endfunction
+
+  // Loop frame whose drive the DAC word loaded at edge e carries
+  function automatic longint ff_dac_frame(input longint e);
+    return (e - DRIVE_CLOCK_IQ - UPCONV_DEPTH) >>> 2;
   endfunction
 
   function automatic longint ff_pulse_frames(input ff_bank_t bank);

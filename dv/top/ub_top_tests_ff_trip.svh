@@ -120,7 +120,7 @@
   endfunction
 
   function automatic longint ff_trip_end(input longint m0, input ff_bank_t bank);
-    return 4 * (m0 + ff_pulse_frames(bank)) + 16;
+    return ff_frame_clock(m0, ff_pulse_frames(bank));
   endfunction
 
   function automatic longint ff_trip_play_end(input longint m0, input ff_bank_t bank);
@@ -129,13 +129,13 @@
 
   // DRIVE EXPECTED AT THE DAC
   // Entry k is in the DAC word of loop frame m0 + D + k n, first at edge
-  // 4(m0 + D + k n) + 32, and the word holds until the next frame's.
+  // 4(m0 + D + k n) + 33, and the word holds until the next frame's.
   function automatic void ff_trip_expected(input longint m0, input ff_bank_t bank, input int values_i[$],
                                            input int values_q[$], input longint load_edge, output real re,
                                            output real im);
     longint frame;
     longint entry;
-    frame = (load_edge - 32) / 4 - m0;
+    frame = ff_dac_frame(load_edge) - m0;
     re = 0.0;
     im = 0.0;
     if (frame >= longint'(bank.delay)
@@ -288,7 +288,7 @@
           $sformatf("%s: CH_STATE %h and trip_o %b, expected tripped %0d", what, value, trip[ch], tripped));
     if (tripped) begin
       read_chan(ch, REG_TRIP_CAUSE, value);
-      check(value[TRIP_CAUSE_FIRST_LSB+:TRIP_CAUSE_W] == 3'(ff_trip_cause_of(source)),
+      check(value[TRIP_CAUSE_FIRST_LSB+:TRIP_CAUSE_W] == TRIP_CAUSE_W'(ff_trip_cause_of(source)),
             $sformatf("%s: TRIP_CAUSE %h, expected a %s trip", what, value, ff_trip_source_name(source)));
     end
   endtask
@@ -437,7 +437,7 @@
     ff_trip_last_end = end_clock;
     wait_clock(end_clock + FF_TRIP_TAIL_CLOCKS);
     record_dac = 1'b0;
-    ff_trip_check_dac(ch, m0, bank, values_i, values_q, base_re, 0.0, magnitude_only, 4 * m0 + 16,
+    ff_trip_check_dac(ch, m0, bank, values_i, values_q, base_re, 0.0, magnitude_only, ff_frame_clock(m0, 0),
                       end_clock + FF_TRIP_TAIL_CLOCKS - 2, end_clock + FF_TRIP_TAIL_CLOCKS,
                       end_clock + FF_TRIP_TAIL_CLOCKS - 2, what);
     ff_trip_pulses[ch]++;
@@ -527,7 +527,7 @@
     end
     wait_clock(end_clock + FF_TRIP_TAIL_CLOCKS);
     record_dac = 1'b0;
-    ff_trip_check_dac(ch, m0, bank, values_i, values_q, 0.0, 0.0, 1'b0, 4 * m0 + 16, keep_until, zero_from,
+    ff_trip_check_dac(ch, m0, bank, values_i, values_q, 0.0, 0.0, 1'b0, ff_frame_clock(m0, 0), keep_until, zero_from,
                       end_clock + FF_TRIP_TAIL_CLOCKS - 2, what);
     ff_trip_expect(ch, 7'(1 << FF_CAUSE_TRIP), 3'b000, $sformatf("%s, after the end the pulse would have had", what));
     ff_trip_expect_table(ch, values_i, values_q, what);
@@ -756,7 +756,7 @@
     ff_trip_expect(0, 7'(1 << FF_CAUSE_TRIP), 3'b011, what);
     ff_trip_expect_table(0, values_i, values_q, what);
     record_dac = 1'b0;
-    ff_trip_check_dac(0, m0, bank, values_i, values_q, 0.0, 0.0, 1'b0, 4 * m0 + 16, end_clock + 32,
+    ff_trip_check_dac(0, m0, bank, values_i, values_q, 0.0, 0.0, 1'b0, ff_frame_clock(m0, 0), end_clock + 32,
                       end_clock + 33, end_clock + 32, $sformatf("%s, pulse", what));
 
     // Re-arm, no swap at the next trigger
@@ -819,6 +819,7 @@
     longint t;
     longint m0;
     longint end_clock;
+    longint first;
     longint switch_ap;
     longint switch_iq;
     longint at;
@@ -862,9 +863,9 @@
     for (int ch = 1; ch < 3; ch++) begin
       what = $sformatf("trigger in %s mode", (ch == 1) ? "A/P" : "SEL");
       ff_trip_expect(ch, '0, 3'b100, what);
-      ff_trip_check_dac(ch, ff_trip_last_m0, ff_trip_bank(1'b1), empty, empty, 0.0, 0.0, 1'b0, 4 * ff_trip_last_m0 + 16,
-                        4 * ff_trip_last_m0 + 15, 4 * ff_trip_last_m0 + 16, ff_trip_last_end + FF_TRIP_TAIL_CLOCKS - 2,
-                        what);
+      first = ff_frame_clock(ff_trip_last_m0, 0);
+      ff_trip_check_dac(ch, ff_trip_last_m0, ff_trip_bank(1'b1), empty, empty, 0.0, 0.0, 1'b0, first, first - 1, first,
+                        ff_trip_last_end + FF_TRIP_TAIL_CLOCKS - 2, what);
     end
 
     // SWITCH TO A/P MID-PULSE AND BACK
@@ -897,14 +898,15 @@
     ff_trip_expect_table(0, mode_i, mode_q, what);
     for (int ch = 1; ch < 3; ch++) begin
       ff_trip_expect(ch, '0, 3'b100, $sformatf("%s, trigger on channel %0d", what, ch));
-      ff_trip_check_dac(ch, m0, bank, empty, empty, 0.0, 0.0, 1'b0, 4 * m0 + 16, 4 * m0 + 15, 4 * m0 + 16,
+      first = ff_frame_clock(m0, 0);
+      ff_trip_check_dac(ch, m0, bank, empty, empty, 0.0, 0.0, 1'b0, first, first - 1, first,
                         end_clock + FF_TRIP_TAIL_CLOCKS - 2, $sformatf("%s, channel %0d", what, ch));
     end
 
     // The table plays up to the switch. Every gain is zero, so the new
     // mode's proportional term is zero and the bound is 0.1% of full scale,
     // with the margin of the mode-switch test.
-    ff_trip_check_dac(0, m0, bank, mode_i, mode_q, 0.0, 0.0, 1'b0, 4 * m0 + 16, switch_ap - 1,
+    ff_trip_check_dac(0, m0, bank, mode_i, mode_q, 0.0, 0.0, 1'b0, ff_frame_clock(m0, 0), switch_ap - 1,
                       end_clock + FF_TRIP_TAIL_CLOCKS, switch_ap - 1, what);
     bound = 1.1 * 0.0 + 0.001 * 131072.0 + 20.0;
     ff_dac_drive(0, switch_ap - 1, held_re, held_im);
@@ -1007,7 +1009,7 @@
     record_dac = 1'b0;
     ff_trip_pulses[0]++;
     ff_trip_expect(0, 7'(1 << FF_CAUSE_HOLD), 3'b010, what);
-    ff_trip_check_dac(0, m0, bank, values_i, values_q, base, 0.0, 1'b1, 4 * m0 + 16,
+    ff_trip_check_dac(0, m0, bank, values_i, values_q, base, 0.0, 1'b1, ff_frame_clock(m0, 0),
                       end_clock + FF_TRIP_TAIL_CLOCKS - 2, end_clock + FF_TRIP_TAIL_CLOCKS,
                       end_clock + FF_TRIP_TAIL_CLOCKS - 2, what);
     note($sformatf("%s: %0d DAC words of play after hold was read back in clock %0d", what,

@@ -1,5 +1,20 @@
 // Channel loop tests, included inside ub_top_tb
 
+  // LOOP FRAME TIMING
+  // Clocks after 4m in which the streams of frame m come. The controller and
+  // its drive run on the loop frame, whose phase in clock c is (c - LOOP_LAG) mod 4.
+  localparam int LOOP_LAG = 1;
+  localparam int CAVITY_OUT_CLOCK = 19;  // cavity DDC output
+  localparam int SUM_OUT_CLOCK = CAVITY_OUT_CLOCK + LOOP_LAG;  // vector-sum output y(m)
+  localparam int SUM_DETECTOR_CLOCK = 35;  // detector output of y(m)
+  localparam int DRIVE_CLOCK_IQ = 29;  // drive presented, I/Q mode
+  localparam int DRIVE_CLOCK_AP = 49;  // amplitude/phase mode and SEL
+
+  // First clock after clock r in which the loop frame phase is 0
+  function automatic longint loop_phase0_after(input longint r);
+    return 4 * ((r - LOOP_LAG) / 4 + 1) + LOOP_LAG;
+  endfunction
+
   // LIMIT CHANGE UNDER DRIVE
   // A/P drive clamped at OUT_LIMIT, then the limit is lowered by a commit.
   task automatic test_limit_change();

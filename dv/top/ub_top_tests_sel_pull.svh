@@ -34,7 +34,7 @@
   // At a handover the cavity keeps turning. The setpoint holds the phase of
   // the frame before the first locked frame, and the DAC may still hold an
   // older SEL drive, because I/Q drives are presented 20 clocks earlier in
-  // their frame than SEL drives (clocks 4m + 28 and 4m + 48), so up to five
+  // their frame than SEL drives (clocks 4m + 29 and 4m + 49), so up to five
   // SEL drives in flight are dropped. The bound allows the turn of six frames.
   localparam real SEL_PULL_LAG_FRAMES = 6.0;
 

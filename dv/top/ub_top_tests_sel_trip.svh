@@ -38,13 +38,9 @@
   localparam int SEL_TRIP_CAL_AMP = 40000;
   localparam int SEL_TRIP_CAL_PHASE = 50000;
   localparam int SEL_TRIP_CAL_EDGES = 64;
-  localparam int SEL_TRIP_CAVITY_OUT_IQ = 19;  // clock of the cavity DDC output of frame m, after 4m
-  localparam int SEL_TRIP_CAVITY_OUT = 34;  // the same for the cavity detector output
-  localparam int SEL_TRIP_DRIVE_OUT_IQ = 28;  // clock in which the drive of frame m is presented
-  localparam int SEL_TRIP_DRIVE_OUT = 48;
   localparam int SEL_TRIP_LATENCY_IQ = 32;
   localparam int SEL_TRIP_LATENCY_SEL = 64;
-  localparam int SEL_TRIP_CAPTURE_LATENCY = 46;
+  localparam int SEL_TRIP_CAPTURE_LATENCY = CAPTURE_LATENCY_DRIVE_AP;
   localparam int SEL_TRIP_VALID_WINDOW = 60;  // clocks after a trip before a ring-down window can complete
   localparam int SEL_TRIP_RING_CLOCKS = 900;
   localparam real SEL_TRIP_RING_TOLERANCE = 0.02;
@@ -265,21 +261,24 @@
 
   // FRESH RESTART CHECKS
   // R is the clock that ends with the edge clearing the trip. The first new
-  // drive is that of the first frame whose cavity output (DDC in I/Q mode,
-  // detector otherwise) comes after R, but the ramped setpoint takes its first
-  // step only at the edge ending c + 2, c the first clock after R in frame
-  // phase 0. With no field the drives before the frame that first uses the step
-  // are zero, so this frame gives the first nonzero DAC word.
+  // drive is that of the first frame whose vector-sum output (I/Q mode), or its
+  // detector output otherwise, comes after R, but the ramped setpoint takes its
+  // first step only at the edge ending c + 2, c the first clock after R in loop
+  // frame phase 0. A frame reads the step 4 clocks after that edge at its sum
+  // detector output, or 9 clocks after it at its sum output, where the
+  // polar-to-I/Q conversion lies between. With no field the drives before the
+  // frame that first uses the step are zero, so this frame gives the first
+  // nonzero DAC word.
   function automatic longint sel_trip_ramp_frame(input logic [1:0] mode, input longint rearm_clock);
     longint step_edge;
-    step_edge = 4 * (rearm_clock / 4 + 1) + 2;
-    if (mode == MODE_IQ) return (step_edge + 9 - SEL_TRIP_CAVITY_OUT_IQ) / 4;
-    return (step_edge + 4 - SEL_TRIP_CAVITY_OUT) / 4;
+    step_edge = loop_phase0_after(rearm_clock) + 2;
+    if (mode == MODE_IQ) return (step_edge + 9 - SUM_OUT_CLOCK) / 4;
+    return (step_edge + 4 - SUM_DETECTOR_CLOCK) / 4;
   endfunction
 
   function automatic longint sel_trip_new_frame(input logic [1:0] mode, input longint rearm_clock);
-    if (mode == MODE_IQ) return (rearm_clock - SEL_TRIP_CAVITY_OUT_IQ) / 4 + 1;
-    return (rearm_clock - SEL_TRIP_CAVITY_OUT) / 4 + 1;
+    if (mode == MODE_IQ) return (rearm_clock - SUM_OUT_CLOCK) / 4 + 1;
+    return (rearm_clock - SUM_DETECTOR_CLOCK) / 4 + 1;
   endfunction
 
   // First nonzero DAC words of A/P and SEL restarts that wait for the DAC
@@ -308,10 +307,10 @@
     new_frame = sel_trip_new_frame(mode, rearm_done + 1);
     first_frame = sel_trip_ramp_frame(mode, rearm_done + 1);
     if (mode == MODE_IQ) begin
-      first_drive = 4 * first_frame + SEL_TRIP_DRIVE_OUT_IQ;
+      first_drive = 4 * first_frame + DRIVE_CLOCK_IQ;
       limit = 4 * first_frame + 3 + SEL_TRIP_LATENCY_IQ;
     end else begin
-      first_drive = 4 * first_frame + SEL_TRIP_DRIVE_OUT;
+      first_drive = 4 * first_frame + DRIVE_CLOCK_AP;
       limit = 4 * first_frame + 3 + SEL_TRIP_LATENCY_SEL;
     end
     check(first_frame >= new_frame, $sformatf("%s: first ramped frame %0d before the first new drive %0d", what,
@@ -601,7 +600,7 @@
     check(!value[CH_STATE_SEL_VALID] && (source == 1 || clock_count < trip_time + SEL_TRIP_VALID_WINDOW),
           $sformatf("%s: CH_STATE %h in clock %0d, trip in %0d, expected sel_valid clear", what, value, clock_count,
                     trip_time));
-    expect_cause(ch, cause, 3'(cause), what);
+    expect_cause(ch, cause, 4'(cause), what);
     expect_state(ch, 1'b1, 1'b0, what);
     expect_read(chan_addr(ch, REG_CH_STATUS), 32'h1 << CH_STATUS_TRIP, $sformatf("%s: CH_STATUS", what));
     check(trip[ch] === 1'b1 && irq === 1'b1, $sformatf("%s: trip_o %b irq_o %b", what, trip[ch], irq));
@@ -622,7 +621,7 @@
     wait_clocks(REARM_WINDOW);
     expect_state(ch, 1'b0, 1'b0, $sformatf("%s, re-armed", what));
     expect_read(chan_addr(ch, REG_CH_STATUS), 32'h0, $sformatf("%s: re-arm accepted", what));
-    expect_cause(ch, cause, 3'(cause), $sformatf("%s, kept after the re-arm", what));
+    expect_cause(ch, cause, 4'(cause), $sformatf("%s, kept after the re-arm", what));
     wait_clocks(48);
     sel_trip_register_phase(ch, $sformatf("%s, after the re-arm", what));
     wait_clock(rearm_done + FRAME_CLOCKS * RAMP_CHECK_FRAMES + 100);
@@ -646,7 +645,7 @@
     sel_trip_start(NUM_CHANNELS, 1'b1, 1'b1);
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
       apb.write_ok(chan_addr(ch, REG_CH_IRQ_ENABLE), 32'h1 << CH_STATUS_TRIP);
-      expect_cause(ch, CAUSE_INTERLOCK, 3'(CAUSE_INTERLOCK), $sformatf("channel %0d, trip of the SEL start", ch));
+      expect_cause(ch, CAUSE_INTERLOCK, 4'(CAUSE_INTERLOCK), $sformatf("channel %0d, trip of the SEL start", ch));
     end
     wait_clocks(4);
     check(trip === '0 && irq === 1'b0, "trip_o and irq_o low before the SEL trips");
@@ -1013,7 +1012,7 @@
     best = 0;
     used = 0;
     for (int a = 0; a < frames.size(); a++) if (frames[a] >= 0) used++;
-    for (int offset = SEL_TRIP_DRIVE_OUT - 8; offset <= 4 + 3 + SEL_TRIP_LATENCY_SEL + 8; offset++) begin
+    for (int offset = DRIVE_CLOCK_AP - 8; offset <= 4 + 3 + SEL_TRIP_LATENCY_SEL + 8; offset++) begin
       hits = 0;
       for (int a = 0; a < frames.size(); a++) begin
         if (frames[a] >= 0 && sel_capture_word_ok(ch, frames[a], offset, words[a])) hits++;
@@ -1150,7 +1149,7 @@
 
   // A trip case places the latch at `phase` clocks after a presentation and,
   // for a rearm_phase of 0 or more, re-arms the channel that many clocks before
-  // a cavity detector output while the count runs.
+  // a sum detector output while the count runs.
   task automatic sel_capture_case(input int unsigned ch, input int decim_log2, input int post, input bit by_trip,
                                   input int phase, input int rearm_phase, input longint latch_offset);
     longint step;
@@ -1207,7 +1206,7 @@
       interlocks.close_chain(ch, 0);
       wait_clocks(SEL_CAPTURE_EMPTY_CLOCKS);
       channel_rearm = clock_count + 8;
-      while ((channel_rearm - SEL_TRIP_CAVITY_OUT + rearm_phase) % 4 != 0) channel_rearm++;
+      while ((channel_rearm - SUM_DETECTOR_CLOCK + rearm_phase) % 4 != 0) channel_rearm++;
       check(channel_rearm + 4 * step < freeze_edge,
             $sformatf("%s: re-arm planned for clock %0d, freeze edge %0d", what, channel_rearm, freeze_edge));
       wait_clock(channel_rearm - 3);

@@ -70,7 +70,7 @@
     value = longint'({high, low});
   endtask
 
-  task automatic expect_cause(input int unsigned ch, input trip_cause_e first, input logic [2:0] causes,
+  task automatic expect_cause(input int unsigned ch, input trip_cause_e first, input logic [3:0] causes,
                               input string what);
     expect_read(chan_addr(ch, REG_TRIP_CAUSE), (32'(causes) << TRIP_CAUSE_ALL_LSB) | 32'(first),
                 $sformatf("%s: TRIP_CAUSE", what));
@@ -568,14 +568,14 @@
     zero_from = start + TRIP_LATENCY_LIMIT - 1;
     check_trip_record(ch, zero_from, rearm_done, trip_time, 1'b1, what);
 
-    // The first new drive is that of the first frame whose cavity DDC output
-    // (I/Q) or detector output (A/P) comes after clock R = rearm_done + 1.
+    // The first new drive is that of the first frame whose vector-sum output
+    // (I/Q) or its detector output (A/P) comes after clock R = rearm_done + 1.
     if (ap_mode) begin
-      first_frame = (rearm_done + 1 - 34) / 4 + 1;
-      first_drive = 4 * first_frame + 48;
+      first_frame = (rearm_done + 1 - SUM_DETECTOR_CLOCK) / 4 + 1;
+      first_drive = 4 * first_frame + DRIVE_CLOCK_AP;
     end else begin
-      first_frame = (rearm_done + 1 - 19) / 4 + 1;
-      first_drive = 4 * first_frame + 28;
+      first_frame = (rearm_done + 1 - SUM_OUT_CLOCK) / 4 + 1;
+      first_drive = 4 * first_frame + DRIVE_CLOCK_IQ;
     end
     nonzero = 0;
     for (longint e = zero_from; e <= first_drive + 1; e++) begin

@@ -17,8 +17,8 @@ TAIL_FRAMES = 8
 # TIMING
 SYNC_CLOCKS = 2  # an input edge met at edge s is seen in clock s + 2
 SOFT_CLOCKS = 1  # a trigger write completing in clock w is seen in clock w + 1
-DDC_CLOCK = 19  # cavity DDC output of loop frame m in clock 4m + 19
-DAC_CLOCK = 32  # the drive of loop frame m is loaded into the DAC at edge 4m + 32
+DDC_CLOCK = 20  # vector-sum output of loop frame m in clock 4m + 20
+DAC_CLOCK = 33  # the drive of loop frame m is loaded into the DAC at edge 4m + 33
 LATENCY_IQ = DAC_CLOCK - 3
 
 
@@ -34,7 +34,7 @@ def soft_accept(w):
 
 def frame0(t):
     """Loop frame m0 of a trigger accepted in clock t."""
-    first = t + (3 - t) % 4
+    first = t + (DDC_CLOCK - t) % 4
     return (first - DDC_CLOCK) // 4
 
 

@@ -14,10 +14,10 @@ FRAME_RATE = ddc.FS_DEC
 FRAME_CLOCKS = 4
 # Clock offsets within the frame timing of the specification
 FREQ_SHOW_CLOCK = 37  # a window whose last frame is m shows in clock 4m + 37
-DELAY_SAMPLE_CLOCK = 30  # SEL_FREQ and SEL_DELAY of frame m are those of clock 4m + 30
-# The model takes the mode and bank values of frame m from clock 4m + 30 as well. The
+DELAY_SAMPLE_CLOCK = 31  # SEL_FREQ and SEL_DELAY of frame m are those of clock 4m + 31
+# The model takes the mode and bank values of frame m from clock 4m + 31 as well. The
 # specification leaves that clock open for the locked modes.
-BANK_SAMPLE_CLOCK = 30
+BANK_SAMPLE_CLOCK = 31
 CASES = Path(__file__).resolve().parents[2] / "tests" / "cases" / "top_sel.json"
 LATENCY_LIMIT = 64
 LATENCY_TABLE = range(36, LATENCY_LIMIT + 1)
