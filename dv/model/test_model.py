@@ -8,7 +8,7 @@ import numpy as np
 from scipy import signal
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
-from ub_model import ctrl, ddc, ff, loop, pll, sel, synth  # noqa: E402
+from ub_model import ctrl, ddc, ff, loop, pll, sel, synth, vsum  # noqa: E402
 
 
 class FrontendTest(unittest.TestCase):
@@ -466,15 +466,15 @@ class SelLoopTest(unittest.TestCase):
 
 class FfTimingTest(unittest.TestCase):
     def test_trigger_to_dac_table(self):
-        # Edge s at frame phase 0 to 3 gives 16, 19, 18 and 17 clocks to the first word of entry 0.
+        # Edge s at frame phase 0 to 3 gives 17, 16, 19 and 18 clocks to the first word of entry 0.
         for base in (4000, 4 * 12345):
-            self.assertEqual([ff.trigger_to_dac(base + p) for p in range(4)], [16, 19, 18, 17])
+            self.assertEqual([ff.trigger_to_dac(base + p) for p in range(4)], [17, 16, 19, 18])
 
     def test_pulse_frame_zero(self):
         for t in range(100, 140):
             m0 = ff.frame0(t)
             first = 4 * m0 + ff.DDC_CLOCK
-            self.assertEqual(first % 4, 3)
+            self.assertEqual(first % 4, 0)
             self.assertTrue(t <= first < t + 4)
 
     def test_software_trigger(self):
@@ -489,7 +489,7 @@ class FfTimingTest(unittest.TestCase):
         self.assertEqual(edges[0], ff.dac_edge(ff.frame0(t) + 7))
         self.assertEqual(np.diff(edges).tolist(), [32, 32, 32])
         self.assertEqual(ff.pulse_frames(bank), 7 + 8 * 8 + 8)
-        self.assertEqual(ff.LATENCY_IQ, 29)
+        self.assertEqual(ff.LATENCY_IQ, 30)
 
 
 class FfLawTest(unittest.TestCase):
@@ -567,6 +567,167 @@ class FfLoopTest(unittest.TestCase):
         bound = group["recover_factor"] * held_stats[recover]["rms"]
         self.assertGreater(wound_stats[recover]["rms"], bound)
         self.assertLess(held_stats[recover]["rms"], 0.2 * held_stats[quiet]["rms"])
+
+
+class VsumWordTest(unittest.TestCase):
+    def test_shift_rounds_half_up(self):
+        self.assertEqual(vsum.shift_part(5, 1), (3, False))
+        self.assertEqual(vsum.shift_part(-5, 1), (-2, False))
+        self.assertEqual(vsum.shift_part(12, 3), (2, False))
+        self.assertEqual(vsum.shift_part(-12, 3), (-1, False))
+        self.assertEqual(vsum.shift_part(11, 3), (1, False))
+        self.assertEqual(vsum.shift_part(-13, 3), (-2, False))
+        for w in range(-40, 40):
+            for shift in range(4):
+                self.assertEqual(vsum.shift_part(w, shift)[0], int(np.floor(w / 2 ** shift + 0.5)))
+
+    def test_saturation_and_its_flag(self):
+        rail_high, rail_low = (1 << 17) - 1, -(1 << 17)
+        self.assertEqual(vsum.shift_part(rail_high, 0), (rail_high, False))
+        self.assertEqual(vsum.shift_part(rail_low, 0), (rail_low, False))
+        self.assertEqual(vsum.shift_part(rail_high + 1, 0), (rail_high, True))
+        self.assertEqual(vsum.shift_part(rail_low - 1, 0), (rail_low, True))
+        self.assertEqual(vsum.shift_part(2 * rail_high + 1, 1), (rail_high, True))
+        # Six members at either rail fit 21 bits and never saturate a shift of 3.
+        self.assertEqual(vsum.shift_part(6 * rail_low, 3), (-98304, False))
+        self.assertEqual(vsum.shift_part(6 * rail_high, 3), (98303, False))
+        with self.assertRaises(ValueError):
+            vsum.shift_part(1 << 20, 0)
+
+    def test_sum_of_words(self):
+        y, over = vsum.sum_words([complex(131071, -131072), complex(131071, 131071), 0j], 0)
+        self.assertEqual((y, over), (complex(131071, -1), True))
+        y, over = vsum.sum_words([complex(131071, 7), complex(-131072, -3)], 1)
+        self.assertEqual((y, over), (complex(0, 2), False))
+        self.assertEqual(vsum.ddc_word(complex(2.5, -2.5)), complex(3, -2))
+        self.assertEqual(vsum.ddc_word(complex(1e6, -1e6)), complex(131071, -131072))
+
+    def test_shift_cases(self):
+        # Every build has a shift of 3 whose capture word (bits 17:2) tells rounding half up from a
+        # plain shift, and an overflow that follows a quiet case at the same shift.
+        spec = vsum.load_spec()
+        rail = {"+": vsum.IQ_MAX, "-": vsum.IQ_MIN}
+        for build in ("small", "large"):
+            rows = vsum.shift_cases(spec, build)
+            telling = set()
+            for (shift, pattern), row in zip(spec["shift"][build], rows):
+                saturated = False
+                for part, y in enumerate((row["y"].real, row["y"].imag)):
+                    w = sum(rail[code[part]] for code in pattern if code != "0")
+                    rounded = (w + (1 << shift >> 1)) >> shift
+                    saturated |= not vsum.IQ_MIN <= rounded <= vsum.IQ_MAX
+                    self.assertEqual(y, min(max(rounded, vsum.IQ_MIN), vsum.IQ_MAX))
+                    if min(max(w >> shift, vsum.IQ_MIN), vsum.IQ_MAX) >> 2 != int(y) >> 2:
+                        telling.add(shift)
+                self.assertEqual(row["overflow"], saturated)
+            self.assertIn(3, telling)
+            self.assertTrue(any(row["timed"] for row in rows))
+
+
+class VsumTimingTest(unittest.TestCase):
+    def test_loop_frame_of_a_trigger(self):
+        for t in range(100, 140):
+            m0 = vsum.loop_frame0(t)
+            first = 4 * m0 + vsum.SUM_CLOCK
+            self.assertEqual(first % 4, 0)
+            self.assertTrue(t <= first < t + 4)
+
+    def test_trigger_table_fixes_the_latencies(self):
+        # Every row of the trigger table puts the DAC word of loop frame m at edge 4m + 33.
+        self.assertEqual(vsum.dac_clock(), 33)
+        self.assertEqual((vsum.LATENCY_IQ, vsum.LATENCY_AP), (30, 50))
+        for s in range(4000, 4016):
+            t = ff.input_accept(s)
+            self.assertEqual(4 * vsum.loop_frame0(t) + vsum.dac_clock() - s, vsum.TRIGGER_TO_DAC[s % 4])
+
+
+class VsumCalibrationTest(unittest.TestCase):
+    carrier = 23.06e6 / 160e6
+
+    def test_taps_undo_the_pickup(self):
+        for rot in (-180.0, -135.0, -35.0, 0.0, 37.5, 90.0, 120.0, 180.0):
+            for gain in (0.6, 0.8, 1.0, 1.3, 1.6):
+                words = vsum.member_tap_words(self.carrier, rot, gain)
+                pickup = gain * np.exp(1j * np.radians(rot))
+                self.assertAlmostEqual(abs(vsum.tap_sum(words) * pickup - 1.0), 0.0, delta=1e-4)
+                # The image stays nulled after the calibration.
+                image = ddc.folded_image(self.carrier * ddc.FS)
+                self.assertLess(abs(ddc.comp_response(words, image)[0]), 2e-4)
+
+    def test_cavity_gain(self):
+        self.assertAlmostEqual(vsum.cavity_gain(100e3, 0.0), 1.0)
+        half = vsum.cavity_gain(100e3, 100e3)
+        self.assertAlmostEqual(abs(half), 2 ** -0.5, delta=0.002)
+        self.assertAlmostEqual(np.degrees(np.angle(half)), 45.0, delta=0.2)
+        self.assertAlmostEqual(np.angle(vsum.cavity_gain(100e3, -100e3)), -np.angle(half))
+
+    def test_follower_phases_differ_from_the_leader(self):
+        spec = vsum.load_spec()
+        for channels in (3, 6):
+            own = vsum.follower_phases(spec, channels)
+            self.assertTrue(all(phase != own[0] for phase in own[1:]))
+
+
+class VsumLoopTest(unittest.TestCase):
+    def group_of_one(self):
+        spec = vsum.load_spec()
+        spec["groups"]["a"].update(members=[{"split": 1.0, "gain": 1.0, "rot_deg": 0.0, "detune_hz": 0.0}],
+                                   channels=[0], leader=0, shift=0, sum_field=16000.0)
+        case = vsum.group_case(spec, "a")
+        case.update(clocks=3000, ref_window=[2000, 2800], events=[], adc_noise_lsb=0.0)
+        return case
+
+    def test_group_of_one_is_the_single_loop(self):
+        # One member with unit splitter, pickup and shift 0 runs the loop model of one channel.
+        case = self.group_of_one()
+        single = {"carrier_turns": case["carrier_turns"], "half_bw_hz": case["half_bw_hz"], "mode": "iq",
+                  "clocks": case["clocks"], "loop_start_clock": case["loop_start_clock"],
+                  "kp": case["kp_words"], "ki": case["ki_words"], "ap_kp": [0, 0], "ap_ki": [0, 0],
+                  "int_limit": case["int_limit"], "out_limit": case["out_limit"], "sp_amp": case["sp_amp"],
+                  "sp_phase": case["sp_phase"], "ramp_amp_step": 0, "ramp_phase_step": 0,
+                  "ref_window": case["ref_window"], "error_window": [2800, 3000], "events": [],
+                  "taps": [complex(re, im) / ddc.TAP_ONE for re, im in case["members"][0]["tap_words"]]}
+        expected = loop.simulate(single, 30, 50)["envelope"]
+        group = vsum.simulate(case, 30)["envelope"][0]
+        self.assertLess(np.abs(group - expected).max(), 0.002 * np.abs(expected).max())
+
+    def test_plant_gain_from_a_fixed_drive(self):
+        # A fixed drive gives the y that plant_gain predicts once the cavities settle.
+        spec = vsum.load_spec()
+        for name in ("a", "b"):
+            case = vsum.loop_case(spec, name)
+            drive = 60000 * np.exp(0.7j)
+            case.update(events=[], adc_noise_lsb=0.0, clocks=2400, ref_window=[1600, 2400], fixed_drive=drive)
+            y = vsum.simulate(case, 30)["y"][-50:].mean()
+            self.assertLess(abs(y / (vsum.plant_gain(case) * drive) - 1), 0.003)
+
+    def test_sum_settles_on_the_setpoint(self):
+        spec = vsum.load_spec()
+        for name in ("a", "b"):
+            case = vsum.loop_case(spec, name)
+            case.update(events=[], clocks=6000)
+            y = vsum.simulate(case, 30, seed=3)["y"][-100:]
+            target = ctrl.polar_to_iq(case["sp_amp"], case["sp_phase"])
+            self.assertLess(abs(y.mean() - target), 0.002 * abs(target))
+
+    def test_steps_move_every_member(self):
+        spec = vsum.load_spec()
+        stats = vsum.loop_stats(vsum.simulate(vsum.loop_case(spec, "a"), 30, seed=3), spec)
+        for member in stats["members"]:
+            self.assertGreater(min(member["deviation"]), spec["loop"]["least_deviation"] * member["amp"][0])
+        self.assertLess(abs(stats["sum_amp"][2] / vsum.group_case(spec, "a")["sp_amp"] - 1), 0.005)
+
+
+class VsumFfTest(unittest.TestCase):
+    def test_learning_on_a_leader(self):
+        spec = vsum.load_spec()
+        case = vsum.ff_case(spec)
+        result = vsum.simulate(case, vsum.LATENCY_IQ, seed=2)
+        stats = ff.pulse_stats({"envelope": result["sum_envelope"], "reference": result["sum_reference"]}, case)
+        for key in ("peak_amp", "peak_phase_deg"):
+            self.assertLess(stats[-1][key], case["peak_ratio"] * stats[0][key])
+        self.assertEqual(len(result["played"]), len(case["triggers"]))
+        self.assertFalse(np.abs(result["played"][0]).any())
 
 
 if __name__ == "__main__":

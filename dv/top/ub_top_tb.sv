@@ -76,6 +76,12 @@ module ub_top_tb;
   real            pickup_tone[NUM_CHANNELS];    // amplitude of a tone added to the cavity pickup
   real            pickup_tone_hz[NUM_CHANNELS]; // its offset from the bench carrier
   bit             tuner_coupled[NUM_CHANNELS];  // motor position detunes the cavity
+  // One amplifier for several cavities: each cavity takes the DAC of drive_source
+  // through a splitter gain, and its pickup has its own gain and rotation.
+  int             drive_source[NUM_CHANNELS];
+  real            drive_split[NUM_CHANNELS];
+  real            pickup_gain[NUM_CHANNELS];
+  real            pickup_rot_deg[NUM_CHANNELS];
   int             tuner_position_seen[NUM_CHANNELS];
 
   real            beam_amp[NUM_CHANNELS];
@@ -126,6 +132,10 @@ module ub_top_tb;
       pickup_tone_hz[ch] = 0.0;
       tuner_coupled[ch] = 1'b0;
       tuner_position_seen[ch] = 0;
+      drive_source[ch] = ch;
+      drive_split[ch] = 1.0;
+      pickup_gain[ch] = 1.0;
+      pickup_rot_deg[ch] = 0.0;
     end
     for (int i = 0; i < NUM_INPUTS; i++) begin
       adc[i] = new(LOOP_ADC_NOISE);
@@ -187,7 +197,8 @@ module ub_top_tb;
           cavity[ch].set_tuner_position(tuner_position_seen[ch]);
         end
         for (int s = 0; s < 2; s++) begin
-          x[s] = drive_gain * dac_model.convert(s == 0 ? dac_data[ch].s0 : dac_data[ch].s1);
+          x[s] = drive_gain * drive_split[ch] * dac_model.convert(
+              s == 0 ? dac_data[drive_source[ch]].s0 : dac_data[drive_source[ch]].s1);
           forward[s] = forward_gain * forward_scale[ch] * x[s];
           if (forward_tone[ch] != 0.0) begin
             forward[s] += forward_tone[ch] * $cos(2.0 * PI * wrap_turns(LOOP_CARRIER_TURNS * real'(n0 + s)));
@@ -197,6 +208,11 @@ module ub_top_tb;
                                         + beam_phase[ch]);
           end
           pickup[s] = cavity[ch].step(x[s]);
+          if (pickup_gain[ch] != 1.0 || pickup_rot_deg[ch] != 0.0) begin
+            pickup[s] = pickup_gain[ch] * 2.0 * (1.0 - cavity[ch].radius)
+                        * (cavity[ch].state_re * $cos(pickup_rot_deg[ch] * PI / 180.0)
+                           - cavity[ch].state_im * $sin(pickup_rot_deg[ch] * PI / 180.0));
+          end
           if (pickup_tone[ch] != 0.0) begin
             pickup[s] += pickup_tone[ch] * $cos(2.0 * PI * wrap_turns(
                 (LOOP_CARRIER_TURNS + pickup_tone_hz[ch] / SAMPLE_RATE) * real'(n0 + s)));

@@ -34,6 +34,9 @@
         if (ff_loop_budget(name, group_budget)) return group_budget;
         if (ff_host_budget(name, group_budget)) return group_budget;
         if (ff_trip_budget(name, group_budget)) return group_budget;
+        if (vs_loop_budget(name, group_budget)) return group_budget;
+        if (vs_mode_budget(name, group_budget)) return group_budget;
+        if (vs_trip_budget(name, group_budget)) return group_budget;
         return 1000;
       end
     endcase
@@ -72,6 +75,9 @@
         if (!known) run_ff_loop_test(name, known);
         if (!known) run_ff_host_test(name, known);
         if (!known) run_ff_trip_test(name, known);
+        if (!known) run_vs_loop_test(name, known);
+        if (!known) run_vs_mode_test(name, known);
+        if (!known) run_vs_trip_test(name, known);
         if (!known) check(1'b0, $sformatf("unknown test %s", name));
       end
     endcase
@@ -122,3 +128,6 @@
   `include "ub_top_tests_ff_loop.svh"
   `include "ub_top_tests_ff_host.svh"
   `include "ub_top_tests_ff_trip.svh"
+  `include "ub_top_tests_vs_loop.svh"
+  `include "ub_top_tests_vs_mode.svh"
+  `include "ub_top_tests_vs_trip.svh"
