@@ -903,7 +903,7 @@ Learning
 ~~~~~~~~
 
 With ``FF_CTRL.learn`` set, a pulse learns a new table into the other half.
-The error is the one the I/Q loop forms, ``e(m) = s(m) - z(m)``, as 19-bit
+The error is the one the I/Q loop forms, ``e(m) = s(m) - y(m)``, as 19-bit
 signed components. For every entry j from 0 to ``L + A`` the average over the
 entry's frames is
 
@@ -1199,9 +1199,10 @@ feedforward table refuses triggers as a channel out of I/Q mode does, and sets
 whatever ``CH_CTRL.mode`` says, because a follower is always driven. Its
 frequency tracker, fault manager, capture and readback run as before.
 
-Becoming a follower and ceasing to be one raise the channel's mode-change
-strobe, in the first clock that shows the new role, as a commit of a new mode
-does. A pulse of the channel's feedforward is dropped with cause bit 1 (mode).
+Becoming a follower and ceasing to be one raise the mode-change strobe of the
+channel's controller, feedforward table and tuner, in the first clock that
+shows the new role, as a commit of a new mode does. The frequency tracker
+clears its window only on a change of ``CH_CTRL.mode``, as before. A pulse of the channel's feedforward is dropped with cause bit 1 (mode).
 A channel that leaves a group starts its loop as after a re-arm: integrators
 from zero and the setpoints ramping from zero.
 
@@ -1242,8 +1243,11 @@ collapse, group):
   edge;
 - in a follower the source is an event, high in the clock after a trip event
   (the clock in which a trip latch started) of its leader or of another
-  follower of the same leader. Followers can therefore be re-armed one at a
-  time without tripping each other again.
+  follower of the same leader, with the membership of the clock in which the
+  source is high. A trip event in the clock before a channel joins therefore
+  reaches the group's other followers when the membership lands. Followers can
+  be re-armed one at a time without tripping each other again, because an
+  event passes once.
 
 So every member latches its trip, cause and timestamp one clock after the
 first member, and every capture of the group freezes on its own trip event.
@@ -1378,7 +1382,6 @@ read never use the RAM in the same clock.
   changes. A frame is offered when it is not skipped and the buffer is not
   frozen in its clock, and a frame dropped at a re-arm or a freeze still
   counts as offered.
-- Source 3 offers no frames, so a count started under it does not advance.
 - A ``CAPTURE_CMD`` trigger or re-arm acts in the clock after its write
   completes. A trip triggers in the clock that ends with its latch edge, so a
   buffer re-armed while the channel stays tripped waits for a host trigger or
