@@ -51,12 +51,12 @@ equiv-probe: equiv-$(EQ_PROBE_UNIT)
 	$(call ub_equiv,$(call eq_list,$(EQ_PROBE_UNIT)),$(EQ_PROBE_UNIT),$(EQ_PROBE_NETLIST),$(GATE_LAYOUT_DIR)/$(EQ_PROBE_UNIT)/synth,$(EQ_BUILD)/probe,0,1)
 
 # GATE-LEVEL TESTS
-# Five tests of the top-level bench run on the synthesized netlist of each build
+# Seven tests of the top-level bench run on the synthesized netlist of each build
 # with the same checks as in RTL. The latency tests also require the latencies
 # that the RTL of the same build measured, so the RTL tests run first. The
 # feedforward latency test takes the I/Q latency of the RTL latency test, as
 # it does in RTL.
-GATE_SIM_TESTS := latency pll-lock sel-latency ff-latency ff-trigger
+GATE_SIM_TESTS := latency pll-lock sel-latency ff-latency ff-trigger vs-latency vs-trip
 GATE_SIM_BUILDS := small large
 GATE_SIM_TARGETS := $(foreach build,$(GATE_SIM_BUILDS),$(foreach test,$(GATE_SIM_TESTS),gate-sim-$(test)-$(build)))
 gate_netlist = $(BUILD)/syn/ub_llrf_$(1)/ub_llrf_$(1).v
@@ -66,6 +66,7 @@ gate_sim_dir = $(GATE_BUILD)/sim/$(1)
 gate_rtl_latency := latency
 gate_rtl_sel-latency := sel-latency
 gate_rtl_ff-latency := latency
+gate_rtl_vs-latency := vs-latency
 
 gate_args_latency = +latency_out=$(call gate_sim_dir,$(1))/latency.txt \
   +expect_latency_iq=$(word 1,$(file < $(call top_latency_file,$(1)))) \
@@ -74,12 +75,19 @@ gate_args_sel-latency = +sel_latency_out=$(call gate_sim_dir,$(1))/sel_latency.t
   +expect_latency_sel=$(word 1,$(file < $(call sel_latency_file,$(1))))
 gate_args_ff-latency = +latency_iq=$(word 1,$(file < $(call top_latency_file,$(1)))) \
   +latency_ap=$(word 2,$(file < $(call top_latency_file,$(1))))
+gate_args_vs-latency = +vs_latency_out=$(call gate_sim_dir,$(1))/vs_latency.txt \
+  +expect_latency_iq=$(word 1,$(file < $(call vs_latency_file,$(1)))) \
+  +expect_latency_ap=$(word 2,$(file < $(call vs_latency_file,$(1)))) \
+  +expect_latency_sel=$(word 3,$(file < $(call vs_latency_file,$(1))))
 
 gate_require_latency = $(call top_require_latency,$(1),$(2))
 gate_require_sel-latency = @read -r sel rest < $(call sel_latency_file,$(1)) \
   && [[ "$$sel" =~ ^[0-9]+$$ ]] \
   || { echo "FAIL: $(2): no SEL latency in $(call sel_latency_file,$(1))"; exit 1; }
 gate_require_ff-latency = $(call top_require_latency,$(1),$(2))
+gate_require_vs-latency = @read -r iq ap sel rest < $(call vs_latency_file,$(1)) \
+  && [[ "$$iq" =~ ^[0-9]+$$ && "$$ap" =~ ^[0-9]+$$ && "$$sel" =~ ^[0-9]+$$ ]] \
+  || { echo "FAIL: $(2): no vector-sum latencies in $(call vs_latency_file,$(1))"; exit 1; }
 
 # $(1) test, $(2) build
 define gate_sim_rule

@@ -1070,14 +1070,11 @@
       expect_read(chan_addr(members[i], REG_CH_STATUS), (32'h1 << CH_STATUS_TRIP) | (32'h1 << CH_STATUS_GROUP_TRIP),
                   $sformatf("%s: channel %0d CH_STATUS", what, members[i]));
       if (members[i] == leader) continue;
-      // The joiner's own trip event comes in the copy clock, before it is a
-      // member, so only the leader's event of the next clock is certain to
-      // reach the earlier follower.
-      check(trip_time[members[i]] == copy_edge + 1 || trip_time[members[i]] == copy_edge + 2,
+      // The joiner's trip event of the copy clock is seen in the next clock
+      // with that clock's membership, so it reaches the earlier follower then.
+      check(trip_time[members[i]] == copy_edge + 1,
             $sformatf("%s: follower %0d TRIP_TIME %0d, copy edge %0d", what, members[i], trip_time[members[i]],
                       copy_edge));
-      note($sformatf("%s: follower %0d latched %0d edges after the copy edge", what, members[i],
-                     trip_time[members[i]] - copy_edge));
       vs_trip_expect_cause(members[i], 4'(CAUSE_GROUP), 4'(CAUSE_GROUP), what);
     end
     check(dac_log[leader].exists(copy_edge) && dac_log[leader][copy_edge] !== '0,

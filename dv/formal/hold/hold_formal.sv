@@ -201,19 +201,33 @@ module hold_formal
     .rot_refused_o  (rot_refused)
   );
 
+  carrier_phase_t phase_next;
+  carrier_phase_t carrier_phase_q;
+
   ub_ratio_nco #(
     .CHANNEL    (0),
     .PHASE_WIDTH(W)
   ) u_nco (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .timing_i      (timing),
-    .synth_bus_i   (synth_bus),
-    .ratio_shadow_i(chan_shadow_q),
-    .refuse_o      (refuse),
-    .carrier_o     (carrier),
-    .phase_o       (phase)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .timing_i       (timing),
+    .synth_bus_i    (synth_bus),
+    .ratio_shadow_i (chan_shadow_q),
+    .refuse_o       (refuse),
+    .phase_next_o   (phase_next),
+    .carrier_phase_i(carrier_phase_q),
+    .carrier_o      (carrier),
+    .phase_o        (phase)
   );
+
+  // The channel's own phase, one clock on, as the vector sum gives a leader
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      carrier_phase_q <= '0;
+    end else begin
+      carrier_phase_q <= phase_next;
+    end
+  end
 
   // The applied word stays below half a turn, as the host must keep it
   always @(*) begin
