@@ -21,7 +21,16 @@ review worked through the span of 1,024 entries from one to 128 frames, four
 RAM slots per frame at one-frame entries, one three-stage multiplier for the
 complex gain in a four-clock frame, the unchanged I/Q latency with the table
 value in the integrator term, and the room for the drive word and 8 fraction
-bits in each half of a 64-bit entry, and found no fault there.
+bits in each half of a 64-bit entry, and found no fault there. Vector-sum
+control was reviewed once before its design by one reviewer who had the
+requirements and the plan (VS-1 to VS-3). That review also worked through the
+membership rule with invalid and out-of-build values and two groups at once,
+a follower's trip latch reaching the leader's DAC in clock 4 through the OR,
+re-arming the followers first, feedforward refusing triggers on followers and
+dropping pulses on a group trip, the leader's oscillator taken from its next
+phase, hold, ratio and rotator changes reaching the whole group through the
+leader's oscillator, the sign of a saturated error, the amplitude/phase
+latency and the register file and layout unit sizes, and found no fault there.
 
 The table keeps each case, its severity, the fix (or the reason there is none)
 and what covers it today. Target names are the make targets of the
@@ -679,3 +688,62 @@ Findings
      - ``test-top-ff-collapse-late`` (both builds) declares the collapse trip
        after the pulse end and checks that the next pulse plays the old table.
        ``test-top-ff-trip`` trips in the accepting clock and after a swap.
+   * - VS-1
+     - high
+     - A group of two cavities, each pickup scaled for the sum, the leader in
+       I/Q mode with the sum at setpoint A. The host commits SEL, whose
+       amplitude path used the own cavity, so the measurement halves, the
+       error steps by A/2 and the loop drives every cavity to twice its field.
+       On the handover back to I/Q mode the phase setpoint was loaded from the
+       own cavity while the sum includes a follower still off resonance, and
+       the output goes to its clamp.
+     - In a group the SEL amplitude loop takes the amplitude of the sum, and
+       the ramped phase setpoint is loaded from the phase of the sum. Only the
+       drive-phase tracking, the frequency tracker and the ``SEL_MIN_AMP`` test
+       stay on the own cavity, whose detector output the controller holds one
+       clock to meet the sum's.
+     - ``test-top-vs-sel`` (both builds) builds a group whose leader pickup
+       reads half the sum, turned 30 degrees, enters SEL from both locked
+       modes and hands over to both, with every drive step within the mode
+       switch bound and every member's field within 2% of ``SP_AMP``.
+       ``test-ctrl`` gives the own cavity and the sum different values in SEL
+       and checks which one each path reads.
+   * - VS-2
+     - high
+     - Channel 1 is tripped and the host commits it as a follower of a
+       standalone, running channel 0. No trip event occurs, so channel 0 is
+       not tripped, but its trip gate ORs channel 1's trip and holds its DAC
+       at zero. Its integrator winds to the clamp, and when channel 1 is
+       re-armed the DAC steps to the clamped drive with no leader re-arm,
+       ramp, cause, timestamp or capture freeze. The same happens when a
+       follower trips in the clock before its membership lands.
+     - The leader's group source is a level, high while any current follower
+       is tripped. Followers keep an event source, so they can be re-armed one
+       at a time, and the leader's re-arm is refused while a follower is
+       tripped.
+     - ``test-top-vs-join-tripped`` (both builds) commits a tripped channel as
+       a follower and sees the leader latch with cause group at the first
+       clock of the membership, and repeats it with the follower's trip on the
+       copy edge. ``test-top-vs-rearm`` re-arms the leader first (refused,
+       ``rearm_group`` set) and then the followers and the leader.
+       ``formal-group`` proves the leader's trip and DAC zero and the refused
+       re-arm at two channels with the membership free.
+   * - VS-3
+     - medium
+     - Large build, a group of six, each cavity's taps scaled by 1/6 so that
+       the sum fits. A member at -20 dBFS gives about 2,180 LSB at the DDC
+       output, and rounding alone moves its phase by up to 0.019 degree, which
+       with the detector's own error exceeds the 0.02 degree of the
+       requirements. Trips, tuner, capture and readback all lose about 2.6
+       bits.
+     - The taps carry only the relative calibration. ``ub_vsum`` adds the
+       members at full width and applies the leader bank's ``VS_SHIFT`` (0 to
+       3, rounded half up) before saturating, in the same registered stage.
+     - ``test-top-vs-detector`` (both builds) checks a follower's own stream
+       with calibration taps to 0.02% of full scale and 0.02 degree, at six
+       levels from 0.11 to 0.95 of full scale. It runs with no synthesizer
+       word, so every carrier stands at its alignment phase and the inputs are
+       constant words; a running carrier is checked only to the 10% of
+       ``vs-loop``.
+       ``test-top-vs-shift`` checks shifts 0 to 3 with exact halves and the
+       saturation boundaries, and the overflow event, on the captured sum.

@@ -740,7 +740,7 @@ it in I/Q mode with zero gains.
      -
    * - ``sel-capture``
      - the drive source in SEL with ``CAPTURE_DECIM_LOG2`` of 0 and 2, from host triggers and
-       trips, with a re-arm during a count. The write latency is 46 clocks,
+       trips, with a re-arm during a count. The write latency is 47 clocks,
        shown by frame identity, the words follow the drive at the DAC and the
        ramp from zero after a re-arm, and the post count and pointer follow
        the counted-words rules
@@ -779,7 +779,7 @@ model's for the same pulse.
      - ``c_table_in_sum``
    * - ``ff-trigger``
      - the input meets setup at edges of all four frame phases, and the first
-       DAC word of entry 0 is 16, 19, 18 and 17 clocks later, the same on
+       DAC word of entry 0 is 17, 16, 19 and 18 clocks later, the same on
        every channel. The software trigger's timing from its write. Impulse
        tables at entry sizes 2^0 and 2^7 with delays of 5 and 37 frames, every
        DAC word on its edge
@@ -917,6 +917,149 @@ only, because the synthesizer word is zero there and the carrier phase stays
 at zero. The Q component is checked through window reads, and the learned law
 with a nonzero gain and error in ``test-ff-table``.
 
+Vector-sum tests
+----------------
+
+``vsum.py`` adds a group of cavities on one amplifier to the model: the
+leader's DAC through a splitter to every member, each cavity with its own
+detuning, pickup rotation and gain, beam and converter noise, and the
+calibration folded into each member's cavity taps and quantized as the
+registers hold them. It forms the sum from the rounded DDC words with the
+shift's half-up rounding and saturation, closes the leader's I/Q loop on it at
+the measured latency, and plays and learns feedforward on the leader with
+``ff.py``. The bench's plant gives every cavity a drive source, a splitter gain
+and a pickup gain and rotation for the same purpose.
+
+The trip, membership, capture and shift tests force constant ADC words with
+taps of -1, 0 or 1, so every DDC output, sum and captured word is exact. The
+mode tests build groups whose loops are the single-cavity SEL, dropout and
+tuner cases of the earlier tables, so they take those bounds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - name
+     - checks
+     - budget
+     - cover points
+   * - ``vs-latency``
+     - open-loop steps in I/Q, A/P and SEL from a follower's input (amplitude
+       step) and from the leader's and a standalone channel's own input (phase
+       step), with shift 1 (small) and 2 (large). Every figure within 32, 64
+       and 64 clocks, equal in every configuration, 30, 50 and 50 from the
+       trigger and capture timing, and the large build equal to the small
+     - 8,330
+     -
+   * - ``vs-loop``
+     - a group of three with detunings of -25 to +40 kHz, rotations up to 180
+       degrees, pickup gains 0.6 to 1.6, noise, a beam step and a detuning
+       step (two such groups at once in the large build). The sum's RMS and
+       peak error within 10% of the model at the measured latency, each
+       member's amplitude and phase from ``CAV_AMP``/``CAV_PHASE`` and the
+       cavity capture within 10% of the model's deviation for that cavity,
+       ``VS_AMP``/``VS_PHASE`` within 0.5%, followers' DACs zero
+     - 11,900 small, 15,800 large
+     - ``c_leader_two_followers``, ``c_role_leader_read``,
+       ``c_role_follower_read``, ``c_follower_entry``
+   * - ``vs-detector``
+     - no synthesizer word, leader ratio 1/7 with alignment 3, followers on
+       ratios of their own, constant inputs and calibration taps for six cases
+       from 0.11 to 0.95 of full scale. ``CAV_AMP``/``CAV_PHASE`` of every
+       follower within 0.02% of full scale and 0.02 degree (review case VS-3),
+       sum readback and captured words as the model
+     - 4,620 small, 5,940 large
+     -
+   * - ``vs-shift``
+     - members at the rails or zero, shifts 0 to 3 with exact halves, negative
+       sums and the saturation boundaries on the captured sum of leader and
+       follower, ``vs_overflow`` and ``irq_o`` exactly on saturating cases and
+       never on followers, a follower's own ``VS_SHIFT`` ignored
+     - 4,620 small, 4,100 large
+     - ``c_sum_saturated``, ``c_vs_overflow_set``
+   * - ``vs-ff``
+     - 21 triggers on a group with beam in every member. After 20 learned
+       pulses the sum's peak amplitude and phase errors at most 20% of the
+       first pulse's, every pulse's RMS within 10% of the model's, and every
+       trigger on a follower refused with ``ff_refused`` and ``FF_COUNT``
+       unchanged
+     - 14,407
+     -
+   * - ``vs-sel``
+     - a group whose leader pickup reads half the sum, turned 30 degrees. SEL
+       entry from both locked modes and handover to both within the mode
+       switch bound (review case VS-1), the sum and every member within 2% of
+       ``SP_AMP`` in SEL, followers' trackers on the leader's resonance, the
+       drive held while the own cavity is at or below ``SEL_MIN_AMP``
+     - 34,000
+     - ``c_mode_change_at_iq_input``
+   * - ``vs-ratio``
+     - followers on ratios of their own measure their cavities at the
+       leader's frequency, a rotator move and a ratio change of the leader
+       reach every member within 0.5 degree, a follower's own ratio load is
+       accepted and serves it once it leaves the group
+     - 22,000
+     -
+   * - ``vs-dropout``
+     - a dropout on groups whose followers run other ratios, hold and re-lock
+       within the dropout bounds, every follower against its leader within
+       0.5 degree and 1% before, in and after hold
+     - 75,000
+     -
+   * - ``vs-tuner``
+     - every member's motor moves towards its own resonance with no wrong
+       step and settles in the deadband, a follower whose mode field is SEL
+       steps on its phase
+     - 12,000
+     - ``c_follower_steps_in_sel``
+   * - ``vs-trip``
+     - interlock, collapse and forward on every member: the leader's DAC zero
+       from the member's start edge + 3, first cause and causes, ``TRIP_TIME``
+       one clock after the first member, ``group_trip``, every capture frozen
+       with its pointer, the other group untouched
+     - 22,000 small, 30,000 large
+     - ``c_follower_group_event``, ``c_leader_group_level``, ``c_group_trip``,
+       ``c_group_trip_set``, ``c_follower_interlock``, ``c_group_cause_added``
+   * - ``vs-trip-commit``
+     - a follower's collapse during a reference dropout, and a follower's trip
+       on the copy edge of a leader setpoint commit, with the committed values
+       used after the re-arm
+     - 22,000
+     -
+   * - ``vs-rearm``
+     - the leader's re-arm while a follower is tripped refused with
+       ``rearm_refused`` and ``rearm_group``, the followers one at a time, then
+       the leader, the DAC zero until its first drive
+     - 5,000
+     - ``c_group_rearm_refused``, ``c_rearm_group_set``
+   * - ``vs-join-tripped``
+     - a tripped channel committed as a follower trips its leader at the first
+       clock of the membership (review case VS-2), also with the trip on the
+       copy edge
+     - 10,000
+     -
+   * - ``vs-membership``
+     - ``VS_CTRL`` reset, refused leaders outside the build, roles, an invalid
+       chain, membership changes while running stepping the sum in the frame
+       the specification gives, a channel leaving a group and a leader that
+       stops naming itself
+     - 5,500
+     - ``c_invalid_channel``, ``c_role_change``, ``c_leader_refused``,
+       ``c_leader_error``, ``c_role_invalid_read``, ``c_follower_exit``,
+       ``c_follower_exit_same_mode``, ``c_follower_drive_filled``
+   * - ``vs-capture``
+     - capture source 3 at 18 clocks with triggers on and before the write
+       edge, decimation 2^0 and 2^2, post counts 0 to 5, ``VS_AMP``/``VS_PHASE``
+       against the detector of the sum, a six-member group at shift 3 in the
+       large build
+     - 6,000
+     -
+   * - ``vs-reset``
+     - reset in traffic with groups and an invalid channel set, an access in
+       the first clock after it, every channel standalone and every DAC zero
+       afterwards
+     - 3,000
+     -
+
 Unit tests
 ----------
 
@@ -1036,8 +1179,11 @@ Unit tests
 Formal proofs
 -------------
 
-``make formal`` runs five SymbiYosys proofs at reduced sizes. Each property is
-also written as concurrent SVA in the RTL and runs in every simulation.
+``make formal`` runs six SymbiYosys proofs at reduced sizes. Each property is
+also written as concurrent SVA in the RTL and runs in every simulation; the
+group trip path is asserted in ``ub_llrf`` for every follower and leader
+(``a_follower_interlock_zeroes_leader``, ``a_tripped_dac_zero``,
+``a_follower_dac_zero``).
 
 .. list-table::
    :header-rows: 1
@@ -1063,6 +1209,14 @@ also written as concurrent SVA in the RTL and runs in every simulation.
      - rational phase invariant at a 4-bit phase
      - 48 clocks free, 49 clocks for a rotator step under a 3/5 ratio, 67
        clocks for a second load (3/5, then 7/6) without hold, PLL or moves
+   * - ``formal-group``
+     - at two channels with membership, shifts and every other input free: a
+       follower's interlock zeroes the leader's DAC from start edge + 3 and it
+       stays zero until the leader's accepted re-arm, the leader trips one
+       edge after the follower, and the leader's re-arm is refused while the
+       follower is tripped. The upconverter's products are cut to free values
+       in the proof and kept in the cover run
+     - unbounded
 
 Mutants
 -------

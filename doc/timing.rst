@@ -446,8 +446,11 @@ its wrapper ``ub_regfile_core_large``. The large build's whole register file
 (``ub_regfile_large``) synthesizes to 51,957 cells
 (``make synth-unit-ub_regfile_large``), past the 40,000 cells that one layout
 takes. It is kept as a synthesis unit, and its core and channel bank are laid
-out instead. The channel bank ``ub_regfile_bank_chan`` has no parameters and
-is the same in every channel of both builds, so it is laid out once. Only the
+out instead. The channel bank ``ub_regfile_bank_chan`` is the same in every
+channel of both builds except for its ``CHANNEL`` parameter, which sets only
+the reset value of the three ``VS_LEADER`` flops, so it is laid out once, as
+channel 0. ``ub_vsum`` is laid out at its default of six channels, the large
+build's. Only the
 rational synthesizer differs between the builds beyond that, so it is laid
 out twice, with the three channels of the small build and with the six of the
 large build through its wrapper ``ub_rational_synth_large``. The ratio NCO is
