@@ -91,22 +91,25 @@ module ub_ctrl_iq
   assign error_valid_o = error_valid_q;
 
   // BANK OF A FRAME
-  // A bank lands at the start of phase 3, the clock of the Ki product and the
-  // clamp of Q. Both read copies made in phase 0, so that every part of a frame
-  // uses one bank.
+  // A bank lands in phase 3, the clock that reads a measurement, and the frame
+  // of that measurement is the first to use it. The frame before still clamps
+  // after the landing, so its output limit passes to a second copy in phase 0.
   logic signed [GAIN_W-1:0] ki_re_q;
   logic signed [GAIN_W-1:0] ki_im_q;
-  logic        [  IQ_W-2:0] out_limit_q;
+  logic        [  IQ_W-2:0] frame_out_limit_q;  // taken with the Ki copy
+  logic        [  IQ_W-2:0] out_limit_q;        // a frame later, for the clamps
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ki_re_q     <= '0;
-      ki_im_q     <= '0;
-      out_limit_q <= '0;
+      ki_re_q           <= '0;
+      ki_im_q           <= '0;
+      frame_out_limit_q <= '0;
+      out_limit_q       <= '0;
     end else if (phase_i == 2'd0) begin
-      ki_re_q     <= ki_re_i;
-      ki_im_q     <= ki_im_i;
-      out_limit_q <= out_limit_i;
+      ki_re_q           <= ki_re_i;
+      ki_im_q           <= ki_im_i;
+      frame_out_limit_q <= out_limit_i;
+      out_limit_q       <= frame_out_limit_q;
     end
   end
 
@@ -254,6 +257,7 @@ module ub_ctrl_iq
   logic signed [TERM_W-1:0] gated_q;
   logic signed [ SUM_W-1:0] sum_q;
   logic signed [ SUM_W-1:0] sum_lifted;
+  logic        [  IQ_W-2:0] frame_int_limit_q;
   logic        [  IQ_W-2:0] int_limit_q;
   logic signed [ INT_W-1:0] int_bound;
   logic signed [ INT_W-1:0] int_floor;
@@ -280,13 +284,16 @@ module ub_ctrl_iq
     end
   end
 
-  // Both components of a frame are clamped to the limit of its phase 2, so
-  // a bank that lands in the clock of the I update waits for the next frame.
+  // A frame writes its integrators eight and ten clocks after its measurement,
+  // past the next landing, so the limit taken in phase 2 waits a frame in a
+  // second copy and both components are clamped to it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      int_limit_q <= '0;
+      frame_int_limit_q <= '0;
+      int_limit_q       <= '0;
     end else if (phase_i == 2'd2) begin
-      int_limit_q <= int_limit_i;
+      frame_int_limit_q <= int_limit_i;
+      int_limit_q       <= frame_int_limit_q;
     end
   end
 
@@ -357,6 +364,19 @@ module ub_ctrl_iq
   `UB_ASSERT(a_valid_latency, valid_o |-> $past(cav_iq_valid_i, LATENCY))
   `UB_ASSERT(a_phase_steps, $past(rst_ni) |-> phase_i == $past(phase_i) + 2'd1)
   `UB_ASSERT(a_raw_integrator, raw_integrator_q == (phase_i[1] ? integrator_q[1] : integrator_q[0]))
+
+  // Limits of the frame whose clamps and writes fall in this clock, taken in the
+  // two clocks after its measurement
+  `UB_RESET_AGE(reset_age)
+  `UB_ASSERT(a_clamp_i_limit, reset_age >= 5'd8 && phase_i == 2'd1
+                              |-> out_limit_q == $past(out_limit_i, 5))
+  `UB_ASSERT(a_clamp_q_limit, reset_age >= 5'd8 && phase_i == 2'd3
+                              |-> out_limit_q == $past(out_limit_i, 7))
+  `UB_ASSERT(a_write_i_limit, reset_age >= 5'd8 && phase_i == 2'd3
+                              |-> int_limit_q == $past(int_limit_i, 5))
+  `UB_ASSERT(a_write_q_limit, reset_age >= 5'd8 && phase_i == 2'd1
+                              |-> int_limit_q == $past(int_limit_i, 7))
+
   `UB_STATIC_ASSERT(s_error_width, FF_ERROR_W == ERROR_W)
   `UB_STATIC_ASSERT(s_table_fraction, FF_FRAC_W <= FRAC_W)
   `UB_STATIC_ASSERT(s_table_fits, FF_W + FF_SHIFT < RAW_W)

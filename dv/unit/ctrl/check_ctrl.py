@@ -42,6 +42,7 @@ SEL_SAMPLE_OFFSET = 4  # SEL_FREQ and the bank are taken four clocks before the 
 SEL_DELAY_SHIFT = 22
 TABLE_UNIT = 1 << 14  # feedforward table LSB is 2^-14 drive LSB
 ERROR_OFFSET = 1  # loop error of a frame in the clock after its cavity sample
+FRAME_CLOCKS = 4
 
 
 def loop_phase(clock):
@@ -62,11 +63,15 @@ class TableIqController(ctrl.IqController):
         self.raw = raw
         u = complex(_clamp(raw.real, self.out_limit), _clamp(raw.imag, self.out_limit))
         increment = self.ki * e
+        self.steps = (increment.real, increment.imag)
+        self.before = (self.integrator.real, self.integrator.imag)
+        self.sums = []
         parts = []
         for integrator, step, total in ((self.integrator.real, increment.real, raw.real),
                                         (self.integrator.imag, increment.imag, raw.imag)):
             if (total > self.out_limit and step > 0) or (total < -self.out_limit and step < 0):
                 step = 0.0
+            self.sums.append(integrator + step)
             parts.append(_clamp(integrator + step, self.int_limit))
         self.integrator = complex(*parts)
         return u
@@ -267,10 +272,12 @@ class Checker:
             if mode != 0:
                 previous = None
                 continue
-            # Gains, output clamp and integrator clamp act in different clocks of the pipeline
-            bank = self.dump.bank(clock + 1)
-            out_limit = self.dump.bank(clock + 6)["out_limit"]
-            int_limit = self.dump.bank(clock + 7)["int_limit"]
+            # Every part of a frame, both components, takes the bank active in the
+            # clock that reads y(m). A bank landing in that clock is the frame's
+            # own, and the frame before keeps the old bank whole.
+            bank = self.dump.bank(clock)
+            out_limit = bank["out_limit"]
+            int_limit = bank["int_limit"]
             kp = complex(bank["kp_re"], bank["kp_im"]) / 1024
             ki = complex(bank["ki_re"], bank["ki_im"]) / 65536
             hardware = self.dump.records["I"].get(clock + IQ_INTEGRATOR_OFFSET)
@@ -319,6 +326,35 @@ class Checker:
             if error > ROUND_BOUND:
                 self.fail(f"I/Q drive at clock {clock + IQ_LATENCY}: {drive[1:]}, model {expected:.3f}")
             self.check_clamp_flags(clock + IQ_LATENCY, model.raw, model.out_limit)
+            self.count_landing(clock, bank, model)
+
+    # A bank that lands in the clock of the next frame's input must not reach this
+    # frame. Count the frames in which it would show, by a changed KI or by a
+    # component over a changed limit.
+    def count_landing(self, clock, bank, model):
+        following = self.dump.bank(clock + FRAME_CLOCKS)
+        if following is bank:
+            return
+        if (following["ki_re"], following["ki_im"]) != (bank["ki_re"], bank["ki_im"]):
+            self.counts["I/Q frames before a landing that changes KI"] += 1
+        parts = zip("IQ", (model.raw.real, model.raw.imag), model.steps, model.before,
+                    model.sums)
+        for name, raw, step, before, total in parts:
+            side = "high" if raw > 0 else "low"
+            limits = (bank["out_limit"], following["out_limit"])
+            if limits[0] != limits[1] and abs(raw) > min(limits):
+                self.counts[f"I/Q frames before a landing, {name} {side} over a changed "
+                            "OUT_LIMIT"] += 1
+                # Only an increment that the integrator clamp keeps tells the gates apart
+                outward = step > 0 if raw > 0 else step < 0
+                kept = _clamp(before + step, model.int_limit) != _clamp(before, model.int_limit)
+                if abs(raw) <= max(limits) and outward and kept:
+                    self.counts[f"I/Q frames before a landing, {name} anti-windup decided "
+                                "by OUT_LIMIT"] += 1
+            limits = (bank["int_limit"], following["int_limit"])
+            if limits[0] != limits[1] and abs(total) > min(limits):
+                self.counts[f"I/Q frames before a landing, {name} over a changed "
+                            "INT_LIMIT"] += 1
 
     # FEEDFORWARD OUTPUTS
     def check_clamp_flags(self, clock, raw, limit):
@@ -891,7 +927,14 @@ class Checker:
                    "follower entries, mode 2": 2, "follower exits, mode 0": 2,
                    "follower exits, mode 1": 1, "follower exits, mode 2": 3,
                    "role changes without a commit": 8, "follower clocks held": 400,
-                   "I/Q frames caught by a switch": 6, "drive tags compared": 5000}
+                   "I/Q frames caught by a switch": 6, "drive tags compared": 5000,
+                   "I/Q frames before a landing that changes KI": 8}
+        for part in "IQ":
+            for side in ("high", "low"):
+                minimum[f"I/Q frames before a landing, {part} {side} over a changed "
+                        "OUT_LIMIT"] = 4
+            minimum[f"I/Q frames before a landing, {part} anti-windup decided by OUT_LIMIT"] = 2
+            minimum[f"I/Q frames before a landing, {part} over a changed INT_LIMIT"] = 2
         for key, count in minimum.items():
             if self.counts.get(key, 0) < count:
                 self.fail(f"only {self.counts.get(key, 0)} {key}, expected at least {count}")

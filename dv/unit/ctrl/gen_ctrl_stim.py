@@ -153,6 +153,44 @@ def table_segments():
     ]
 
 
+def landing_segments():
+    # Open loop in I/Q mode, so the error and its increment hold steady. The
+    # windup clamps both components against OUT_LIMIT from any start, with
+    # INT_LIMIT bounding the integrator. OUT_LIMIT and KI then change in every
+    # slot, and each bank lands in the clock that reads a frame's input. The
+    # sum of the frame before a landing lies between the two limits, and before
+    # every rise of the limit its increment pushes outwards, so the frame's own
+    # limit decides the anti-windup. INT_LIMIT changes last, with the integrator
+    # at its clamp. The first error pushes I high and Q low, the second I low
+    # and Q high.
+    segments = []
+    for name, value in (("high", (20000, 30000)), ("low", (80000, -30000))):
+        segments.append((f"landing_{name}_windup", 8,
+                         {"open_loop": 1, "value_re": value[0], "value_im": value[1],
+                          "sp_amp": 40000, "sp_phase": 0, "ramp_amp_step": 0,
+                          "ramp_phase_step": 0, "out_limit": 40000, "int_limit": 30000,
+                          "ki_re": 6000, "ki_im": 1000}))
+        for index in range(4):
+            segments += [
+                (f"landing_{name}_out_up_{index}", 1,
+                 {"out_limit": 50000, "int_limit": 36000, "ki_re": 1000, "ki_im": 170}),
+                (f"landing_{name}_out_down_{index}", 1,
+                 {"out_limit": 40000, "ki_re": -1000, "ki_im": -170}),
+            ]
+        segments.append((f"landing_{name}_int_start", 4,
+                         {"out_limit": FULL, "int_limit": 20000, "ki_re": 3000, "ki_im": 500}))
+        for index in range(3):
+            segments += [
+                (f"landing_{name}_int_up_{index}", 1, {"int_limit": 26000}),
+                (f"landing_{name}_int_down_{index}", 1, {"int_limit": 20000}),
+            ]
+    segments.append(("landing_end", 25, {"open_loop": 0, "value_re": 0, "value_im": 0,
+                                         "sp_amp": 60000, "sp_phase": 200000,
+                                         "ramp_amp_step": 1500, "ramp_phase_step": 600,
+                                         "int_limit": FULL}))
+    return segments
+
+
 def group_segments():
     # The own cavity apart from the sum, in amplitude and phase, so that a loop
     # reading the wrong one is caught. The gains straddle SEL_MIN_AMP in turn, so
@@ -213,6 +251,7 @@ def scenario():
         ("recover", 15, {"gain_re": 0.75, "gain_im": 0.25, "out_limit": FULL,
                          "int_limit": FULL, "sp_amp": 60000, "ramp_amp_step": 1500}),
         *table_segments(),
+        *landing_segments(),
         # Trip in the clock of a commit that switches to amplitude/phase mode
         ("trip_switch", 1, {"mode": 1, "trip_set": 0}),
         ("tripped", 8, {"trip_set": -1}),
