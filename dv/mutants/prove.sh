@@ -41,30 +41,6 @@ module=$(sed -n 's/^module[[:space:]]\+\([A-Za-z0-9_]\+\).*/\1/p' "$file" | head
 gold_sources="${sources[*]/#/$root/}"
 gate_sources=${gold_sources/$root\/$file/$work/gate.sv}
 
-# EQUIVALENCE UNDER THE UNIT'S ENVIRONMENT
-# Some mutants change a unit only for inputs that its environment never gives,
-# such as a bank landing outside the clock where every bank lands. Such a row
-# has a harness in env/ that holds both designs side by side under the
-# environment's assumptions, and the gate's module is renamed for it.
-harness=$here/env/$id.sv
-if [[ -f $harness ]]; then
-  sed -i "s/^module[[:space:]]\+$module\b/module ${module}_mutant/" "$work/gate.sv"
-  {
-    printf '[options]\nmode prove\n\n[engines]\nabc pdr\n\n[script]\n'
-    printf 'read_slang -D UB_NO_ASSERT -I %s %s %s %s --top mutant_env\n' \
-      "$root/rtl/include" "$gold_sources" "$work/gate.sv" "$harness"
-    printf 'prep -top mutant_env\n'
-  } > "$work/$id.sby"
-  cd "$work"
-  if timeout 900 sby -f "$id.sby" > sby.log 2>&1 && grep -qw PASS "$id/status"; then
-    echo "prove $id: $module equals its mutant under the environment of $(basename "$harness")"
-    exit 0
-  fi
-  tail -n 20 sby.log
-  echo "prove $id: no proof under the environment for $module" >&2
-  exit 1
-fi
-
 # EQUIVALENCE JOB
 # Registers are matched by name, so a one-line change leaves every partition
 # combinational and a SAT proof of depth 1 decides it.
