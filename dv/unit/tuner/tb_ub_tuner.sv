@@ -95,6 +95,7 @@ module tb_ub_tuner;
 
   logic        [   PHASE_W-1:0] cav_phase_next;
   logic        [   PHASE_W-1:0] fwd_phase_next;
+  logic        [   PHASE_W-1:0] fwd_phase_frame;  // taken with the cavity, so a frame never mixes two errors
   logic        [     AMP_W-1:0] cav_amp_next;
   int unsigned                  phase;
 
@@ -125,10 +126,11 @@ module tb_ub_tuner;
       if (phase == CAV_PHASE) begin
         cav_polar.phase <= cav_phase_next;
         cav_polar.amp   <= cav_amp_next;
+        fwd_phase_frame = fwd_phase_next;
       end else begin
         cav_polar <= polar_t'($urandom());
       end
-      fwd_phase <= (phase == FWD_PHASE) ? fwd_phase_next : PHASE_W'($urandom());
+      fwd_phase <= (phase == FWD_PHASE) ? fwd_phase_frame : PHASE_W'($urandom());
       phase = (phase + 1) % FRAME_CLOCKS;
     end
   end
