@@ -134,13 +134,34 @@ module ub_ctrl_iq
     end
   end
 
+  // The add is split at its middle with both carries of the upper half formed
+  // beside the lower one, because the whole-build netlist made one ripple
+  // chain of it that missed the clock.
+  localparam int unsigned TERM_LOW_W = TERM_W / 2;
+  localparam int unsigned TERM_HIGH_W = TERM_W - TERM_LOW_W;
+
+  logic [      TERM_W-1:0] addend_a;
+  logic [      TERM_W-1:0] addend_b;
+  logic [  TERM_LOW_W:0]   term_low;
+  logic [ TERM_HIGH_W-1:0] term_high_carry;
+  logic [ TERM_HIGH_W-1:0] term_high_plain;
+  logic signed [TERM_W-1:0] term_d;
+
+  assign addend_a        = TERM_W'(product_a_i);
+  assign addend_b        = subtract_q ? ~TERM_W'(product_b_i) : TERM_W'(product_b_i);
+  assign term_low        = {1'b0, addend_a[TERM_LOW_W-1:0]} + {1'b0, addend_b[TERM_LOW_W-1:0]}
+                         + (TERM_LOW_W + 1)'(subtract_q);
+  assign term_high_plain = addend_a[TERM_W-1:TERM_LOW_W] + addend_b[TERM_W-1:TERM_LOW_W];
+  assign term_high_carry = addend_a[TERM_W-1:TERM_LOW_W] + addend_b[TERM_W-1:TERM_LOW_W]
+                         + TERM_HIGH_W'(1);
+  assign term_d          = {term_low[TERM_LOW_W] ? term_high_carry : term_high_plain,
+                            term_low[TERM_LOW_W-1:0]};
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       term_q <= '0;
-    end else if (subtract_q) begin
-      term_q <= TERM_W'(product_a_i) - TERM_W'(product_b_i);
     end else begin
-      term_q <= TERM_W'(product_a_i) + TERM_W'(product_b_i);
+      term_q <= term_d;
     end
   end
 
@@ -377,6 +398,9 @@ module ub_ctrl_iq
   `UB_ASSERT(a_write_q_limit, reset_age >= 5'd8 && phase_i == 2'd1
                               |-> int_limit_q == $past(int_limit_i, 7))
 
+  `UB_ASSERT(a_term_sum, reset_age >= 5'd1 |-> term_q == ($past(subtract_q)
+                         ? TERM_W'($past(product_a_i)) - TERM_W'($past(product_b_i))
+                         : TERM_W'($past(product_a_i)) + TERM_W'($past(product_b_i))))
   `UB_STATIC_ASSERT(s_error_width, FF_ERROR_W == ERROR_W)
   `UB_STATIC_ASSERT(s_table_fraction, FF_FRAC_W <= FRAC_W)
   `UB_STATIC_ASSERT(s_table_fits, FF_W + FF_SHIFT < RAW_W)

@@ -35,7 +35,7 @@ module ub_ctrl_sel
   localparam int unsigned DELAY_SUM_W = DELAY_DROP_W + PHASE_W;
   localparam int unsigned PRODUCT_W = SEL_FREQ_W + SEL_DELAY_W;
 
-  `UB_STATIC_ASSERT(s_delay_slices, 2 * DELAY_LOW_W == SEL_DELAY_W)
+  `UB_STATIC_ASSERT(s_delay_slices, 2 * DELAY_LOW_W == SEL_DELAY_W && SEL_DELAY_W % 4 == 0)
   `UB_STATIC_ASSERT(s_delay_sum_bits, DELAY_SUM_W <= PARTIAL_W)
 
   // SAMPLE
@@ -59,28 +59,37 @@ module ub_ctrl_sel
   end
 
   // DELAY TERM
-  // Two slice products of the delay, then their sum. Only bits 22 to 39 of
-  // the full product are kept, so the low slice enters the sum shifted down
-  // by its own width, which floors exactly like the full product would. The
-  // bits below the term only carry into it.
-  logic signed [  PARTIAL_W-1:0] partial_low_q;
-  logic        [DELAY_SUM_W-1:0] partial_high_q;
-  logic        [DELAY_SUM_W-1:0] delay_sum;
-  logic        [    PHASE_W-1:0] delay_term_q;
-  logic                          unused_delay_fraction;
+  // Four slice products of the delay, then their sum. Only bits 22 to 39 of
+  // the full product are kept, so the low pair of slices enters the sum
+  // shifted down by its own width, which floors exactly like the full product
+  // would. The bits below the term only carry into it. Slices of four bits
+  // keep the multiply clock short in the whole-build netlist.
+  localparam int unsigned SLICE_W = SEL_DELAY_W / 4;
+  localparam int unsigned SLICE_PRODUCT_W = SEL_FREQ_W + SLICE_W + 1;
 
-  assign delay_sum = partial_high_q + DELAY_SUM_W'(partial_low_q >>> DELAY_LOW_W);
+  logic signed [SLICE_PRODUCT_W-1:0] slice_q[4];
+  logic signed [      PARTIAL_W-1:0] pair_low;
+  logic        [    DELAY_SUM_W-1:0] pair_high;
+  logic        [    DELAY_SUM_W-1:0] delay_sum;
+  logic        [        PHASE_W-1:0] delay_term_q;
+  logic                              unused_delay_fraction;
+
+  assign pair_low  = PARTIAL_W'(slice_q[0]) + (PARTIAL_W'(slice_q[1]) <<< SLICE_W);
+  assign pair_high = DELAY_SUM_W'(slice_q[2]) + (DELAY_SUM_W'(slice_q[3]) << SLICE_W);
+  assign delay_sum = pair_high + DELAY_SUM_W'(pair_low >>> DELAY_LOW_W);
   assign unused_delay_fraction = ^delay_sum[DELAY_DROP_W-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      partial_low_q  <= '0;
-      partial_high_q <= '0;
-      delay_term_q   <= '0;
+      for (int k = 0; k < 4; k++) begin
+        slice_q[k] <= '0;
+      end
+      delay_term_q <= '0;
     end else begin
-      partial_low_q  <= freq_q * $signed({1'b0, delay_q[DELAY_LOW_W-1:0]});
-      partial_high_q <= DELAY_SUM_W'(freq_q * $signed({1'b0, delay_q[SEL_DELAY_W-1:DELAY_LOW_W]}));
-      delay_term_q   <= delay_sum[DELAY_DROP_W+:PHASE_W];
+      for (int k = 0; k < 4; k++) begin
+        slice_q[k] <= freq_q * $signed({1'b0, delay_q[k*SLICE_W+:SLICE_W]});
+      end
+      delay_term_q <= delay_sum[DELAY_DROP_W+:PHASE_W];
     end
   end
 
