@@ -15,6 +15,7 @@ DR-29 from a failing top-level tuner test. The self-excited mode was reviewed
 before its design by one reviewer who had the requirements, the plan and the
 released specification (SEL-1 to SEL-3). DR-30 came from failing top-level
 SEL tests and DR-31 from a case that a SEL test avoided by its settings.
+DR-32 came from a mutant that survived the controller bench.
 Adaptive feedforward was reviewed in the same way before its design, by one
 reviewer who had the requirements and the plan (AFF-1 to AFF-8). The same
 review worked through the span of 1,024 entries from one to 128 frames, four
@@ -589,6 +590,23 @@ Findings
      - ``test-ctrl`` enters SEL on frames that are not live and checks
        ``SEL_PHASE``, and ``test-top-sel-start-up`` and ``sel-start-down``
        start from an empty cavity in I/Q mode.
+   * - DR-32
+     - medium
+     - With the vector-sum stage a bank lands in the clock in which the I/Q
+       loop reads its measurement. The frame measured in the clock before
+       still clamps its drive and writes its integrators after that edge, so
+       it took the old gains with the new ``OUT_LIMIT`` and ``INT_LIMIT``. A
+       limit lowered from full scale to 40,000 clamped a drive of -85,933 of
+       that frame to -40,000. The controller bench's checker had been written
+       from the pipeline and agreed with it.
+     - The I/Q loop copies ``KI`` and ``OUT_LIMIT`` in loop phase 0 and
+       ``INT_LIMIT`` in phase 2, and passes both limits through a second copy
+       a frame later, so every part of a frame uses the bank of the clock that
+       reads its measurement.
+     - ``test-ctrl`` takes every field of a frame's bank from that clock and
+       commits limits and gains in loop phase 3 while the drive is clamped
+       and the integrators wind. The case came from mutant M78, which
+       survived the earlier bench.
    * - AFF-1
      - high
      - One-frame entries, length 1,000, advance 4 and smoothing, triggered

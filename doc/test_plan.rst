@@ -1096,7 +1096,12 @@ Unit tests
        trips for one clock with the re-arm in the next clock, in every frame
        phase of I/Q mode and in six clocks of A/P mode. From the trip until the
        first drive of a frame after the re-arm no drive is presented and the
-       DAC is zero
+       DAC is zero. The bench runs on the loop timing, with the own cavity a
+       clock ahead of the sum and different from it in SEL, enters and leaves
+       the follower hold in every mode, and commits ``OUT_LIMIT``, ``KI`` and
+       ``INT_LIMIT`` in loop phase 3 while the drive is clamped and the
+       integrators wind, so that every part of a frame must use the bank of
+       the clock that reads its measurement
    * - ``test-ctrl-phase-wrap``
      - channel controller
      - repeated phase moves in amplitude/phase mode with the limits at half

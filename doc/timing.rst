@@ -372,9 +372,12 @@ consecutive clocks, which its two requests per frame (phases 1 and 3) allow.
 The equations, rounding, clamps, anti-windup, phase wrap and bumpless switch
 are unchanged. A frame of the old mode that is still being multiplied after a
 mode switch gets the new mode's products, but its drive is dropped and its
-integrators take the bumpless load, as before. Both components of an I/Q
-frame are clamped to the integrator limit of its phase 2, so a bank that lands
-between their updates acts from the next frame. A trip now stops every frame
+integrators take the bumpless load, as before. Since release 1.3 a bank lands
+in loop phase 3, the clock in which the I/Q loop reads a measurement, and the
+frame of that measurement is the first to use it. The I/Q loop copies the
+integral gains and the output limit in phase 0 and the integrator limit in
+phase 2, and passes both limits through a second copy a frame later, because
+the frame before a landing still clamps and writes its integrators after it. A trip now stops every frame
 in flight, so no integrator update after a re-arm comes from data older than
 the re-arm, and both modes restart from exactly zero in any phase of the
 frame.

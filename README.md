@@ -1,4 +1,4 @@
-# Umbriel-LLRF 1.2
+# Umbriel-LLRF 1.3
 
 Umbriel-LLRF is a multi-channel digital low-level RF controller in
 SystemVerilog for IHP SG13G2, on one 80 MHz clock. Its 16-bit ADC inputs
@@ -10,8 +10,10 @@ its channel frequency, keeps it oscillating at its own resonance and lets the
 tuner pull it in before the host hands it over to a locked mode. Adaptive
 feedforward plays a drive table in step with a trigger and learns it from the
 loop error of earlier pulses, so the repetitive part of beam loading shrinks
-from pulse to pulse. Two builds
-ship: `ub_llrf_small` (3 channels, 7 inputs) and `ub_llrf_large` (6 channels,
+from pulse to pulse. Vector-sum control drives several cavities from one
+amplifier: the leader's loop regulates the calibrated sum of its group's
+cavity fields, while every cavity keeps its own tuner, trips and capture. Two
+builds ship: `ub_llrf_small` (3 channels, 7 inputs) and `ub_llrf_large` (6 channels,
 13 inputs).
 
 ```
@@ -24,17 +26,21 @@ ship: `ub_llrf_small` (3 channels, 7 inputs) and `ub_llrf_large` (6 channels,
                                               (P, B, wrap counters,   steps, slots
                                                global rotator)            │
  per channel k:                                                           ▼
- adc[1+2k] cavity ─► front end ─► DDC ─┬─► CORDIC ─┐              ratio NCO p/q
- adc[2+2k] forward ─► front end ─► DDC ┘     │     │                  │ sin/cos
-                                  │          ▼     ▼                  │
-                                  │  controller (I/Q, A/P or SEL) ─► upconverter ─► dac[k]
-                                  │          ▲ SEL_FREQ               ▲
-                                  │  frequency tracker ◄─ CORDIC      │
-                                  │          ▼ SEL_FREQ               │
-                                  ├──► capture buffer (SRAM)          │
-                                  └──► tuner ─► step[k], dir[k]       │
- ff_trigger ─► sync ─► feedforward table (SRAM) ◄─► controller        │
- interlock[k] ─► sync ─► fault manager ───────────── trip ────────────┘
+ adc[1+2k] cavity ─► front end ─► DDC ─┬─► CORDIC ◄─ sum ◄─┐          ratio NCO p/q
+ adc[2+2k] forward ─► front end ─► DDC ┘     │             │               │ next phase
+                                  │          │       vector sum ◄──────────┘
+  cavity DDC outputs of all channels ───────────────► (ub_vsum: groups, shift,
+                                  │          │        leader's phase, group trips)
+                                  │          ▼             │ sum     │ sin/cos of the leader
+                                  │  controller (I/Q, A/P or SEL) ◄┘         ▼
+                                  │          └─────────────────────────► upconverter ─► dac[k]
+                                  │          ▲ SEL_FREQ                      ▲
+                                  │  frequency tracker ◄─ CORDIC             │
+                                  │          ▼ SEL_FREQ                      │
+                                  ├──► capture buffer (SRAM)                 │
+                                  └──► tuner ─► step[k], dir[k]              │
+ ff_trigger ─► sync ─► feedforward table (SRAM) ◄─► controller               │
+ interlock[k] ─► sync ─► fault manager ─► trip ─► vector sum (group trips) ──┘
 
  APB4 ─► register file (shadow and active banks, commit, status, irq, capture and table windows)
 ```
@@ -48,8 +54,9 @@ table is [doc/design_review.rst](doc/design_review.rst), the test plan
 ## Features
 
 Release 1.0 holds every feature of the requirements. Release 1.1 adds the
-first item of their later work, the self-excited mode (SEL), and release 1.2
-the second, adaptive feedforward for repetitive beam loading. Each feature below
+first item of their later work, the self-excited mode (SEL), release 1.2
+the second, adaptive feedforward for repetitive beam loading, and release 1.3
+the third, vector-sum control of several cavities from one amplifier. Each feature below
 is built in both builds and exercised at the top level by the tests named
 beside it (`make test-top-<name>-small` and `-large`, or `-small` alone where
 marked).
@@ -78,6 +85,11 @@ marked).
 | Learning: entry averages of the loop error, [1 2 1]/4 smoothing, complex gain, rounded leak, clamp-flag hold against windup, `FF_LIMIT`, `FF_ERR_LIMIT`, learned half kept pending and swapped in at the next accepted trigger | `ff-learn`, `ff-learn-off`, `ff-stability`, `ff-clamp`, `ff-leak`, `ff-err-limit` |
 | Drop causes (trip, mode, hold, error limit, clear, disable, ratio change), stops, status, counters and events with interrupts | `ff-trip`, `ff-collapse-late`, `ff-dropout`, `ff-disable`, `ff-ratio`, `ff-clear-mid` |
 | Table of 2,048 x 64 bits per channel in one SRAM macro, cleared after reset and on command, host window at 6 wait states with the Q word latched on the I read and writes landing in both halves | `ff-host-table`, `ff-reset-clear`, `ff-swap-read`, `ff-throughput`, `ff-fields`, `ff-reset-mid` |
+| Vector-sum groups from each channel's `VS_LEADER`: leader, followers, standalone and invalid roles decided every clock, a leader outside the build refused at the write | `vs-membership`, `vs-reset` |
+| Vector-sum stage for every channel: the group's calibrated cavity I/Q summed at full width, shifted by 0 to 3 with rounding and saturated in one registered stage, with an overflow event; the sum as loop measurement, detector stream, readback and capture source | `vs-latency`, `vs-loop`, `vs-shift`, `vs-capture`, `vs-detector` |
+| Loops on the sum: I/Q and A/P regulate it, SEL tracks the leader's own cavity with the sum's amplitude and phase setpoint, feedforward plays and learns on the leader | `vs-loop`, `vs-sel`, `vs-ff` |
+| Followers: loop held idle with the DAC at zero, triggers refused, tuner on the cavity-forward phase, both DDCs on the leader's oscillator, selected from the next phase with no added clock | `vs-ratio`, `vs-tuner`, `vs-dropout`, `vs-ff` |
+| Group trips: a level in the leader while any follower is tripped, an event in the followers, the leader's DAC gated by its followers' trips, the leader's re-arm refused while a follower is tripped | `vs-trip`, `vs-trip-commit`, `vs-rearm`, `vs-join-tripped` |
 
 The unit benches, the proofs and the mutants of `make ci` are described in
 [doc/test_plan.rst](doc/test_plan.rst).
@@ -273,3 +285,40 @@ None of these is a loss of data, a hang or a missing feature.
   some entries.
 - A table window write refused for its strobes never reaches the channel, so
   a trigger during it is accepted. The specification says so.
+- The vector-sum stage moves the controller, the feedforward table and the
+  capture drive source to a loop frame one clock behind the block's frame, so
+  banks now land in the last clock of a loop frame, the clock in which the I/Q
+  loop reads its measurement. The I/Q loop copies its integral gains and
+  limits so that every part of a frame uses the bank of that clock
+  (`test-ctrl` commits limits and gains while clamped and winding). The
+  amplitude/phase loop and SEL take their gains two clocks after the
+  detector output and their limits six and eight clocks after it, as at
+  release 1.2, so a bank landing between those clocks splits one frame
+  between two banks; no test covers that case and it was not changed. Every clock number of those units in the
+  specification is one later than at release 1.2, and the feedforward trigger
+  table moved with them (17 / 16 / 19 / 18 clocks for setup edges at frame
+  phase 0 to 3, against 16 / 19 / 18 / 17 before).
+- `vs-detector` holds the 0.02% and 0.02 degree bounds on a follower's own
+  stream with no synthesizer word, so every carrier stands at its alignment
+  phase and the inputs are constant words. A running carrier on a follower's
+  own stream is checked only to the 10% of `vs-loop`; `test-ddc` covers the
+  detector on running carriers.
+- `vs-sel` builds its groups from identical cavities whose pickups add to one
+  field, so that the single-cavity SEL model's bounds apply. It compares the
+  followers' frequency trackers with the leader's over 16-frame windows, not
+  the 1,024-frame windows of the SEL frequency target. `vs-ff` takes the
+  specification's I/Q latency of 30 clocks for its model rather than the
+  measured one (they agree) and learns on one group in both builds.
+- `formal-group` proves the leader's side at two channels. It does not check
+  a follower's own group source or DAC, it reaches a follower's collapse and
+  forward sources only through its trip latch, it builds no group of three or
+  more and it leaves the carrier free. The assertion
+  `a_follower_interlock_zeroes_leader` in `ub_llrf` takes the membership of
+  the interlock sample, so a membership change within the four clocks after
+  it is outside that assertion (the group tests do not make one).
+- The frequency tracker of a channel that joins or leaves a group keeps its
+  window, because only a change of `CH_CTRL.mode` clears it. The controller,
+  the feedforward table and the tuner take the role change as a mode change.
+- A membership change steps the leader's measurement in one frame, so the
+  host must change groups with the leader's drive off; nothing in the block
+  enforces it.
