@@ -62,8 +62,6 @@ module ub_capture
         source_iq    = sum_iq_i;
         source_valid = sum_valid_i;
       end
-      default: begin
-      end
     endcase
   end
 
