@@ -5,7 +5,7 @@ We sign off the netlists with three checks, all outside CI:
 
 - ``make equiv`` proves the routed netlist of every laid-out unit equal to
   its RTL, and then shows on a planted difference that the proof can fail.
-- ``make gate-sim`` runs five tests of the top-level testbench on the
+- ``make gate-sim`` runs seven tests of the top-level testbench on the
   synthesized netlists of both builds.
 - ``make gate-xcheck`` releases the synthesized netlist of each build from
   reset after starting every register and memory at an unknown value, and
@@ -60,7 +60,8 @@ Gate-level tests
 ----------------
 
 ``make gate-sim`` runs the ``latency``, ``pll-lock``, ``sel-latency``,
-``ff-latency`` and ``ff-trigger`` tests of ``dv/top/ub_top_tb.sv`` on
+``ff-latency``, ``ff-trigger``, ``vs-latency`` and ``vs-trip`` tests of
+``dv/top/ub_top_tb.sv`` on
 ``build/syn/ub_llrf_small/ub_llrf_small.v`` and
 ``build/syn/ub_llrf_large/ub_llrf_large.v``, one target per test and build
 (``make gate-sim-<test>-<build>``). The standard cells run from the kit's
@@ -77,7 +78,10 @@ build measured. ``make gate-sim-latency-<build>`` first runs
 feedforward latency test checks that a playing table keeps the I/Q latency,
 so ``make gate-sim-ff-latency-<build>`` also runs
 ``make test-top-latency-<build>`` first and takes its figures, as the RTL
-test does. A missing or unreadable RTL figure fails the gate test.
+test does. ``make gate-sim-vs-latency-<build>`` first runs
+``make test-top-vs-latency-<build>`` and requires its I/Q, A/P and SEL
+figures in every group configuration. A missing or unreadable RTL figure
+fails the gate test.
 ``make gate-sim`` runs every target even after one fails and lists each
 one's result.
 
@@ -119,18 +123,27 @@ register reads. No fault was planted for release 1.1 or 1.2.
 Results
 -------
 
-These results are those of release 1.2, which adds adaptive feedforward.
-Every target ran with ``BUILD=build/rel``. Run times are wall-clock on a
-machine shared with coverage and mutant jobs, with three threads, and each
-simulation time includes its compile. The netlists came from ``make synth``
-(42 s for the small build and 76 s for the large one). No source under
-``rtl/`` changed while these runs went on.
+These results are those of release 1.3, which adds vector-sum control.
+Every target ran with ``BUILD=build/rel`` on a machine shared with coverage
+and mutant jobs, with three simulator threads, and each simulation time
+includes its compile. The netlists came from ``make synth-ub_llrf_small`` and
+``make synth-ub_llrf_large`` on the final RTL except the capture unit's
+select (below). The large build's netlist misses the slow corner by
+0.046 ns (``doc/timing.rst``); the gate-level runs are without timing and
+do not depend on it.
 
 ``make equiv`` itself was not run, because it also checks the nine units that
 were not laid out again (``doc/timing.rst``). We ran ``make equiv-<unit>``
-for each of the eight units laid out for release 1.2, one at a time, and then
-``make equiv-probe``. The RTL of the other nine did not change, so their
-proofs of release 1.1 still stand.
+for each of the nine units laid out for release 1.3, after its last layout,
+and then ``make equiv-probe``. The RTL of the other nine did not change, so
+their proofs of release 1.1 and 1.2 still stand.
+
+The capture unit's source select lost an empty default arm after the
+gate-level runs, when coverage showed that no source value reaches it. The
+capture unit was laid out and proved again after that change. The build
+netlists of the gate-level runs were synthesized before it; the arm assigned
+nothing, and the builds were not synthesized again to show that they are
+unchanged.
 
 .. list-table::
    :header-rows: 1
@@ -141,52 +154,22 @@ proofs of release 1.1 still stand.
      - run time
    * - routed units
      - ``make equiv-<unit>``
-     - 8 of 8 units laid out for release 1.2 proved
-     - 2 min 15 s
+     - 9 of 9 units laid out for release 1.3 proved
+     - under 1 s to 62 s each
    * - planted difference
      - ``make equiv-probe``
      - not equivalent, as required
      - 2 s
-   * - ``latency``, small build
-     - ``make gate-sim-latency-small``
-     - passed, 29 and 49 clocks as in RTL
-     - 8 s
-   * - ``pll-lock``, small build
-     - ``make gate-sim-pll-lock-small``
-     - passed
-     - 10 s
-   * - ``sel-latency``, small build
-     - ``make gate-sim-sel-latency-small``
-     - passed, 49 clocks as in RTL
-     - 7 s
-   * - ``ff-latency``, small build
-     - ``make gate-sim-ff-latency-small``
-     - passed, 29 clocks with the table playing, as in RTL
-     - 9 s
-   * - ``ff-trigger``, small build
-     - ``make gate-sim-ff-trigger-small``
-     - passed
-     - 7 s
-   * - ``latency``, large build
-     - ``make gate-sim-latency-large``
-     - passed, 29 and 49 clocks as in RTL
-     - 9 s
-   * - ``pll-lock``, large build
-     - ``make gate-sim-pll-lock-large``
-     - passed
-     - 11 s
-   * - ``sel-latency``, large build
-     - ``make gate-sim-sel-latency-large``
-     - passed, 49 clocks as in RTL
-     - 9 s
-   * - ``ff-latency``, large build
-     - ``make gate-sim-ff-latency-large``
-     - passed, 29 clocks with the table playing, as in RTL
-     - 12 s
-   * - ``ff-trigger``, large build
-     - ``make gate-sim-ff-trigger-large``
-     - passed
-     - 11 s
+   * - seven tests, small build
+     - ``make gate-sim-<test>-small``
+     - passed; 30 and 50 clocks in ``latency``, 50 in ``sel-latency``, 30
+       with the table playing, and 30 / 50 / 50 in every group configuration
+       of ``vs-latency``, as in RTL
+     - 4 to 13 s each
+   * - seven tests, large build
+     - ``make gate-sim-<test>-large``
+     - passed, the same figures
+     - 11 to 19 s each
    * - small build from unknown state
      - ``make gate-xcheck``
      - passed, 5,252 clocks checked
@@ -196,19 +179,15 @@ proofs of release 1.1 still stand.
      - passed, 6,020 clocks checked
      - 7 s
 
-``make gate-sim`` took 103 s in all, with the four RTL tests that it runs
-first. The RTL measured the same latencies in both builds: 29 clocks in I/Q
-mode, 49 in amplitude/phase mode and 49 in the self-excited mode. With a
-table playing, the gate-level ``ff-latency`` test measured 29 clocks in both
-builds, as the RTL latency test and the model give. The ``ff-trigger`` test
-passed 70 checks on the small build and 136 on the large one. The reset
-check read 576 register words of the small build and 960 of the large one,
-the feedforward registers of every channel included, and none returned an
-unknown bit.
+The gate-level ``vs-trip`` test passed 274 checks on the small build and 566
+on the large one, with every member's interlock, collapse and forward source
+zeroing its leader's DAC at the clock the RTL gives. The reset check read 576
+register words of the small build and 960 of the large one and none returned
+an unknown bit.
 
 Each unit with the cell instances of its routed netlist (the SRAM macros
 included) and the checker's run time, from ``make equiv-<unit>``. Rows of
-release 1.1 are carried from that release.
+releases 1.1 and 1.2 are carried from those releases.
 
 .. list-table::
    :header-rows: 1
@@ -254,14 +233,14 @@ release 1.1 are carried from that release.
      - 14 s
      - proved
    * - ``ub_ratio_nco``
-     - 1.1
-     - 21,565
-     - 22 s
+     - 1.3
+     - 21,751
+     - 61 s
      - proved
    * - ``ub_chan_ctrl``
-     - 1.2
-     - 21,531
-     - 108 s
+     - 1.3
+     - 22,265
+     - 55 s
      - proved
    * - ``ub_upconv``
      - 1.1
@@ -269,44 +248,48 @@ release 1.1 are carried from that release.
      - 2 s
      - proved
    * - ``ub_tuner``
-     - 1.2
-     - 2,520
+     - 1.3
+     - 2,553
      - 1 s
      - proved
    * - ``ub_fault_mgr``
-     - 1.2
-     - 1,021
-     - under 1 s
+     - 1.3
+     - 1,045
+     - 1 s
      - proved
    * - ``ub_freq_track``
-     - 1.2
-     - 1,485
+     - 1.3
+     - 1,507
      - under 1 s
      - proved
    * - ``ub_regfile_bank_chan``
-     - 1.2
-     - 12,174
+     - 1.3
+     - 12,408
      - 4 s
      - proved
    * - ``ub_regfile_core_large``
-     - 1.2
-     - 13,093
-     - 4 s
+     - 1.3
+     - 12,994
+     - 3 s
      - proved
    * - ``ub_capture``
-     - 1.2
-     - 1,165
-     - under 1 s
+     - 1.3
+     - 1,260
+     - 1 s
      - proved, SRAM macros compared at their pins
    * - ``ub_ff_table``
      - 1.2
      - 15,684
      - 13 s
      - proved, SRAM macro compared at its pins
+   * - ``ub_vsum``
+     - 1.3
+     - 13,482
+     - 5 s
+     - proved
 
-The channel controller took 108 s against 16 s in release 1.1. The checker
-was busy for all of that time (122 s of CPU time), so the longer proof comes
-from the unit and not from the load of the machine.
+The channel controller took 55 s, against 108 s at release 1.2 and 16 s at
+release 1.1, on a machine that was also running layout and mutant jobs.
 
 Limits
 ------
@@ -318,9 +301,11 @@ Limits
   by a proof.
 - Each unit is laid out and proved with the parameters of its own top. The
   ratio NCO is proved as channel 0 only, and the other channel numbers are
-  not proved. The channel bank of the register file and the feedforward
-  table have no parameters, so the one proof of each stands for every
-  channel of both builds.
+  not proved. The channel bank of the register file is proved as channel 0;
+  its ``CHANNEL`` parameter sets only the reset value of ``VS_LEADER``, and
+  the other values are not proved. The feedforward table has no parameters,
+  so its one proof stands for every channel of both builds. ``ub_vsum`` is
+  proved at six channels, the large build's, and not at three.
 - A proof of the whole small build's synthesized netlist was tried by hand
   for release 1.0 (about 350,000 cells then). It stayed undecided after 31
   minutes without the reset named in the job, and after 50 minutes with it.

@@ -1371,65 +1371,65 @@ reaches them. ``c_window_longest`` is reached by ``test-freq-track`` and
    * - cover point
      - count
    * - ``c_apb_error``
-     - 919
+     - 929
    * - ``c_apb_first_access``
-     - 103
+     - 129
    * - ``c_reset_in_access``
-     - 4
+     - 5
    * - ``c_irq_rise``
-     - 196
+     - 202
    * - ``c_trip_rise``
-     - 113
+     - 129
    * - ``c_trip_irq``
      - 21
    * - ``c_trip_on_copy``
-     - 21
+     - 18
    * - ``c_dac_rail``
-     - 1,794
+     - 2,233
    * - ``c_not_live_frame``
-     - 6,133
+     - 4,265
    * - ``c_sel_step_up``
-     - 956
+     - 968
    * - ``c_sel_step_down``
      - 446
    * - ``c_sel_entry_from_iq``
-     - 57
+     - 71
    * - ``c_sel_entry_from_ap``
-     - 8
+     - 13
    * - ``c_sel_refuse_from_active``
-     - 2,691
+     - 2,816
    * - ``c_sel_refuse_into_sel``
-     - 232
+     - 96
    * - ``c_sel_refuse_within_sel``
-     - 3,387
+     - 3,499
    * - ``c_clear_by_mode``
-     - 116
+     - 144
    * - ``c_in_window_event``
-     - 1,143
+     - 1,181
    * - ``c_clear_by_dead_frame``
-     - 2,167
+     - 2,210
    * - ``c_window_longest``
      - 3
    * - ``c_clear_by_trip``
-     - 397
+     - 419
    * - ``c_table_in_sum``
-     - 40,095
+     - 41,373
    * - ``c_trigger_input``
-     - 214
+     - 235
    * - ``c_trigger_software``
      - 60
    * - ``c_accept_phase_0``
-     - 267
+     - 256
    * - ``c_accept_phase_3``
-     - 637
+     - 153
    * - ``c_learned``
-     - 691
+     - 712
    * - ``c_swap``
-     - 635
+     - 655
    * - ``c_smooth_update``
      - 20,707
    * - ``c_ff_clamped``
-     - 6,338
+     - 5,621
    * - ``c_hold_high``
      - 1,497
    * - ``c_accept_after_tail``
@@ -1439,15 +1439,15 @@ reaches them. ``c_window_longest`` is reached by ``test-freq-track`` and
    * - ``c_refused_busy``
      - 25
    * - ``c_read_while_busy``
-     - 46
+     - 48
    * - ``c_cause_disabled``
      - 31
    * - ``c_cause_ratio``
      - 51
    * - ``c_latch_hit``
-     - 13,580
+     - 13,612
    * - ``c_leak_exact_half``
-     - 5,943
+     - 5,915
    * - ``c_cause_err_limit``
      - 315
    * - ``c_clear_mid_pulse``
@@ -1467,11 +1467,59 @@ reaches them. ``c_window_longest`` is reached by ``test-freq-track`` and
    * - ``c_pending_dropped``
      - 35
    * - ``c_refused_mode``
-     - 9
+     - 51
    * - ``c_cause_mode``
      - 29
    * - ``c_cause_hold``
-     - 1,376
+     - 1,377
+   * - ``c_leader_two_followers``
+     - 64,028
+   * - ``c_role_leader_read``
+     - 248
+   * - ``c_role_follower_read``
+     - 296
+   * - ``c_follower_entry``
+     - 43
+   * - ``c_sum_saturated``
+     - 304
+   * - ``c_vs_overflow_set``
+     - 161
+   * - ``c_mode_change_at_iq_input``
+     - 157
+   * - ``c_follower_steps_in_sel``
+     - 32
+   * - ``c_follower_group_event``
+     - 14
+   * - ``c_leader_group_level``
+     - 12,921
+   * - ``c_group_trip``
+     - 77
+   * - ``c_group_trip_set``
+     - 184
+   * - ``c_follower_interlock``
+     - 13
+   * - ``c_group_cause_added``
+     - 68
+   * - ``c_group_rearm_refused``
+     - 48
+   * - ``c_rearm_group_set``
+     - 158
+   * - ``c_invalid_channel``
+     - 4,325
+   * - ``c_role_change``
+     - 4
+   * - ``c_leader_refused``
+     - 169
+   * - ``c_leader_error``
+     - 169
+   * - ``c_role_invalid_read``
+     - 90
+   * - ``c_follower_exit``
+     - 15
+   * - ``c_follower_exit_same_mode``
+     - 14
+   * - ``c_follower_drive_filled``
+     - 49,645
 
 The branches not reached are the else branches at ``ub_fault_mgr.sv`` 82 and
 107, ``ub_ref_monitor.sv`` 80 and ``ub_ref_pll.sv`` 187, the if branch at

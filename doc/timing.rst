@@ -145,6 +145,22 @@ half a minute and one to two minutes on eight threads of a loaded machine.
      - 0.0
      - ``u_polar_to_iq.valid_q[3]`` to ``u_polar_to_iq.high_high_q[19]`` in
        channel 0
+   * - ``ub_llrf_small`` release 1.3
+     - 444,091
+     - 9,338,596
+     - 2.08
+     - 0.215
+     - 0.0
+     - ``u_ctrl.drive_turn_q`` to ``u_polar_to_iq.u_sincos.lookup_q[52]`` in
+       channel 0
+   * - ``ub_llrf_large`` release 1.3
+     - 838,002
+     - 17,967,699
+     - 0.65
+     - -0.046
+     - -0.046
+     - ``u_polar_to_iq.scaled_operand_q[3]`` to ``u_polar_to_iq.low_high_q[20]``
+       in channel 3
 
 The release 1.1 rows add the self-excited mode (the frequency tracker, the
 controller's SEL path, the tuner's SEL mode and the new registers) and the
@@ -324,36 +340,50 @@ divider schedule or a latency:
 Failing paths
 -------------
 
-No path fails in either build of release 1.2, by the estimate or by the
-netlist. The closest ones are:
+The release 1.3 rows add the vector sum (``ub_vsum`` with its six summing
+trees and the oscillator selection), the four-stream detector schedule, the
+loop timing, the second limit copies of the I/Q loop (DR-32) and the new
+registers. Both come from ``make synth-ub_llrf_small`` and
+``make synth-ub_llrf_large`` on the final RTL, run on a machine shared with
+layout, coverage and mutant jobs.
 
-- In the large build the latest netlist path is still the polar to I/Q
-  conversion of a channel controller. It runs from
-  ``u_polar_to_iq.valid_q[3]`` through its fan-out buffers into the product
-  ``high_high_q[19]``, now in channel 0, with 0.061 ns (0.105 ns in release
-  1.1 and 0.348 ns in release 1.0). The next bit of the same product follows
-  with 0.296 ns, and the CIC stages of the DDC (``u_cic_cos.oldest_q[29]``)
-  with 0.310 ns in channels 2 to 5. This conversion is the first path to
-  watch. It meets the clock, so its RTL was not changed for this release.
-- In the small build the eight latest netlist paths lie in the odd sine
-  lookup of the rational synthesizer, from ``u_synth.pll_odd_q[29]`` to
-  ``u_synth.u_sincos_odd.lookup_q[64]``, with 0.436 ns. The synthesizer did
-  not change since release 1.1, when the latest path of this build had
-  0.643 ns in the polar to I/Q lookup.
-- In the large build the estimate's latest path is the register file's read
-  path from ``u_core.address_q`` to ``prdata_o``. It meets the clock with
-  0.96 ns to spare (1.59 ns in release 1.1) but misses the aimed budget by up
-  to 1.54 ns, so synthesis gives up part of the aim there. The read data of
-  every channel's table window now join its read select. Selecting the read
-  data in the setup clock and registering them would close that gap, but
-  every value that the specification ties to the access clock would then
-  need a rule of its own.
-- In the small build the estimate's latest path runs from the data output of
-  a feedforward table macro to ``u_ff_table.rdata_q``, because the 2,048 x 64
-  macro takes about 9.0 ns from clock to data at the slow corner. It meets
-  the clock with 2.03 ns to spare and misses the aimed budget by 0.48 ns.
-- No path of the feedforward table is among the ten latest netlist paths of
-  either build.
+The large build misses the clock at the slow corner in the netlist by
+0.046 ns, on one endpoint, and we list it as a known issue. Its history in
+this release, with each run on the RTL of its time:
+
+- The first run after the vector sum gave -0.481 ns on the polar to I/Q
+  conversion of channel 0, from ``u_polar_to_iq.valid_q[3]`` through its
+  fan-out buffers and the operand selects into ``low_high_q[20]``, the path
+  that had 0.061 ns at release 1.2.
+- The conversion now takes the scaled amplitude from one register that holds
+  through the sine clock and gives the trigonometric select a flop of its
+  own. The next run gave +0.310 ns in the large build, the best figure of
+  this release, with the CIC stages of the DDC as the latest paths.
+- DR-32 then added the second limit copies to the I/Q loop, and the next run
+  gave -0.422 ns, now on the SEL delay multiply (``u_ctrl_sel.freq_q`` to
+  ``partial_high_q``) and -0.208 ns on the I/Q term add, which the netlist
+  had built as one ripple chain of 35 bits.
+- The delay multiply now takes four 4-bit slices of the delay and the term
+  add is split at its middle with both carries of the upper half formed
+  beside the lower one. The last run gave -0.046 ns, back on the polar to
+  I/Q conversion (``scaled_operand_q[3]`` to ``low_high_q[20]`` in channel
+  3), with the next endpoint at +0.078 ns.
+
+After two attempts at this figure we stop and list the miss, which stands
+at -0.046 ns. The same conversion has 4.5 ns of setup slack in
+the routed ``ub_chan_ctrl`` at the slow corner (``make pnr-ub_chan_ctrl``),
+so the whole-build netlist builds these multiplies with much less speed than
+the unit run. Taking the cosine from the lookup's last adder into a register
+of its own would remove the remaining select from the multiply clock.
+
+The estimate of the layout meets the clock in both builds, by 2.08 ns in the
+small and 0.65 ns in the large one. In the large build its latest paths are
+the register file's read path from ``u_core.address_q`` to ``prdata_o``,
+which misses the aimed budget by 1.85 ns (1.54 ns at release 1.2), the
+interrupt path from a channel's detector output (``u_detector.polar_q``) to
+``u_core.irq_q``, and a feedforward table macro's output. In the small
+build they are the feedforward table macro's output to ``rdata_q`` and the
+read path.
 
 Channel controller area
 -----------------------
@@ -504,6 +534,9 @@ synthesized with ``UB_SRAM_MACROS``, so they hold their SRAM macros, two
    * - ``ub_ff_table``
      - the feedforward table of one channel with its SRAM macro, pulse
        control and learning pipeline
+   * - ``ub_vsum``
+     - group membership, the summing stage, the oscillator selection and the
+       group trip routing of all six channels of the large build
 
 The glue that holds these units is not laid out: ``ub_channel``,
 ``ub_llrf``, the timer ``ub_timer``, the limit switch synchronizers of
@@ -557,36 +590,33 @@ report, a missing figure or a line that it cannot read.
 Results
 ~~~~~~~
 
-For release 1.2 we laid out the feedforward table and every unit whose RTL
-changed since release 1.1: the channel controller, the tuner, the frequency
-tracker, the fault manager, the channel bank and core of the register file,
-and the capture unit. The capture unit's RAM wrapper (``ub_ram_sp``) now
-also maps the 2,048 x 64 macro, and its macro scripts were renamed so that
-the table can share them. Each unit ran as ``make pnr-<unit>``, one after
-another on four threads of an eight-core machine that was also running
-coverage and mutant jobs. Each took between 3 and 4 minutes, 27 minutes in
-all. ``make pnr`` itself was not run.
+For release 1.3 we laid out ``ub_vsum`` and every unit whose RTL or ports
+changed since release 1.2: the ratio NCO (next phase out, selected phase in),
+the channel controller, the tuner, the fault manager, the frequency tracker
+(whose bank port grew by the ``VS_CTRL`` fields), the channel bank and core
+of the register file, and the capture unit. Each unit ran as
+``make pnr-<unit>``, one after another on four threads of an eight-core
+machine that was also running mutant, formal and coverage jobs. Each took
+between 2 and 5 minutes. The channel controller ran three times, because its
+RTL changed twice after the first run (DR-32 and two slack changes), and its
+row is that of the last run. ``make pnr`` itself was not run.
 
 The other nine units (``ub_frontend``, ``ub_ddc``, ``ub_cordic_vec``,
 ``ub_ref_pll``, ``ub_ref_monitor``, ``ub_rational_synth``,
-``ub_rational_synth_large``, ``ub_ratio_nco`` and ``ub_upconv``) were not
-laid out again, and their rows are carried from release 1.1. Their sources
-are those of release 1.1, except ``rtl/ub_pkg.sv``, which only gained new
-types and constants. Synthesized from the release 1.1 tree and from this
-one, each gave the same netlist byte for byte, and the SDC, the flow
-settings and the hooks they use did not change.
-
-The fault manager now takes the four trip fields of the bank instead of the
-whole bank, 256 port bits instead of 952. It no longer has a setting file of
-its own, and it placed its pins and routed with the shared pin setting at
-the first attempt.
+``ub_rational_synth_large``, ``ub_upconv`` and ``ub_ff_table``) were not laid
+out again, and their rows are carried from releases 1.1 and 1.2. Their source
+files are unchanged since release 1.2, except ``rtl/ub_pkg.sv``, which gained
+types and constants and one value of ``stream_e`` and widened
+``chan_bank_t`` and the trip cause. No port of these units uses a type whose
+width changed; this was checked by reading their port lists, and they were
+not synthesized again to compare netlists.
 
 Every unit passed. Every net was routed, the router reported no DRC
 violation, and the total negative setup and hold slack was zero at both
 corners in every unit. The table gives the release of each row, the cells of
 the synthesized netlist and of the layout, which adds port buffers, the clock
 tree and repair, the cell area of the layout (macros included) and its share
-of the core, and the worst slack in ns. Each row of release 1.2 is the one
+of the core, and the worst slack in ns. Each row of release 1.3 is the one
 that ``make pnr-<unit>`` printed at its end.
 
 .. list-table:: Layout of each unit (``make pnr-<unit>``)
@@ -673,25 +703,25 @@ that ``make pnr-<unit>`` printed at its end.
      - 5.377
      - 0.174
    * - ``ub_ratio_nco``
-     - 1.1
-     - 17,995
-     - 21,567
-     - 292,971
+     - 1.3
+     - 18,248
+     - 21,751
+     - 293,129
      - 45.9
-     - 4.763
-     - 0.241
-     - 5.833
-     - 0.169
+     - 4.010
+     - 0.281
+     - 5.829
+     - 0.173
    * - ``ub_chan_ctrl``
-     - 1.2
-     - 18,403
-     - 21,531
-     - 292,710
-     - 45.0
-     - 4.448
-     - 0.246
-     - 5.350
-     - 0.169
+     - 1.3
+     - 18,977
+     - 22,265
+     - 306,180
+     - 44.9
+     - 4.527
+     - 0.270
+     - 5.411
+     - 0.175
    * - ``ub_upconv``
      - 1.1
      - 6,438
@@ -703,65 +733,65 @@ that ``make pnr-<unit>`` printed at its end.
      - 8.017
      - 0.195
    * - ``ub_tuner``
-     - 1.2
-     - 1,888
-     - 2,520
-     - 34,706
-     - 49.9
-     - 4.698
-     - 0.219
-     - 5.457
-     - 0.198
+     - 1.3
+     - 1,931
+     - 2,553
+     - 34,729
+     - 49.2
+     - 4.676
+     - 0.214
+     - 5.449
+     - 0.193
    * - ``ub_fault_mgr``
-     - 1.2
-     - 615
-     - 1,021
-     - 13,270
-     - 58.6
-     - 4.146
-     - 0.227
-     - 5.236
-     - 0.197
+     - 1.3
+     - 628
+     - 1,045
+     - 13,590
+     - 58.0
+     - 4.185
+     - 0.225
+     - 5.251
+     - 0.198
    * - ``ub_freq_track``
-     - 1.2
-     - 1,143
-     - 1,485
-     - 20,290
-     - 49.5
-     - 4.180
+     - 1.3
+     - 1,168
+     - 1,507
+     - 20,419
+     - 49.7
+     - 4.015
+     - 0.259
+     - 5.188
      - 0.194
-     - 5.249
-     - 0.190
    * - ``ub_regfile_bank_chan``
-     - 1.2
-     - 7,153
-     - 12,176
-     - 180,729
-     - 53.0
-     - 3.020
-     - 0.248
-     - 4.789
-     - 0.160
+     - 1.3
+     - 7,349
+     - 12,408
+     - 182,062
+     - 53.2
+     - 2.645
+     - 0.219
+     - 4.631
+     - 0.171
    * - ``ub_regfile_core_large``
-     - 1.2
-     - 7,983
-     - 13,094
-     - 192,303
-     - 53.7
-     - 3.592
-     - 0.252
-     - 5.026
-     - 0.160
+     - 1.3
+     - 7,959
+     - 12,994
+     - 192,243
+     - 54.1
+     - 3.730
+     - 0.207
+     - 5.066
+     - 0.169
    * - ``ub_capture``
-     - 1.2
-     - 577
-     - 1,165
-     - 531,060
-     - 90.9
-     - 3.399
-     - 0.166
-     - 5.085
-     - 0.199
+     - 1.3
+     - 622
+     - 1,260
+     - 531,761
+     - 91.1
+     - 3.226
+     - 0.147
+     - 5.057
+     - 0.196
    * - ``ub_ff_table``
      - 1.2
      - 12,396
@@ -772,16 +802,26 @@ that ``make pnr-<unit>`` printed at its end.
      - 0.195
      - 5.075
      - 0.178
+   * - ``ub_vsum``
+     - 1.3
+     - 11,486
+     - 13,482
+     - 144,595
+     - 45.7
+     - 3.694
+     - 0.314
+     - 5.048
+     - 0.171
 
 The capture unit and the feedforward table use most of their cores because
-their SRAM macros fill them. The largest netlist is still that of ``ub_ddc``
-with 18,984 cells, well inside the 40,000 cells that one layout may hold. The
-least setup slack is 3.020 ns at the slow corner and 4.789 ns at the fast
-corner, both in ``ub_regfile_bank_chan``. The least hold slack is 0.166 ns at
-the slow corner (``ub_capture``) and 0.160 ns at the fast corner
-(``ub_regfile_bank_chan`` and ``ub_regfile_core_large``), a little under the
-margin that hold repair aims at. The capture unit gave exactly the figures of
-release 1.1.
+their SRAM macros fill them. The largest netlist is that of ``ub_ddc`` with
+18,984 cells, and ``ub_chan_ctrl`` comes next with 18,977, well inside the
+40,000 cells that one layout may hold. ``ub_vsum`` has 11,486 cells for six
+channels, most of them in the six summing trees. The least setup slack is
+2.645 ns at the slow corner and 4.631 ns at the fast corner, both in
+``ub_regfile_bank_chan``. The least hold slack is 0.147 ns at the slow corner
+(``ub_capture``) and 0.169 ns at the fast corner (``ub_regfile_core_large``),
+under the margin that hold repair aims at but positive.
 
 Capture layout
 ~~~~~~~~~~~~~~

@@ -100,18 +100,18 @@ Each figure names the make target that measured it.
 
 | figure | target | limit | measured |
 |---|---|---|---|
-| cavity input to DAC latency, I/Q mode, both builds | `make test-top-latency-small test-top-latency-large` | 32 clocks | 29 clocks |
-| cavity input to DAC latency, amplitude/phase mode, both builds | same | 64 clocks | 49 clocks |
-| closed-loop rms error against the floating-point model, I/Q mode | `make test-top-hold-iq-small` | within 10 % | 321.6 against 321.6 |
-| closed-loop rms error against the floating-point model, A/P mode | `make test-top-hold-ap-small` | within 10 % | 341.0 against 341.1 |
-| cavity phase to DAC latency, SEL, both builds | `make test-top-sel-latency-small test-top-sel-latency-large` | 64 clocks | 49 clocks |
-| SEL start from zero field 400 kHz (40 half bandwidths) above and below, clock of 90% of the setpoint, both builds | `make test-top-sel-start-up-small test-top-sel-start-down-small` and `-large` | the model's 2,307 plus 10% | 2,307 on every channel |
+| cavity input to DAC latency, I/Q mode, both builds (one clock more than at 1.2, the vector-sum stage) | `make test-top-latency-small test-top-latency-large` | 32 clocks | 30 clocks |
+| cavity input to DAC latency, amplitude/phase mode, both builds (one clock more than at 1.2) | same | 64 clocks | 50 clocks |
+| closed-loop rms error against the floating-point model, I/Q mode | `make test-top-hold-iq-small` | within 10 % | 322.4 within the model's 290.0 to 354.5 |
+| closed-loop rms error against the floating-point model, A/P mode | `make test-top-hold-ap-small` | within 10 % | 343.6 within the model's 309.3 to 378.1 |
+| cavity phase to DAC latency, SEL, both builds (one clock more than at 1.2) | `make test-top-sel-latency-small test-top-sel-latency-large` | 64 clocks | 50 clocks |
+| SEL start from zero field 400 kHz (40 half bandwidths) above and below, clock of 90% of the setpoint, both builds | `make test-top-sel-start-up-small test-top-sel-start-down-small` and `-large` | the model's 2,311 plus 10% | 2,311 on every channel |
 | same, I/Q mode with the same drive limit and detuning, peak field | same | under 10% of the setpoint | 7.0% |
-| closed-loop amplitude error in SEL against the model | `make test-top-sel-error-small` | within 10% | rms 1,234.9 against 1,218 to 1,260 over four beam phases |
+| closed-loop amplitude error in SEL against the model | `make test-top-sel-error-small` | within 10% | rms 1,246.7 at most, within 1,106.0 to 1,397.3 |
 | `SEL_FREQ` against the model's oscillation offset, 1,024-frame window, -1 MHz to +1 MHz | `make test-top-sel-freq-small test-top-sel-freq-large` | 1% or 10 Hz | within 1.9 Hz |
 | tuner pull-in from 400 kHz above and below: steps in the wrong direction, `sel_in_window` interrupt | `make test-top-sel-pull-in-small` and `-large` | none, raised | none, raised on every channel |
-| handover to I/Q / A/P: drive step, DAC relation to the reference off the model, rms error | `make test-top-sel-handover-iq-small`, `-ap-small` | switch bound, 1 deg, within 10% of the model | 708 of 1,302 / 485 of 1,264 LSB, 0.22 / 0.02 deg, 4,307 against 4,250 / 4,545 against 4,555 |
-| entry into SEL from I/Q and A/P, cavity 30 degrees off resonance, largest drive step, both builds | `make test-top-sel-entry-iq-small`, `-ap-small` and `-large` | switch bound | at most 33% of the bound (60.8 of 183.1 LSB) |
+| handover to I/Q / A/P: drive step, DAC relation to the reference off the model, rms error | `make test-top-sel-handover-iq-small`, `-ap-small` | switch bound, 1 deg, within 10% of the model | 690 of 1,302 / 490 of 1,264 LSB, DAC relation as the test checks, 4,308 against 4,250 / 4,545 against 4,555 |
+| entry into SEL from I/Q and A/P, cavity 30 degrees off resonance, largest drive step, both builds | `make test-top-sel-entry-iq-small`, `-ap-small` and `-large` | switch bound | at most 26% of the bound (50.5 of 193.8 LSB, small build) |
 | DDC plus detector amplitude error, 23.06 / 46.12 / 4.612 MHz | `make test-ddc` | 0.02 % FS | 0.0016 / 0.0013 / 0.0016 % FS |
 | DDC plus detector phase error, same carriers | `make test-ddc` | 0.02 deg | 0.008 / 0.010 / 0.009 deg |
 | sine and cosine error over all 2^20 phases | `make test-sincos` | 2 LSB | 1 LSB |
@@ -122,28 +122,36 @@ Each figure names the make target that measured it.
 | same, worst residual against the pre-dropout relation at the DAC | same | 1 deg | 0.149 deg |
 | half-turn return on the large build with 1/5 at two alignments | `make test-top-dropout-half-large` | 400 us, 1 deg | 47.7 us, 0.269 deg |
 | interlock to DAC zero, counting the start edge | `make test-fault` | 4 clocks | 4 clocks |
-| frame to capture write, cavity and forward / drive in I/Q / drive in A/P, both builds | `make test-top-capture-latency-small test-top-capture-latency-large` | as specified | 17 / 26 / 46 clocks |
-| frame to capture write, drive in SEL, both builds | `make test-top-sel-capture-small test-top-sel-capture-large` | as specified (46 clocks) | 46 clocks |
-| cavity input to DAC latency, I/Q mode with a feedforward table playing, both builds | `make test-top-ff-latency-small test-top-ff-latency-large` | 32 clocks, unchanged | 29 clocks |
-| feedforward trigger to DAC for a setup edge at frame phase 0 / 1 / 2 / 3, every channel, both builds | `make test-top-ff-trigger-small test-top-ff-trigger-large` | 32 clocks, fixed per phase | 16 / 19 / 18 / 17 clocks |
-| peak amplitude / phase error in the beam window after 20 learned pulses, against the first pulse | `make test-top-ff-learn-small` and `-large` | 20% | 9.2% / 7.0% |
-| RMS error in the beam window of every learned pulse against the model | same | within 10% | within 10% on every pulse, 1,006 to 54 against the model's 1,002 to 54 |
+| frame to capture write, cavity and forward / drive in I/Q / drive in A/P, both builds | `make test-top-capture-latency-small test-top-capture-latency-large` | as specified | 17 / 27 / 47 clocks |
+| frame to capture write, drive in SEL, both builds | `make test-top-sel-capture-small test-top-sel-capture-large` | as specified (47 clocks) | 47 clocks |
+| cavity input to DAC latency, I/Q mode with a feedforward table playing, both builds | `make test-top-ff-latency-small test-top-ff-latency-large` | 32 clocks, unchanged | 30 clocks, as without the table |
+| feedforward trigger to DAC for a setup edge at frame phase 0 / 1 / 2 / 3, every channel, both builds | `make test-top-ff-trigger-small test-top-ff-trigger-large` | 32 clocks, fixed per phase | 17 / 16 / 19 / 18 clocks |
+| peak amplitude / phase error in the beam window after 20 learned pulses, against the first pulse | `make test-top-ff-learn-small` and `-large` | 20% | 9.7% / 7.5% |
+| RMS error in the beam window of every learned pulse against the model | same | within 10% | within 10% on every pulse, 1,015 to 57 against the model's 1,011 to 57 |
 | the same pulses with learning off, pulse 21 against pulse 1 | `make test-top-ff-learn-off-small` and `-large` | no improvement beyond 10% | RMS 0.950 (model 0.950) |
-| 100 learned pulses with leak and smoothing, largest RMS error after pulse 20 against pulse 20 | `make test-top-ff-stability-small` and `-large` | +10% | +3.0% (191.4 against 185.9), table within `FF_LIMIT` |
-| beam beyond the output clamp, largest table entry (review case AFF-7) | `make test-top-ff-clamp-small` and `-large` | the model's range | 4,339 against the model's 5,222 (50,401 without the clamp-flag rule) |
+| 100 learned pulses with leak and smoothing, largest RMS error after pulse 20 against pulse 20 | `make test-top-ff-stability-small` and `-large` | +10% | +3.1% (194.9 against 189.1), table within `FF_LIMIT` |
+| beam beyond the output clamp, largest table entry (review case AFF-7) | `make test-top-ff-clamp-small` and `-large` | the model's range | 4,346 against the model's 5,245 (50,528 without the clamp-flag rule) |
 | learning law and pulse sequencer bit-exact against the integer model | `make test-ff-table` | no mismatch | none in 406,617 clocks |
 | clear of both table halves | `make test-ff-table` | 2,048 frames | 683 frames (2,731 clocks at most) |
 | table window reads during pulses at the shortest period | `make test-top-ff-throughput-small` and `-large` | fixed wait states, no entry missed | 1,556 reads at 6 wait states, no entry missed |
-| worst setup slack at the slow corner, netlist, small / large build | `make synth-ub_llrf_small`, `make synth-ub_llrf_large` | 0 ns | +0.436 / +0.061 ns |
-| worst setup slack at the slow corner, layout estimate, small / large build | same | 0 ns | +2.03 / +0.96 ns |
-| layout of 17 units: nets routed, router DRC violations (8 laid out for this release, 9 with unchanged RTL carried from 1.1) | `make pnr` (each unit run as `make pnr-<unit>`) | all, 0 | all, 0 |
-| least setup slack after layout, slow / fast corner | same | 0 ns | +3.020 / +4.789 ns (`ub_regfile_bank_chan`) |
-| least hold slack after layout, slow / fast corner | same | 0 ns | +0.166 (`ub_capture`) / +0.160 ns (`ub_regfile_bank_chan`, `ub_regfile_core_large`) |
-| routed netlist of every laid-out unit equal to its RTL | `make equiv-<unit>` for the 8 units laid out again | all | 8 of 8 proved, the 9 carried units proved at 1.1 |
-| small and large build netlists, `latency`, `pll-lock`, `sel-latency`, `ff-latency` and `ff-trigger` tests from unknown state | `make gate-sim` | pass | passed, 29 / 49 / 49 / 29 clocks in both, trigger timing as specified |
+| vector-sum latency from a follower's cavity input and from the leader's own, in a group and standalone, I/Q / A/P / SEL, both builds | `make test-top-vs-latency-small test-top-vs-latency-large` | 32 / 64 / 64 clocks, the same in every configuration | 30 / 50 / 50 clocks in every configuration |
+| closed loop of three cavities on one amplifier with detunings, rotations up to 180 degrees, gains 0.6 to 1.6, beam and detuning steps: the sum's rms and peak error against the model | `make test-top-vs-loop-small` (`-large` runs two groups) | within 10% | rms 444.4 against 444.8, peak 1,495 against 1,481; second group 467.6 against 468.5, peak 1,566 against 1,540 |
+| each member's own amplitude and phase deviation, read back and captured, against the model | same | within 10% | within 10% for every member, both steps |
+| detector on a follower's own stream with calibration taps, 0.11 to 0.95 of full scale, carriers held at their alignment | `make test-top-vs-detector-small` and `-large` | 0.02% FS, 0.02 deg | 0.0015% FS, 0.007 deg |
+| sum shifts 0 to 3 with half-up rounding, saturation and the overflow event | `make test-top-vs-shift-small` and `-large` | exact | every captured word exact, overflow exactly on saturating sums |
+| 20 learned pulses on a group leader: peak amplitude / phase error of the sum, RMS against the model | `make test-top-vs-ff-small` and `-large` | 20%, within 10% | 10% / 9%, RMS 1,766 to 110 against the model's 1,758 to 113 |
+| any source of any member to the leader's DAC zero, counted as for its own sources | `make test-top-vs-trip-small` and `-large`, `make formal-group` | 4 clocks | 4 clocks, every member tripped and its capture frozen |
+| SEL entry and handover on a group leader whose own pickup reads half the sum | `make test-top-vs-sel-small` and `-large` | switch bound, members within 2% | passed |
+| worst setup slack at the slow corner, netlist, small / large build | `make synth-ub_llrf_small`, `make synth-ub_llrf_large` | 0 ns | +0.215 / -0.046 ns (missed in the large build, see the known issues) |
+| worst setup slack at the slow corner, layout estimate, small / large build | same | 0 ns | +2.08 / +0.65 ns |
+| layout of 18 units: nets routed, router DRC violations (9 laid out for this release, `ub_vsum` among them, 9 with unchanged RTL carried from 1.1 and 1.2) | `make pnr` (each unit run as `make pnr-<unit>`) | all, 0 | all, 0 |
+| least setup slack after layout, slow / fast corner | same | 0 ns | +2.645 / +4.631 ns (`ub_regfile_bank_chan`) |
+| least hold slack after layout, slow / fast corner | same | 0 ns | +0.147 (`ub_capture`) / +0.169 ns (`ub_regfile_core_large`) |
+| routed netlist of every laid-out unit equal to its RTL | `make equiv-<unit>` for the 9 units laid out again | all | 9 of 9 proved, the 9 carried units proved at 1.1 and 1.2 |
+| small and large build netlists, `latency`, `pll-lock`, `sel-latency`, `ff-latency`, `ff-trigger`, `vs-latency` and `vs-trip` tests from unknown state | `make gate-sim` | pass | passed, 30 / 50 / 50 / 30 clocks in both, 30 / 50 / 50 in every group configuration, trigger and group trip timing as specified |
 | outputs of the small / large build netlist known after reset from unknown state | `make gate-xcheck` | no unknown bit | none in 5,252 / 6,020 clocks |
 | line and branch coverage of `rtl/`, small build | `make coverage` | 90 % | 99.9 % lines, 99.5 % branches |
-| cover points named in the test plan, each reached | same | 51 of 51 | 51 of 51 |
+| cover points named in the test plan, each reached | same | 75 of 75 | 75 of 75 |
 
 The layout table per unit is in [doc/timing.rst](doc/timing.rst) and the
 equivalence and gate-level runs in [doc/signoff.rst](doc/signoff.rst).
@@ -188,18 +196,26 @@ None of these is a loss of data, a hang or a missing feature.
   (`ub_regfile_core_large`) and one channel bank (`ub_regfile_bank_chan`) are
   laid out instead, and the read path from the banks through the core to
   `prdata_o` is timed only by the whole-build synthesis.
-- The large build meets the slow corner in the netlist with only +0.061 ns
-  (`make synth-ub_llrf_large`; +0.348 ns at release 1.0 and +0.105 ns at
-  1.1), on a path inside the controller's polar-to-I/Q conversion, whose RTL
-  did not change. The latest path of its layout estimate is the register
-  file's read path from the registered address to `prdata_o`, which meets
-  the clock but misses the aim that synthesis is given by 1.54 ns (0.905 ns
-  at 1.1); the table windows added one OR to it. In the small build's
-  estimate the latest path runs from the feedforward table's SRAM output,
-  which takes about 9 ns from the clock, to its read register.
-- Hold repair in `ub_capture` leaves +0.166 ns at the slow corner, and in
-  `ub_regfile_bank_chan` and `ub_regfile_core_large` +0.160 ns at the fast
-  corner, under the 0.2 ns margin that the flow aims at but positive. The
+- The large build misses the slow corner in the netlist by 0.046 ns on one
+  endpoint (`make synth-ub_llrf_large`), in the polar-to-I/Q conversion of a
+  channel controller. Release 1.3 made two attempts at it in RTL: the scaled
+  amplitude from one register and a flop of its own for the sine select,
+  which gave +0.310 ns, the best figure of this release; then, after the
+  second limit copies of DR-32 moved the miss to the SEL delay multiply
+  (-0.422 ns) and the I/Q term add, four-bit slices for that multiply and a
+  split add, which left -0.046 ns back on the conversion. The miss is listed
+  rather than chased further. The same logic has 4.5 ns of setup slack in the
+  routed `ub_chan_ctrl` (`make pnr-ub_chan_ctrl`), and the small build meets
+  the clock with +0.215 ns; `doc/timing.rst` gives the paths. The latest path
+  of the large build's layout estimate is the register file's read path from
+  the registered address to `prdata_o`, which meets the clock but misses the
+  aim that synthesis is given by 1.85 ns (1.54 ns at 1.2). In the small
+  build's estimate the latest path runs from the feedforward table's SRAM
+  output, which takes about 9 ns from the clock, to its read register.
+- Hold repair in `ub_capture` leaves +0.147 ns at the slow corner, and in
+  `ub_regfile_core_large` +0.169 ns at the fast corner, with five other units
+  also between 0.17 and 0.2 ns at one corner, under the 0.2 ns margin that
+  the flow aims at but positive. The
   kit's KLayout DRC and LVS decks are not part of `make pnr` and were not run
   for this release. One run of the DRC deck on `ub_capture` at release 1.0,
   without its extra and density rules, flagged 512 off-grid Metal1 pins inside
