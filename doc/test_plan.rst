@@ -1230,8 +1230,8 @@ Mutants
 ``dv/mutants/draw.sh`` with a fixed key across the units, about half in
 control logic, each with the test that must catch it. ``make mutants`` plants
 each one in a copy of the tree under ``build/mutants`` and runs its test. Of
-the 59 rows, 54 are killed, 3 are proved equivalent with eqy (M15, M22, M67)
-and 2 are waived with the reason in the table (M05, M24). Rows whose line has
+the 73 rows, 67 are killed, 4 are proved equivalent with eqy (M15, M22, M67,
+M72) and 2 are waived with the reason in the table (M05, M24). Rows whose line has
 gone were removed (M17, M19, and M11, whose bank refusal input now also takes
 the SEL refusal), and the monitor, capture and tuner added two rows each. M43
 survived the first capture bench and is killed since the bench models the
@@ -1274,6 +1274,37 @@ point, and it is proved equivalent. Its proof partitions the whole register
 file core (7,720 partitions), which took 17 minutes on one core, so
 ``prove.sh`` now runs the partitions in parallel (``PROVE_JOBS``, every core by
 default): 4 min 50 s on eight cores.
+
+Vector-sum control added fourteen rows (M72 to M85), drawn with
+``DRAW_SINCE`` set to the last commit of release 1.2:
+
+- four in ``ub_vsum.sv`` against ``test-top-vs-shift-small``,
+- two in ``ub_fault_mgr.sv`` against ``test-fault``,
+- two in ``ub_ctrl_iq.sv`` against ``test-ctrl``,
+- two in ``ub_channel.sv`` against ``test-top-vs-trip-small``,
+- one each in ``ub_regfile_core.sv`` (``test-regfile``), ``ub_tuner.sv``
+  (``test-tuner``), ``ub_ratio_nco.sv`` (``test-synth``) and ``ub_timer.sv``
+  (``test-top-latency-small``).
+
+The changed lines of the capture unit and of the register file's channel
+bank hold no candidate, and the core held one control line only. Thirteen are
+killed. M72 sets a signal that feeds only the cover point
+``c_leader_two_followers``, so it is proved equivalent; ``prove.sh`` reads the
+small build's file list for a row whose test runs at the top level. M74 (the
+negative saturation value of the sum) survived the first ``vs-shift``, which
+had no negative saturating case, and is killed since one was added. M78 (the
+loop phase of the I/Q loop's bank copy) survived the first controller bench.
+A SymbiYosys proof of ``ub_ctrl_iq`` against it, with banks landing and
+measurements arriving only in loop phase 3, showed the two equal there, so
+the bench could not tell them apart. The bench's checker had taken its bank
+rule from the pipeline; written from the specification's one-bank rule, it
+showed that the frame before a landing clamped to the new limit (DR-32). The
+RTL and the bench were changed, and the new bench kills M78. That proof ran
+by hand and is not part of the repository. M51 and M53 sat on the two
+slice products of the SEL delay multiply, which became one line of four
+slices for slack in this release, so M51 now sits on that line and M53 on the
+sum of the upper pair of slices. Rows on moved lines were pointed at their
+lines again.
 
 Running
 -------
