@@ -1309,46 +1309,46 @@ lines again.
 Running
 -------
 
-``make test`` runs every unit and top-level target and summarizes them: 191
-targets. The dropout tests take 5 to 14 s each in the simulator, the capture
+``make test`` runs every unit and top-level target and summarizes them: 223
+targets. The vector-sum tests take 2 to 20 s each. The dropout tests take 5 to 14 s each in the simulator, the capture
 tests 2 to 14 s, the tuner tests 1 to 5 s, the SEL tests 1 to 8 s, the
 feedforward tests 1 to 11 s on the small build and up to 64 s on the large one
 (``ff-host-table``), and ``test-ff-table`` about 12 s. A single test runs as, for
 example, ``make test-top-hold-iq-small``, with the seed in ``TOP_SEED``
 (default 1).
 
-We timed ``bash .ci/run`` of this release from a fresh clone twice: once on
-all eight cores of an otherwise idle machine with an empty HOME, and once
-pinned to two cores with ``taskset -c 0,1``, with an empty HOME and a PATH of
-the system folders only, so that the virtual environment was built from the
-distribution's Python. The step times are read from the times their logs were
-last written. The totals are those that ``.ci/run`` prints for the test
-command. Building the virtual environment and installing NumPy and SciPy into
-it came first and took about 55 s on eight cores and 30 s on two.
+We timed ``bash .ci/run`` of release 1.3 from a fresh clone on all eight
+cores of an otherwise idle machine with an empty HOME. The step times are
+read from the times their logs were last written, and the total is the one
+that ``.ci/run`` prints for the test command. Building the virtual
+environment and installing NumPy and SciPy into it came first and took about
+20 s. The two-core column is that of release 1.2 (``taskset -c 0,1``), when
+the run had 191 test targets and 59 mutant rows against 223 and 73 now; the
+two-core run of this release is given in the README once measured.
 
 .. list-table::
    :header-rows: 1
 
    * - step
-     - eight cores
-     - two cores
+     - eight cores, release 1.3
+     - two cores, release 1.2
    * - ``lint`` and ``elab``
-     - about 15 s
+     - 29 s
      - about 25 s
    * - ``test``
-     - 5 min 55 s
+     - 5 min 29 s
      - 16 min 32 s
    * - ``formal``
-     - 3 min 34 s
+     - 2 min 40 s
      - 7 min 21 s
    * - ``mutants``
-     - 9 min 17 s
+     - 11 min 45 s
      - 23 min 24 s
    * - ``coverage``
-     - 2 min 53 s
+     - 2 min 43 s
      - 9 min 22 s
    * - all of ``.ci/run``
-     - 1,314 s
+     - 1,386 s
      - 3,423 s
 
 The mutants step is the longest because of the proof of M67, whose 7,720
@@ -1382,11 +1382,11 @@ above.
    * - figure
      - measured
    * - lines of ``rtl/``
-     - 99.9% (1,615 of 1,616)
+     - 99.9% (1,735 of 1,736)
    * - branches of ``rtl/``
-     - 99.5% (1,286 of 1,292)
-   * - time within ``.ci/run`` on 8 / 2 cores
-     - 2 min 53 s / 9 min 22 s
+     - 99.6% (1,338 of 1,344)
+   * - time within ``.ci/run`` on 8 cores
+     - 2 min 43 s
 
 The SEL and feedforward cover points count each test and unit bench that
 reaches them. ``c_window_longest`` is reached by ``test-freq-track`` and
@@ -1552,8 +1552,8 @@ reaches them. ``c_window_longest`` is reached by ``test-freq-track`` and
    * - ``c_follower_drive_filled``
      - 49,645
 
-The branches not reached are the else branches at ``ub_fault_mgr.sv`` 82 and
-107, ``ub_ref_monitor.sv`` 80 and ``ub_ref_pll.sv`` 187, the if branch at
+The branches not reached are the else branches at ``ub_fault_mgr.sv`` 86 and
+111, ``ub_ref_monitor.sv`` 80 and ``ub_ref_pll.sv`` 187, the if branch at
 ``ub_ref_pll.sv`` 376, and the default arm of the RAM slot case in
 ``ub_ff_table.sv`` (line 481), which no frame phase selects. That arm is the
 one line not reached.

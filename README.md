@@ -130,7 +130,7 @@ Each figure names the make target that measured it.
 | RMS error in the beam window of every learned pulse against the model | same | within 10% | within 10% on every pulse, 1,015 to 57 against the model's 1,011 to 57 |
 | the same pulses with learning off, pulse 21 against pulse 1 | `make test-top-ff-learn-off-small` and `-large` | no improvement beyond 10% | RMS 0.950 (model 0.950) |
 | 100 learned pulses with leak and smoothing, largest RMS error after pulse 20 against pulse 20 | `make test-top-ff-stability-small` and `-large` | +10% | +3.1% (194.9 against 189.1), table within `FF_LIMIT` |
-| beam beyond the output clamp, largest table entry (review case AFF-7) | `make test-top-ff-clamp-small` and `-large` | the model's range | 4,346 against the model's 5,245 (50,528 without the clamp-flag rule) |
+| beam beyond the output clamp, largest table entry (review case AFF-7) | `make test-top-ff-clamp-small` and `-large` | the model's range | 4,352 at most against the model's 5,245 (50,528 without the clamp-flag rule) |
 | learning law and pulse sequencer bit-exact against the integer model | `make test-ff-table` | no mismatch | none in 406,617 clocks |
 | clear of both table halves | `make test-ff-table` | 2,048 frames | 683 frames (2,731 clocks at most) |
 | table window reads during pulses at the shortest period | `make test-top-ff-throughput-small` and `-large` | fixed wait states, no entry missed | 1,556 reads at 6 wait states, no entry missed |
@@ -150,7 +150,7 @@ Each figure names the make target that measured it.
 | routed netlist of every laid-out unit equal to its RTL | `make equiv-<unit>` for the 9 units laid out again | all | 9 of 9 proved, the 9 carried units proved at 1.1 and 1.2 |
 | small and large build netlists, `latency`, `pll-lock`, `sel-latency`, `ff-latency`, `ff-trigger`, `vs-latency` and `vs-trip` tests from unknown state | `make gate-sim` | pass | passed, 30 / 50 / 50 / 30 clocks in both, 30 / 50 / 50 in every group configuration, trigger and group trip timing as specified |
 | outputs of the small / large build netlist known after reset from unknown state | `make gate-xcheck` | no unknown bit | none in 5,252 / 6,020 clocks |
-| line and branch coverage of `rtl/`, small build | `make coverage` | 90 % | 99.9 % lines, 99.5 % branches |
+| line and branch coverage of `rtl/`, small build | `make coverage` | 90 % | 99.9 % lines, 99.6 % branches |
 | cover points named in the test plan, each reached | same | 75 of 75 | 75 of 75 |
 
 The layout table per unit is in [doc/timing.rst](doc/timing.rst) and the
@@ -168,13 +168,13 @@ SymbiYosys proofs), `mutants` (the one-line faults of
 and `coverage` (line and branch coverage of `rtl/` in Verilator with the test
 plan's cover points). CI runs `bash .ci/run`, which installs NumPy and SciPy
 into a virtual environment under `build/venv` and calls the test command above.
-From a fresh clone with an empty HOME the test command took 1,314 s on eight
-cores of an otherwise idle machine, and 3,423 s on two (pinned with
-`taskset -c 0,1`, with a PATH of the system folders only, so that the virtual
-environment was built from the distribution's Python 3.13). Building the
-environment came first and took 30 to 55 s. The mutants step takes the longest
-on both, mostly for the equivalence proof of one mutant in the register file
-core; the test plan gives the step times.
+From a fresh clone with an empty HOME the test command took 1,386 s on eight
+cores of an otherwise idle machine (release 1.2: 1,314 s), after about 20 s
+to build the virtual environment. The mutants step takes the longest, mostly
+for the equivalence proof of one mutant in the register file core; the test
+plan gives the step times. The two-core run of release 1.2 took 3,423 s
+(pinned with `taskset -c 0,1`); release 1.3 adds 32 test targets and 14
+mutant rows to it.
 
 The release runs stay outside CI. `make synth` synthesizes both builds at the
 slow corner. `make pnr` lays out every unit to GDS at both corners,
