@@ -1317,39 +1317,38 @@ feedforward tests 1 to 11 s on the small build and up to 64 s on the large one
 example, ``make test-top-hold-iq-small``, with the seed in ``TOP_SEED``
 (default 1).
 
-We timed ``bash .ci/run`` of release 1.3 from a fresh clone on all eight
-cores of an otherwise idle machine with an empty HOME. The step times are
-read from the times their logs were last written, and the total is the one
-that ``.ci/run`` prints for the test command. Building the virtual
+We timed ``bash .ci/run`` of release 1.3 from a fresh clone twice: once on
+all eight cores of an otherwise idle machine with an empty HOME, and once
+pinned to two cores with ``taskset -c 0,1`` and an empty HOME. The step times
+are read from the times their logs were last written, and the totals are
+those that ``.ci/run`` prints for the test command. Building the virtual
 environment and installing NumPy and SciPy into it came first and took about
-20 s. The two-core column is that of release 1.2 (``taskset -c 0,1``), when
-the run had 191 test targets and 59 mutant rows against 223 and 73 now; the
-two-core run of this release is given in the README once measured.
+20 s.
 
 .. list-table::
    :header-rows: 1
 
    * - step
-     - eight cores, release 1.3
-     - two cores, release 1.2
+     - eight cores
+     - two cores
    * - ``lint`` and ``elab``
      - 29 s
-     - about 25 s
+     - 39 s
    * - ``test``
      - 5 min 29 s
-     - 16 min 32 s
+     - 15 min 51 s
    * - ``formal``
      - 2 min 40 s
-     - 7 min 21 s
+     - 5 min 59 s
    * - ``mutants``
      - 11 min 45 s
-     - 23 min 24 s
+     - 40 min 15 s
    * - ``coverage``
      - 2 min 43 s
-     - 9 min 22 s
+     - 7 min 18 s
    * - all of ``.ci/run``
      - 1,386 s
-     - 3,423 s
+     - 4,202 s
 
 The mutants step is the longest because of the proof of M67, whose 7,720
 partitions take about 5 minutes on eight cores and most of the step on two.
@@ -1385,8 +1384,8 @@ above.
      - 99.9% (1,735 of 1,736)
    * - branches of ``rtl/``
      - 99.6% (1,338 of 1,344)
-   * - time within ``.ci/run`` on 8 cores
-     - 2 min 43 s
+   * - time within ``.ci/run`` on 8 / 2 cores
+     - 2 min 43 s / 7 min 18 s
 
 The SEL and feedforward cover points count each test and unit bench that
 reaches them. ``c_window_longest`` is reached by ``test-freq-track`` and

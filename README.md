@@ -172,9 +172,10 @@ From a fresh clone with an empty HOME the test command took 1,386 s on eight
 cores of an otherwise idle machine (release 1.2: 1,314 s), after about 20 s
 to build the virtual environment. The mutants step takes the longest, mostly
 for the equivalence proof of one mutant in the register file core; the test
-plan gives the step times. The two-core run of release 1.2 took 3,423 s
-(pinned with `taskset -c 0,1`); release 1.3 adds 32 test targets and 14
-mutant rows to it.
+plan gives the step times. Pinned to two cores with `taskset -c 0,1`, also
+from a fresh clone with an empty HOME, it took 4,202 s (release 1.2:
+3,423 s), most of the increase in the mutants step, which runs the 14 new
+rows and the eqy proof of M67 on two cores.
 
 The release runs stay outside CI. `make synth` synthesizes both builds at the
 slow corner. `make pnr` lays out every unit to GDS at both corners,
