@@ -113,7 +113,8 @@ input 2 + 2k is its forward sample.
    * - ``ff_trigger_i``
      - in
      - 1
-     - asynchronous, a rising edge triggers a feedforward pulse
+     - asynchronous, a rising edge triggers a feedforward pulse and, in pulsed
+       operation, an RF pulse
 
 ``sample_pair_t`` is the packed pair ``{s1, s0}`` of ``ub_pkg``, so ``s0``
 occupies bits 15:0 of each 32-bit element.
@@ -141,10 +142,10 @@ which are registered at edges ``4m`` to ``4m + 3``. Update slot j covers clocks
 of slot j is edge ``16j - 1``, the edge that ends the last clock of slot j - 1.
 Bank copies and every synthesizer state change happen at slot boundaries.
 
-The controller and the feedforward table run on the loop frame, one clock
-behind: their frame phase in clock c is ``(c - 1) mod 4``, so loop frame m is
-the frame whose vector-sum output comes in clock ``4m + 20`` (see Vector-sum
-control).
+The controller, the feedforward table and the pulse sequencer run on the
+loop frame, one clock behind: their frame phase in clock c is
+``(c - 1) mod 4``, so loop frame m is the frame whose vector-sum output comes
+in clock ``4m + 20`` (see Vector-sum control).
 
 A reset may be as short as one clock and may come at any time. An APB access
 in the first clock after reset is released completes normally.
@@ -251,7 +252,8 @@ phase moves the shorter way round. A difference of exactly half a turn moves in
 the negative direction. After reset and after a re-arm the ramped amplitude and
 phase start from zero. A bank lands at a slot boundary, which is also a frame
 boundary, and the ramp takes its first step towards the new target in the
-frame that starts there.
+frame that starts there. In pulsed operation the target and the steps come
+from the segment that plays (see Pulsed operation).
 
 I/Q mode
 ~~~~~~~~
@@ -495,8 +497,11 @@ a follower's cavity input as from the leader's own.
      - 4 clocks, counting the start edge as the first
    * - feedforward trigger to DAC
      - 32 clocks, fixed per frame phase as given under Adaptive feedforward
+   * - pulse trigger to segment 0 and to DAC
+     - fixed per frame phase as given under Pulsed operation
 
-A feedforward table playing in I/Q mode leaves the I/Q latency unchanged.
+A feedforward table playing in I/Q mode leaves the I/Q latency unchanged, and
+so does pulsed operation every latency.
 
 In SEL the latency runs from the last ADC sample of a frame to the first DAC
 word whose phase depends on that frame's cavity phase, measured with an
@@ -694,7 +699,9 @@ first drive formed after it, as the controller's trip input describes. Re-arm
 is refused, and ``CH_STATUS.rearm_refused`` set, while the interlock input is
 low or the forward amplitude is above its threshold, and in a group leader
 while any follower is tripped (which also sets ``CH_STATUS.rearm_group``). Trips do not depend on the
-PLL state. After reset no channel is tripped.
+PLL state. After reset no channel is tripped. In pulsed operation the
+collapse source and the established flag follow the rules under Pulsed
+operation.
 
 - A ``COLLAPSE_THRESHOLD`` of 0 turns the collapse source off and keeps the
   established flag clear, so noise on an idle input cannot establish the field
@@ -868,7 +875,9 @@ enabled channel refuses it, and sets ``CH_STATUS.ff_refused``, when in clock t
 - the channel is a follower of a vector-sum group;
 - a host table write that the channel accepts is in progress (from the first
   clock of its access phase to its completion). A write refused for its
-  strobes never reaches the channel and does not count.
+  strobes never reaches the channel and does not count;
+- the channel is in pulsed operation and its pulse sequencer does not accept
+  the trigger (see Pulsed operation).
 
 A refused trigger changes nothing else. Otherwise the trigger is accepted:
 ``FF_COUNT.pulses`` counts it, ``FF_CAUSE`` clears, and a pending half swaps
@@ -983,6 +992,10 @@ leaves nothing pending and a dropped pending half does not swap in.
    * - 6 ratio
      - a change of the channel's active ratio or alignment lands
      - continues
+   * - 7 pulse
+     - the channel's RF pulse ends or stops while the feedforward pulse runs
+       (see Pulsed operation), never recorded against a pending half
+     - stops
 
 A pulse that stops returns to idle at the edge ending the clock in which its
 cause is seen. From that edge it adds no table value and none of its learning
@@ -1197,7 +1210,9 @@ without tripping the channel: ``trip_o`` stays low and no cause is latched. Its
 feedforward table refuses triggers as a channel out of I/Q mode does, and sets
 ``CH_STATUS.ff_refused``. Its tuner uses the cavity minus forward phase
 whatever ``CH_CTRL.mode`` says, because a follower is always driven. Its
-frequency tracker, fault manager, capture and readback run as before.
+frequency tracker, fault manager, capture and readback run as before. Its
+pulse sequencer ignores triggers, and it takes its leader's pulses as given
+under Pulsed operation.
 
 Becoming a follower and ceasing to be one raise the mode-change strobe of the
 channel's controller, feedforward table and tuner, in the first clock that
@@ -1351,6 +1366,636 @@ Vector-sum targets
        every member tripped with its cause and timestamp, every member's
        capture frozen
 
+Pulsed operation
+----------------
+
+A pulsed linac or buncher runs its RF in pulses that repeat at tens to
+hundreds of hertz. Each pulse fills the cavity, holds a flat top while the
+beam passes and lets the field decay, and the drive is off between pulses. In
+pulsed operation a channel plays the setpoint of every pulse from its own ramp
+table, started by the block's trigger, with its loop closed through the pulse
+and held between pulses. Continuous (CW) operation stays the default.
+
+A channel is in pulsed operation while ``PULSE_CTRL.enable`` of its active
+bank is set and it is not a follower, and a follower is in pulsed operation
+while its leader is (see Pulses of a group). ``ub_pulse_seq``, one per channel
+in ``ub_channel``, holds the table, accepts triggers and presents the targets
+and steps of each segment to the controller's setpoint ramp. The setpoint is
+formed off the feedback path, so every feedback latency stays as given under
+Latency.
+
+Segments
+~~~~~~~~
+
+A segment holds an amplitude target and a phase target (in the units of
+``SP_AMP`` and ``SP_PHASE``), an amplitude step and a phase step per frame (in
+the units of ``RAMP_AMP_STEP`` and ``RAMP_PHASE_STEP``, where 0 follows the
+target at once), a duration of 1 to 2^20 - 1 frames and three flags:
+
+- ``collapse`` marks frames in which the field must be up, for the collapse
+  trip;
+- ``tuner`` marks frames that the tuner averages;
+- ``last`` ends the pulse after this segment.
+
+The table of a channel is one RAM of 256 words of 64 bits, in two halves of 64
+segments. Segment j of half h occupies RAM words ``128 h + 2 j`` (word 0) and
+``128 h + 2 j + 1`` (word 1). All other bits are zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM word
+     - bits
+     - field
+   * - 0
+     - 17:0
+     - amplitude target
+   * - 0
+     - 31:18
+     - duration bits 13:0
+   * - 0
+     - 49:32
+     - phase target
+   * - 0
+     - 55:50
+     - duration bits 19:14
+   * - 0
+     - 56, 57, 58
+     - ``collapse``, ``tuner``, ``last``
+   * - 1
+     - 17:0
+     - amplitude step
+   * - 1
+     - 49:32
+     - phase step
+
+A duration of zero is left only by the clear, because the host cannot write
+one.
+
+Pulse table access
+~~~~~~~~~~~~~~~~~~
+
+Each channel has a pulse table window. Word w (0 to 3) of segment j of half h
+of channel k is at ``0x1C000 + 0x800 k + 0x400 h + 0x10 j + 4 w``, and it is
+bits ``32 (w mod 2) + 31`` to ``32 (w mod 2)`` of RAM word ``floor(w / 2)``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - offset
+     - fields
+   * - 0
+     - 0x0
+     - [17:0] amplitude target, [31:18] duration bits 13:0
+   * - 1
+     - 0x4
+     - [17:0] phase target, [23:18] duration bits 19:14, [24] ``collapse``,
+       [25] ``tuner``, [26] ``last``
+   * - 2
+     - 0x8
+     - [17:0] amplitude step
+   * - 3
+     - 0xC
+     - [17:0] phase step, written last
+
+Addresses name the halves absolutely. One half is active, and pulses play it.
+``PULSE_STATE.active_half`` tells which, and it is 0 after reset. We call the
+other half the shadow half.
+
+- A read returns the word as the RAM holds it, from either half in every
+  state, with the unused bits zero. A read whose access phase starts while
+  the clear is busy returns zero.
+- A write of word 0, 1 or 2 is held, in one register per word whatever segment
+  it names. A write of word 3 lands the segment whole: it writes the held words
+  and the written word 3 into both RAM words of segment j of half h. The held
+  words are zero after reset and keep their values after a landing.
+- A write is accepted only when, in the first clock of its access phase, it
+  names the shadow half, no swap is pending and the clear is not busy. A write
+  of word 3 is also refused when the duration in the held words 0 and 1 is
+  zero. A refused write returns ``pslverr_o`` and changes neither the RAM nor
+  a held word. A write refused for its strobes never reaches the channel.
+- Every access to the window of a channel in the build takes exactly 5 wait
+  states (``pready_o`` low for the first five clocks of the access phase), a
+  refused write included.
+
+While a swap is pending the shadow half can become active at any trigger, so
+it takes no writes. The host therefore writes a whole table into the shadow
+half before it commands the swap. After reset half 0 is active, so the first
+table goes into half 1.
+
+The RAM has one port with one clock of read latency. In every loop frame the
+sequencer owns loop frame phases 0 and 1 and the host phases 2 and 3. A
+request reaches the sequencer at the edge ending the first clock a of the
+access phase, and the next host clock is at most three clocks later. The RAM
+output of a read is registered in the clock after it, so the word is on
+``prdata_o`` in clock a + 5. The two writes of a landing take the first two
+host clocks after a, the later one no later than clock a + 4. The wait states
+are therefore 5 in every state. No swap can fall between the first clock of
+an accepted write and its landing, because a swap needs a swap command, which
+is an APB write itself.
+
+Pulse table clear
+~~~~~~~~~~~~~~~~~
+
+The RAM powers up with any content. After reset the sequencer writes zero into
+both halves, two words per frame in its own RAM clocks and in address order.
+``PULSE_STATE.busy`` is set from clock 0 and falls at the edge ending clock
+510, after the 256th write. While busy, triggers and window writes are refused
+and window reads return zero. There is no clear command, so only a reset
+clears the table.
+
+Pulse trigger
+~~~~~~~~~~~~~
+
+The pulse trigger is the feedforward trigger, from ``ff_trigger_i`` or from a
+write of ``FF_TRIGGER[0]``, exactly as given under Adaptive feedforward. Every
+channel decides in the accepting clock t, which is ``s + 3`` for the input,
+with s the first edge at which its high level meets setup at the first flop,
+and ``w + 2`` for a software trigger whose write completes in clock w.
+
+A channel that is not in pulsed operation in clock t, or is a follower,
+ignores the trigger. A channel in pulsed operation refuses it, and sets
+``CH_STATUS.pulse_refused``, when in clock t
+
+- a pulse runs (``PULSE_STATE.state`` is delay or segment);
+- ``PULSE_STATE.busy`` is set;
+- the channel is tripped;
+- ``PULSE_STATE.valid`` is clear and no swap is pending.
+
+A refused trigger changes nothing else. Otherwise the trigger is accepted, and
+at the edge ending clock t
+
+- ``PULSE_COUNT`` counts it;
+- a pending swap is applied: the shadow half becomes active,
+  ``PULSE_STATE.pending`` clears and ``PULSE_STATE.valid`` is set;
+- ``PULSE_DELAY`` and ``PULSE_CTRL.capture`` of the active bank of clock t are
+  taken, and they hold for the whole pulse;
+- ``PULSE_STATE.state`` becomes delay and ``PULSE_STATE.segment`` 0.
+
+``PULSE_STATE.valid`` is clear after reset and set by the first swap, so a
+trigger before a table has been swapped in is refused. The active half never
+changes from the edge ending t until the pulse returns to idle.
+
+A write of one to ``PULSE_CMD[0]`` is a swap command. It acts in the clock
+after its write completes (the command clock) and sets ``PULSE_STATE.pending``
+at the edge ending that clock. A command that finds the bit set in its command
+clock has no effect. The command is taken in every state, also while busy,
+outside pulsed operation and on a follower, and the swap waits for the next
+accepted trigger, so every pulse plays one table whole.
+
+Pulse timing
+~~~~~~~~~~~~
+
+The sequencer runs on the loop frame. Its frame n is the four clocks
+``4n + 1`` to ``4n + 4`` (loop frame phases 0 to 3), the frame of the
+feedforward table. Let b be the first clock at or after t with frame phase 0,
+which ends the trigger frame and is the last clock of feedforward pulse frame
+0, and let D be the ``PULSE_DELAY`` taken at t. A pulse then runs through
+these frames:
+
+.. list-table::
+   :header-rows: 1
+
+   * - frames
+     - clocks
+     - sequencer
+     - loop
+   * - rest of the trigger frame
+     - t + 1 to b
+     - delay, the swap done at the edge ending t
+     - held
+   * - fixed frame
+     - b + 1 to b + 4
+     - delay, reads segment 0 in clocks b + 1 and b + 2
+     - held
+   * - D delay frames
+     - b + 5 to b + 4 D + 4
+     - delay
+     - held
+   * - segments
+     - ``S0 = b + 4 D + 5`` to E
+     - segment
+     - runs
+
+The fixed frame holds the swap and the first read whatever the arrival phase,
+so the time from the trigger to segment 0 depends only on the frame phase of
+the trigger and on D. It is the same in every channel, pulse and build:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``s mod 4``
+     - last clock b of the trigger frame
+     - first clock S0 of segment 0
+     - first ramp step towards segment 0
+     - first DAC word of segment 0, I/Q mode
+     - first DAC word of segment 0, amplitude/phase mode
+   * - 0
+     - s + 4
+     - s + 9 + 4 D
+     - edge s + 11 + 4 D
+     - edge s + 37 + 4 D
+     - edge s + 34 + 4 D
+   * - 1
+     - s + 3
+     - s + 8 + 4 D
+     - edge s + 10 + 4 D
+     - edge s + 36 + 4 D
+     - edge s + 33 + 4 D
+   * - 2
+     - s + 6
+     - s + 11 + 4 D
+     - edge s + 13 + 4 D
+     - edge s + 39 + 4 D
+     - edge s + 36 + 4 D
+   * - 3
+     - s + 5
+     - s + 10 + 4 D
+     - edge s + 12 + 4 D
+     - edge s + 38 + 4 D
+     - edge s + 35 + 4 D
+
+For a software trigger s is ``w - 1``. The DAC columns give the edge that
+loads the first DAC word depending on segment 0 in an open loop (no cavity
+input). The two loop modes differ because the I/Q loop takes the setpoint
+through the polar-to-I/Q conversion, ready for the frame whose vector-sum
+output comes in clock ``S0 + 15``, and the amplitude/phase loop takes it
+directly, in the frame whose detector output comes in clock ``S0 + 6``.
+
+Segment k starts in clock ``Sk = S0 + 4 (d0 + ... + d(k-1))``, where di is
+the duration of segment i, and plays for dk frames, up to clock
+``Sk + 4 dk - 1``, whether or not the ramp reaches its targets. The next
+segment starts from the ramp's value. The pulse ends after
+
+- the first segment whose ``last`` flag is set;
+- segment 63, whatever its ``last`` flag;
+- the segment before one whose duration reads zero, which never plays.
+
+With ``sum(d)`` the sum of the durations of the segments played, the last
+segment ends with clock ``E = S0 + 4 sum(d) - 1``. The sequencer returns to
+idle at the edge ending E, where ``CH_STATUS.pulse_ended`` is set. A segment 0
+whose duration reads zero ends the pulse at the edge ending ``S0 - 1``, with
+``pulse_ended``, and the loop is never released.
+
+A pulse stops early in the clock in which a stopping cause is seen, a trip
+(see Trips) or a mode-change strobe (see Loop in pulsed operation). The
+sequencer returns to idle at the edge ending that clock and sets
+``CH_STATUS.pulse_stopped`` there.
+
+The sequencer reads the two words of the next segment in loop frame phases 0
+and 1 of every frame of a segment and registers them. The controller sees a
+new segment from the clock after the edge ending the last clock of the
+segment before (a clock of frame phase 0), so one-frame segments follow each
+other without a gap.
+
+``PULSE_STATE.state`` reads delay from clock t + 1 to ``S0 - 1`` and segment
+from S0 to E. ``PULSE_STATE.segment`` is the segment playing. After the pulse
+it keeps the index of the last segment that started, until the next accepted
+trigger sets it to 0.
+
+A pulse accepted in clock t is idle again from clock ``E + 1``, no later than
+clock ``t + 4 (D + sum(d)) + 8``, and a stopped pulse earlier.
+The shortest trigger period is therefore ``N = D + sum(d) + 2`` frames of the
+running pulse. A trigger 4 N clocks or more after the accepting clock of the
+running pulse is accepted, and one 4 (N - 1) clocks or less after it is
+refused with ``pulse_refused`` and leaves the running pulse alone.
+
+Loop in pulsed operation
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+In pulsed operation the loop runs in the clocks S0 to E of a pulse and is held
+in every other clock, as a follower's is: integrators and ramped setpoints at
+zero, every drive in flight dropped and the DAC words zero, with no trip. It is
+also held in a clock in which a stopping cause is seen. So the field decays
+freely between pulses, and every pulse starts from zero as after a re-arm.
+
+- The loop starts as after a re-arm whose R (see Trip input) is ``S0 - 1``. The
+  ramp takes its first step at the edge ending ``S0 + 2``, and the first drive
+  is formed from the first frame whose vector-sum output (I/Q mode) or its
+  detector output (amplitude/phase mode) comes in clock S0 or later.
+- The ramp step at the edge ending clock ``4n + 3`` takes the targets and the
+  steps of the segment that plays in clock ``4n + 1``, and those of the active
+  bank when none plays. It moves as in CW: the phase the shorter way round,
+  half a turn in the negative direction, a step of 0 to the target at once.
+- In every held clock the upconverter's trip gate forces zero into the DAC
+  register, so the DAC word loaded at the edge ending ``E + 1`` is zero, and
+  the capture drive source offers a zero word for every frame as for a
+  follower.
+- Within a pulse the I/Q and amplitude/phase loops run as in CW, with their
+  gains, clamps and anti-windup, and with the feedback latencies of CW.
+
+A change of the channel's pulsed operation raises its mode-change strobe in
+the first clock that shows it, as a new ``CH_CTRL.mode`` does. A mode-change
+strobe seen while a pulse runs (a new active mode, follower role or pulsed
+operation) stops the pulse with ``pulse_stopped``, and the loop then follows
+the active bank:
+
+.. list-table::
+   :header-rows: 1
+
+   * - landing
+     - loop from the first clock that shows the bank
+   * - ``PULSE_CTRL.enable`` set
+     - held, the RF off
+   * - ``PULSE_CTRL.enable`` cleared while the loop is held (idle, or a pulse
+       before S0)
+     - starts as after a re-arm whose R is the copy clock, the ramp moving
+       from zero towards the bank's setpoint
+   * - ``PULSE_CTRL.enable`` cleared while a segment plays
+     - runs on. The ramp moves from its value towards the bank's setpoint at
+       the bank's steps, and the integrators take the load of a mode switch,
+       so the drive step stays within the mode switch bound
+   * - ``CH_CTRL.mode`` changed, ``PULSE_CTRL.enable`` still set
+     - held
+   * - the channel becomes a follower
+     - held as a follower
+
+Trips
+~~~~~
+
+A trip stops a running pulse in the first clock in which the channel is
+tripped (the clock after the latch edge). The sequencer returns to idle at the
+edge ending that clock and sets ``CH_STATUS.pulse_stopped``. The trip path and
+its latency are those of CW. After the re-arm the channel waits in idle, with
+the loop held, for the next accepted trigger. The interlock and forward
+sources act as in CW.
+
+The collapse source works differently in pulsed operation:
+
+- The established flag is not used. It is held clear in every clock of pulsed
+  operation, and it is cleared in the first clock after the channel leaves
+  pulsed operation or stops being a follower, overriding a set in that clock.
+  So a CW start from zero field does not trip. ``CH_STATE.established`` reads
+  0 in pulsed operation.
+- The cavity detector output of clock ``4n + 34`` (frame n) goes with the
+  ``collapse`` flag of the segment that plays in clock ``4n + 1``, and with
+  zero when none plays, so each flag is judged on the detector sample of the
+  frame in which it played.
+- A frame below ``COLLAPSE_THRESHOLD`` starts a run when its flag is set, and
+  continues a run that has started whatever its flag. A frame that is not
+  below the threshold ends the run. The channel trips on the frame that makes
+  the run ``COLLAPSE_FRAMES`` long (0 acts as 1), with cause collapse.
+- A trip, and a change into or out of pulsed operation, end a run.
+
+So a pulse that never fills trips in its flagged frames, a collapse late in a
+flagged segment completes its run through the decay, and a normal decay, which
+falls below the threshold only in unflagged frames, never starts a run.
+``COLLAPSE_THRESHOLD`` 0 turns the source off as in CW.
+
+Tuner in pulsed operation
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In pulsed operation the tuner windows take only flagged frames. The tuner
+frame whose forward detector output comes in clock ``4n + 36`` is flagged when
+the segment that plays in clock ``4n + 1`` has its ``tuner`` flag set.
+
+- A flagged frame counts, and stops the tuner as in CW: while the channel is
+  tripped, or with the cavity amplitude of clock ``4n + 34`` below
+  ``TUNER_MIN_AMP``, it clears the window and the decision.
+- An unflagged frame neither counts nor clears, so a window can span several
+  pulses. While the channel is tripped it clears the window and the decision
+  as in CW.
+- The amplitude stop of the step pulses uses the cavity amplitude of the
+  latest flagged frame, so the motor can move between pulses on the last
+  decision.
+
+Capture of a pulse
+~~~~~~~~~~~~~~~~~~
+
+With ``PULSE_CTRL.capture`` taken at the trigger, S0 is the trigger clock T
+(see Capture, Counted words) of a pulse trigger of the channel's capture. The
+buffer counts ``CAPTURE_POST_COUNT`` words from there and freezes, so a post
+count that covers the pulse leaves one whole pulse in the buffer. A pulse
+trigger that finds the buffer counting or frozen is ignored, as any trigger.
+A pulse trigger in the clock of a host trigger or a trip gives a host or a
+trip count.
+
+A freeze after a pulse trigger holds until a ``CAPTURE_CMD`` re-arm or a trip.
+A trip never loses its post-mortem record to it:
+
+- a trip while the buffer counts after a pulse trigger restarts the count in
+  the trip clock, with the post count read there, as a trip count;
+- a trip while the buffer holds a pulse freeze re-arms it and starts a count,
+  as a capture re-arm and a trigger in the trip clock do;
+- either sets ``CH_STATUS.capture_replaced`` at the edge ending the trip clock.
+
+Trip and host freezes hold until a re-arm, as in CW.
+
+Feedforward on pulses
+~~~~~~~~~~~~~~~~~~~~~
+
+In pulsed operation the feedforward table accepts a trigger only in the clock
+in which the channel's sequencer accepts it, so a feedforward pulse always
+starts inside an RF pulse. When the sequencer refuses, an enabled feedforward
+refuses too and sets ``CH_STATUS.ff_refused``. The refusals of the
+feedforward table still apply, so an RF pulse can run without feedforward. In
+CW the feedforward takes the trigger as under Adaptive feedforward.
+
+Both pulses count from the trigger frame, so feedforward pulse frame f is
+clocks ``b - 3 + 4 f`` to ``b + 4 f``, and an ``FF_DELAY`` of D + 2 adds entry 0
+to the first drive formed in segment 0. A feedforward pulse, with its
+observation and tail, must end before the last frame of its RF pulse, that is
+its length N under Adaptive feedforward must not exceed ``D + sum(d) + 1``.
+
+A feedforward pulse that still runs in the clock in which the sequencer sets
+``pulse_ended`` or ``pulse_stopped`` is dropped with ``FF_CAUSE`` bit 7
+(pulse): play stops at the edge ending that clock and nothing is left pending.
+The bit is recorded only while the feedforward pulse runs, so an RF pulse that
+ends after a clean learning pulse leaves its pending half alone.
+
+Pulses of a group
+~~~~~~~~~~~~~~~~~
+
+A group's leader plays its table, and its loop regulates the sum through the
+pulse. Followers stay idle as in CW. A follower's own ``PULSE_CTRL`` and
+``PULSE_DELAY`` are ignored, its sequencer ignores triggers, and it is in
+pulsed operation exactly while its leader is. ``ub_vsum`` hands every follower
+its leader's pulse state in the same clock:
+
+- its collapse source and its tuner use the leader's segment flags, lined up
+  with its own detector outputs by the clocks above;
+- its capture takes the leader's pulse trigger, which carries the leader's
+  capture option, so every capture of the group holds the same pulse.
+
+A follower's cavity decays between pulses in unflagged frames and does not
+trip it. A follower's table window and swap commands work as in any channel,
+and its table plays once it leaves the group.
+
+A reference dropout does not stop a pulse. Hold freezes the NCO frequency as
+in CW, and a ratio or alignment change that lands leaves the pulse running.
+
+Registers of pulsed operation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - fields
+   * - ``PULSE_CTRL`` (bank 0x0DC)
+     - [0] enable, [1] capture (start a capture count at S0)
+   * - ``PULSE_DELAY`` (bank 0x0E0)
+     - [15:0] delay frames between the fixed frame and segment 0, 0 to 65,535
+   * - ``PULSE_CMD`` (local 0x15C)
+     - [0] swap
+   * - ``PULSE_STATE`` (local 0x160)
+     - [1:0] state (0 idle, 1 delay, 2 segment), [13:8] segment, [16] active
+       half, [17] valid, [18] pending, [19] busy
+   * - ``PULSE_COUNT`` (local 0x164)
+     - accepted triggers, 32 bits, wraps
+   * - ``CH_STATUS`` [12], [13], [14], [15]
+     - ``pulse_ended``, ``pulse_stopped``, ``pulse_refused``,
+       ``capture_replaced``, each with its enable in ``CH_IRQ_ENABLE``
+   * - ``FF_CAUSE`` [7]
+     - pulse: the RF pulse ended or stopped while the feedforward pulse ran
+   * - pulse table window (0x1C000 + 0x800 k)
+     - four words per segment, 64 segments per half, half 1 at +0x400
+
+SEL starts a cavity in CW, so a bank never holds SEL with pulsed operation. A
+write of ``CH_CTRL`` with mode SEL while the shadow ``PULSE_CTRL.enable`` is
+set, and a write of ``PULSE_CTRL`` with enable set while the shadow
+``CH_CTRL.mode`` is SEL, return ``pslverr_o`` and leave the shadow unchanged.
+The four events are sticky like every ``CH_STATUS`` bit and reach ``irq_o``
+through ``CH_IRQ_ENABLE``.
+
+A reset ends everything in flight. After it the sequencer is idle, half 0 is
+active, neither half is valid, no swap is pending, the held words,
+``PULSE_COUNT``, ``PULSE_CTRL`` and ``PULSE_DELAY`` are zero, so every channel
+runs CW, and the clear runs from clock 0 as given under Pulse table clear. A
+window access in the first clock after reset takes its 5 wait states, a read
+returns zero and a write is refused, because the clear is busy.
+
+Where pulsed-operation requests meet
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests
+     - outcome
+   * - trigger in a clock in which the channel is tripped
+     - refused, ``pulse_refused`` set
+   * - trigger in the trip clock (the clock that ends with the latch edge)
+     - accepted, with its swap and count. The pulse stops in the next clock,
+       the first one tripped, with ``pulse_stopped``, and the loop stays held
+   * - trigger in the copy clock of a channel commit
+     - decided, and its fields taken, with the bank before the copy. A copy
+       that clears ``PULSE_CTRL.enable``, changes ``CH_CTRL.mode`` or makes
+       the channel a follower stops the new pulse in the next clock with
+       ``pulse_stopped``. A new ``PULSE_DELAY`` or capture option applies
+       from the next trigger
+   * - trigger in the first clock that shows ``PULSE_CTRL.enable`` set
+     - accepted when the other conditions hold. The loop is held from that
+       clock either way
+   * - trigger in the first clock that shows ``PULSE_CTRL.enable`` cleared
+     - ignored. The loop starts as after a re-arm
+   * - commit that changes only ``PULSE_DELAY`` or the capture option,
+       landing while a pulse runs
+     - the pulse keeps the values taken at its trigger
+   * - trigger in the command clock of a swap command
+     - the trigger sees the pending bit of that clock. When it is set the
+       trigger swaps and clears it and the command has no effect. When it is
+       clear the pulse plays the active half, or is refused with no valid
+       half, and the command sets the bit for the next accepted trigger
+   * - trigger during a window write
+     - decided on its own conditions. An accepted write names the shadow half
+       with no swap pending, so it lands there and the trigger swaps nothing
+   * - trigger in clock 510, the last busy clock, and in clock 511
+     - refused with ``pulse_refused``, and decided as usual
+   * - trigger in clock E, the last clock of the last segment, and in clock
+       E + 1
+     - refused with ``pulse_refused`` while the pulse ends normally, and
+       accepted
+   * - trip first seen in the last clock of a segment
+     - the pulse stops at the edge ending that clock and the next segment
+       never starts. Seen in the first clock of the next segment, it stops
+       the pulse there with that segment's index. Seen in clock E, it gives
+       ``pulse_stopped`` and not ``pulse_ended``
+   * - window read in a clock of a prefetch
+     - the two never share a RAM clock. The read takes its 5 wait states
+   * - window write naming the active half, while a swap is pending or while
+       busy, and a word 3 write with a zero duration
+     - refused with ``pslverr_o`` after 5 wait states, the RAM and the held
+       words unchanged
+   * - swap command while a swap is pending
+     - no effect
+   * - mode-change strobe while a pulse runs
+     - the pulse stops in that clock with ``pulse_stopped``, and the loop
+       follows the mode change table above
+   * - trip and a commit that clears ``PULSE_CTRL.enable`` in one clock
+     - both take effect, and after the re-arm the loop runs CW from zero
+   * - reference hold, or a ratio or alignment change, while a pulse runs
+     - the pulse runs on
+   * - feedforward trigger in pulsed operation that the sequencer refuses
+     - refused by an enabled feedforward too, ``ff_refused`` set
+   * - RF pulse ending or stopping while its feedforward pulse runs
+     - the feedforward pulse is dropped with ``FF_CAUSE`` bit 7
+   * - trip while the capture counts after a pulse trigger, or holds a pulse
+       freeze
+     - the trip's own count replaces it, ``capture_replaced`` set
+   * - segment 0 with a duration that reads zero
+     - the pulse ends at the edge ending ``S0 - 1`` with ``pulse_ended`` and
+       the loop stays held
+   * - reset during a pulse
+     - the pulse, a pending swap and both tables are gone, the clear runs
+       again and half 0 is active
+
+Pulsed-operation targets
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Pulsed operation is held to these targets in both builds, in I/Q and
+amplitude/phase mode, with a cavity filled and emptied every pulse and beam on
+the flat top.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - target
+   * - trigger at each of the four frame phases, ``PULSE_DELAY`` 0 and a
+       large value
+     - first clock of segment 0 and first DAC word of segment 0 in open loop
+       exactly as in the pulse timing table, in every channel, pulse and
+       build
+   * - I/Q and amplitude/phase latency measured inside a pulse
+     - equal to CW, and within 32 and 64 clocks
+   * - closed loop over whole pulses
+     - RMS and peak amplitude and phase error on the flat top each within 10%
+       of the floating-point model of the same pulse
+   * - ramped setpoint over random tables
+     - bit-exact with the integer model of the segment rules
+   * - 100 pulses at the shortest period N, then a trigger one frame earlier
+     - none refused, then ``pulse_refused`` and the running pulse unchanged
+   * - swap commands during running pulses, tables of different lengths
+     - every pulse plays one whole table with its own length
+   * - trip from every source in every kind of segment and in idle
+     - DAC zero within 4 clocks, ``pulse_stopped`` for a running pulse, idle
+       after the re-arm until the next accepted trigger
+   * - collapse late in a flagged segment, and a pulse that never fills
+     - collapse trip
+   * - normal decay, and leaving pulsed operation from idle, during the fill
+       and during the decay, also for a group
+     - no collapse trip
+   * - ``PULSE_CTRL.enable`` cleared while a segment plays
+     - no trip, drive step within the mode switch bound
+   * - learned feedforward on pulses, beam window on the flat top
+     - the feedforward targets of Adaptive feedforward
+   * - tuner pull-in over pulses, ``tuner`` flag on the flat top
+     - no step in the wrong direction after the first window
+   * - pulse capture, then a trip before the host re-arms the capture
+     - one whole pulse in the buffer, then the trip's own record and
+       ``capture_replaced``
+   * - pulsed group
+     - the regulated sum on the flat top within 10% of the model, no follower
+       tripped by a decay
+   * - window accesses during pulses and the clear
+     - exactly 5 wait states each, every landed segment read back, every
+       refused write without effect, both halves zero once busy falls
+   * - proof at small widths
+     - the active half unchanged from the edge ending t until the pulse is
+       idle, and the pulse idle by clock ``t + 4 (D + sum(d)) + 8``
+
 
 Capture
 -------
@@ -1363,7 +2008,8 @@ further writes, after which the buffer freezes, ``CH_STATUS.capture_frozen`` is
 set and ``CAPTURE_POINTER`` holds the address before the next write. That is
 the address of the last word written, or 4095 when nothing has been written
 since the reset or the last re-arm. A frozen buffer is never written again
-until ``CAPTURE_CMD`` re-arms it. The host reads a buffer through its capture
+until ``CAPTURE_CMD`` re-arms it, or, when a pulse froze it, until a trip (see
+Pulsed operation). The host reads a buffer through its capture
 window. Every window read takes exactly 2 wait states (``pready_o`` low for the
 first two clocks of the access phase), because a capture write and a window
 read never use the RAM in the same clock.
@@ -1402,6 +2048,9 @@ read never use the RAM in the same clock.
   nor re-arm clears the buffer.
 - ``CH_STATUS.capture_frozen`` and ``CH_STATE.capture frozen`` are set at the
   freeze edge, and the ``CH_STATE`` bit falls at the re-arm edge.
+- In pulsed operation the first clock of segment 0 can trigger the buffer,
+  and a trip replaces the count or the freeze of such a trigger, as given
+  under Pulsed operation.
 
 Source latency
 ~~~~~~~~~~~~~~
@@ -1524,7 +2173,9 @@ before the first step in a new direction. It does not step towards a limit
 switch that is low, while the channel is tripped, or while the cavity amplitude
 is below ``TUNER_MIN_AMP``. ``TUNER_STEPS`` counts steps, up with
 ``tuner_dir_o`` high and down with it low, and the host can load it, for
-example to set the motor position at a reference mark.
+example to set the motor position at a reference mark. In pulsed operation
+the windows take only the frames that the table flags, as given under Pulsed
+operation.
 
 - Windows are consecutive runs of ``2^avg_log2`` forward frames. The first
   starts with the first frame after reset or after ``TUNER_CTRL.enable``
@@ -1644,8 +2295,8 @@ pending has no further effect.
 Access rules
 ~~~~~~~~~~~~
 
-Registers answer with zero wait states. Capture windows answer with 2 and
-feedforward table windows with 6. As
+Registers answer with zero wait states. Capture windows answer with 2,
+feedforward table windows with 6 and pulse table windows with 5. As
 APB4 requires, the address, direction, strobes and write data must stay stable
 from the setup phase to the completion. These transfers return ``pslverr_o``,
 change nothing and read as zero:
@@ -1660,8 +2311,13 @@ change nothing and read as zero:
   with a value out of range, which leaves the shadow unchanged;
 - a write of ``VS_CTRL`` whose leader field is not below ``NUM_CHANNELS``
   (whatever its other bits), which leaves the shadow unchanged;
+- a write of ``CH_CTRL`` with mode SEL while the shadow ``PULSE_CTRL.enable``
+  is set, or of ``PULSE_CTRL`` with enable set while the shadow mode is SEL,
+  which leaves the shadow unchanged;
 - a table window write that the channel does not accept (see Adaptive
   feedforward), which takes the window's 6 wait states;
+- a pulse table window write that the channel does not accept (see Pulsed
+  operation), which takes the window's 5 wait states;
 - a shadow write to a bank whose commit is pending, outside its copy clock;
 - a ``COMMIT`` write that names a bank the build lacks or a channel whose
   shadow ratio is invalid;
@@ -1677,11 +2333,12 @@ which then returns ``pslverr_o``. An access to a window beyond the build answers
 with zero wait states and ``pslverr_o``. ``pstrb_i`` is ignored on reads, and a
 refused low-word read does not latch the high word.
 
-A table window of a channel beyond the build, and the space from ``0x1C000``
-to ``0x1FFFF``, answer with zero wait states and ``pslverr_o``.
+A feedforward or pulse table window of a channel beyond the build, and the
+space from ``0x1F000`` to ``0x1FFFF``, answer with zero wait states and
+``pslverr_o``.
 
 Reading an action register (``REARM``, ``CAPTURE_CMD``, ``FF_CMD``,
-``FF_TRIGGER``) returns zero. Status
+``PULSE_CMD``, ``FF_TRIGGER``) returns zero. Status
 registers are sticky and cleared by writing one. An event in the clock of the
 clearing write wins, so the bit stays set. Reading ``TIMESTAMP_LO``,
 ``PLL_FREQ_LO`` or ``TRIP_TIME_LO`` latches the high word, which the matching
@@ -1720,6 +2377,10 @@ Map
    * - 0x10000 + 0x2000 k
      - 0x2000
      - feedforward table window of channel k, 1,024 entries of two words
+   * - 0x1C000 + 0x800 k
+     - 0x800
+     - pulse table window of channel k, two halves of 64 segments of four
+       words, half 1 at +0x400
    * - 0x20000 + 0x4000 k
      - 0x4000
      - capture window of channel k, 4,096 words, read only
@@ -1745,7 +2406,7 @@ fields are sign-extended on reads. Unused bits read zero and ignore writes.
      - ``BUILD``
      - RO
      - build
-     - [7:0] channels, [15:8] inputs, [31:16] revision (4)
+     - [7:0] channels, [15:8] inputs, [31:16] revision (5)
    * - 0x008
      - ``COMMIT``
      - RW
@@ -1822,7 +2483,8 @@ fields are sign-extended on reads. Unused bits read zero and ignore writes.
      - ``FF_TRIGGER``
      - ACT
      - 0
-     - [0] feedforward software trigger for every channel
+     - [0] software trigger of feedforward and pulsed operation for every
+       channel
 
 .. list-table:: Control bank (0x01000), type BANK
    :header-rows: 1
@@ -2085,6 +2747,14 @@ fields are sign-extended on reads. Unused bits read zero and ignore writes.
      - k
      - [2:0] leader, a channel of the build, reset the channel's own index k;
        [5:4] shift, 0 to 3
+   * - 0x0DC
+     - ``PULSE_CTRL``
+     - 0
+     - [0] enable, [1] capture, enable refused while the shadow mode is SEL
+   * - 0x0E0
+     - ``PULSE_DELAY``
+     - 0
+     - [15:0] frames from the fixed frame to segment 0
 
 .. list-table:: Channel local registers (0x04100 + 0x400 k)
    :header-rows: 1
@@ -2098,7 +2768,9 @@ fields are sign-extended on reads. Unused bits read zero and ignore writes.
      - W1C
      - [0] trip, [1] rearm_refused, [2] ratio_refused, [3] capture_frozen,
        [4] tuner_limit, [5] sel_in_window, [6] ff_learned, [7] ff_dropped,
-       [8] ff_refused, [9] vs_overflow, [10] group_trip, [11] rearm_group
+       [8] ff_refused, [9] vs_overflow, [10] group_trip, [11] rearm_group,
+       [12] pulse_ended, [13] pulse_stopped, [14] pulse_refused,
+       [15] capture_replaced
    * - 0x104
      - ``CH_IRQ_ENABLE``
      - RW
@@ -2176,8 +2848,23 @@ fields are sign-extended on reads. Unused bits read zero and ignore writes.
      - ``VS_AMP``, ``VS_PHASE``
      - RO
      - latest detector output of the channel's vector-sum output
+   * - 0x15C
+     - ``PULSE_CMD``
+     - ACT
+     - [0] swap the pulse table halves at the next accepted trigger
+   * - 0x160
+     - ``PULSE_STATE``
+     - RO
+     - [1:0] state (0 idle, 1 delay, 2 segment), [13:8] segment, [16] active
+       half, [17] valid, [18] pending, [19] busy
+   * - 0x164
+     - ``PULSE_COUNT``
+     - RO
+     - accepted pulse triggers, wraps
 
-All other reset values are zero. All RO and W1C values are zero after reset.
+All other reset values are zero. All RO and W1C values are zero after reset,
+except ``FF_STATE.busy`` and ``PULSE_STATE.busy``, which are set from clock 0
+while the tables clear.
 
 Where requests meet
 -------------------
@@ -2418,8 +3105,15 @@ table value to the I/Q loop. Clocks below refer to loop frame m.
      - active mode is I/Q and the channel is not a follower
    * - ``mode_change_i``, ``ratio_change_i``
      - channel
-     - high in the first clock that shows a new active mode or a new
-       follower role, or a new active ratio or alignment
+     - high in the first clock that shows a new active mode, a new follower
+       role or a change of pulsed operation, or a new active ratio or
+       alignment
+   * - ``pulsed_i``
+     - channel
+     - the channel is in pulsed operation, level
+   * - ``pulse_accept_i``, ``pulse_end_i``
+     - pulse sequencer
+     - its ``accept_o`` and ``end_o``
    * - ``trip_i``
      - fault manager
      - channel tripped, level
@@ -2461,6 +3155,98 @@ each loop frame has four fixed slots by loop frame phase: 0 reads the entry play
 the coming frame, 1 reads the entry being learned, 2 writes the learned entry
 (and the second half of a host write), 3 serves the host. The clear writes in
 slots 0 to 2.
+
+Pulse sequencer
+~~~~~~~~~~~~~~~
+
+``ub_pulse_seq`` sits in each ``ub_channel`` beside the feedforward table and
+is laid out as a unit with its RAM, as ``ub_ff_table`` is. It takes the
+channel's active ``pulse_bank_t`` and presents the playing segment to the
+controller. Frame n below is clocks ``4n + 1`` to ``4n + 4``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - from, to
+     - meaning
+   * - ``timing_i``
+     - timer
+     - loop timing, frame phase ``(c - 1) mod 4`` in clock c
+   * - ``bank_i``
+     - register file
+     - ``pulse_bank_t`` of the active channel bank
+   * - ``follower_i``
+     - channel
+     - the channel is a follower in this clock
+   * - ``mode_change_i``
+     - channel
+     - the channel's mode-change strobe (new active mode, follower role or
+       pulsed operation)
+   * - ``trip_i``
+     - fault manager
+     - channel tripped, level
+   * - ``trigger_i``
+     - top level
+     - high in the accepting clock t, for every channel at once
+   * - ``swap_i``
+     - register file
+     - swap command, one clock, the command clock
+   * - ``accept_o``
+     - feedforward table
+     - high in a clock t in which the trigger is accepted
+   * - ``end_o``
+     - feedforward table
+     - high in the clock of a ``pulse_ended`` or ``pulse_stopped`` event
+   * - ``hold_o``
+     - controller, upconverter trip gate, capture drive source
+     - the loop is held: the channel is in pulsed operation, and no segment
+       plays or a stopping cause is seen
+   * - ``playing_o``
+     - controller
+     - a segment plays, from S0 to E, and the ramp takes ``segment_o``
+   * - ``segment_o``
+     - controller
+     - ``pulse_setpoint_t`` (targets and steps) of the playing segment, zero
+       when none plays. It changes only at edges ending a clock of frame
+       phase 0 (loop frame phase 3)
+   * - ``flags_o``
+     - ``ub_vsum``
+     - ``pulse_flags_t`` of the channel's own pulses: in pulsed operation,
+       a segment playing, its ``collapse`` and ``tuner`` flags, and the
+       capture trigger (high in clock S0 of a pulse that took the capture
+       option)
+   * - ``access_i``
+     - register file
+     - ``pulse_access_t``, ``req`` high in the first clock a of a window
+       access phase
+   * - ``rdata_o``, ``refused_o``
+     - register file
+     - read data and write refusal, valid in clock ``a + 5`` and held until
+       the next request
+   * - ``status_o``, ``events_o``
+     - register file
+     - ``pulse_status_t`` and ``pulse_events_t``, events one clock each
+
+The RAM is one ``ub_ram_sp`` of 256 x 64 bits with one clock of read latency
+(``RM_IHPSG13_1P_256x64_c2_bm_bist`` for synthesis, the wrapper's own model in
+simulation), addressed ``{half, segment, word}``. Loop frame phases 0 and 1
+read the two words of the next segment, or take two writes of the clear, and
+phases 2 and 3 serve the host, a read or the two writes of a landing. The
+output of every read is registered before use.
+
+The channel passes the flags that ``ub_vsum`` returns for it (its own, or its
+leader's when it is a follower) to the fault manager, the tuner and the
+capture. ``ub_fault_mgr`` takes them and a ``leave_group_i`` strobe (the first
+clock after the channel stops being a follower), lines the ``collapse`` flag
+of frame n up with the cavity detector output of clock ``4n + 34`` and keeps
+the established flag clear. ``ub_tuner`` lines the ``tuner`` flag of frame n
+up with the forward detector output of clock ``4n + 36``. ``ub_capture``
+takes the capture trigger as a pulse trigger and reports
+``capture_replaced``. ``ub_chan_ctrl`` holds its loop on ``hold_o`` as on
+``follower_i`` and takes the ramp's target and steps from ``segment_o`` in
+frames that start with ``playing_o`` high. The mode-change strobe of
+``ub_channel`` gains the change of pulsed operation.
 
 Vector sum
 ~~~~~~~~~~
@@ -2516,6 +3302,13 @@ registered ones marked below. m is a frame, t any clock.
      - channel k's upconverter trip gate
      - k is a follower, or k is a leader and a current follower's ``trip_i`` is
        high
+   * - ``pulse_i[k]``
+     - channel k's pulse sequencer
+     - ``pulse_flags_t`` of k's own pulses
+   * - ``pulse_o[k]``
+     - channel k
+     - ``pulse_i`` of k's group leader in the same clock, k's own when k is
+       not a follower
 
 The channel passes ``y`` to the controller as its measurement (``cav_iq_i``
 and ``cav_polar_i`` of ``ub_chan_ctrl`` carry ``y`` and its detector output,

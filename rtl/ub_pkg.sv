@@ -40,6 +40,16 @@ package ub_pkg;
   localparam int unsigned CHAN_INDEX_W = 3;  // a channel of the large build
   localparam int unsigned VS_SHIFT_W = 2;  // vector-sum shift, 0 to 3
   localparam int unsigned VS_SUM_W = IQ_W + 3;  // full-width sum of six members
+  localparam int unsigned PULSE_SEGMENTS = 64;  // segments of one table half
+  localparam int unsigned PULSE_SEGMENT_W = 6;
+  localparam int unsigned PULSE_RAM_DEPTH = 4 * PULSE_SEGMENTS;  // two halves of two words
+  localparam int unsigned PULSE_ADDR_W = PULSE_SEGMENT_W + 2;  // half, segment and word
+  localparam int unsigned PULSE_RAM_W = 64;
+  localparam int unsigned PULSE_DURATION_W = 20;  // frames, 0 only from the clear
+  localparam int unsigned PULSE_DURATION_LOW_W = 14;  // in host word 0
+  localparam int unsigned PULSE_DURATION_HIGH_W = PULSE_DURATION_W - PULSE_DURATION_LOW_W;
+  localparam int unsigned PULSE_DELAY_W = 16;
+  localparam int unsigned PULSE_COUNT_W = 32;
 
   // TIMING
   localparam int unsigned FRAME_CLOCKS = 4;
@@ -62,6 +72,12 @@ package ub_pkg;
   // The vector-sum stage between the DDC and the loop, and the loop frame one clock behind
   localparam int unsigned VSUM_DEPTH = 1;
   localparam int unsigned LOOP_FRAME_LAG = 1;
+  localparam int unsigned PULSE_WINDOW_WAITS = 5;
+  localparam int unsigned PULSE_CLEAR_FRAMES = PULSE_RAM_DEPTH / 2;  // two words per frame
+  localparam int unsigned PULSE_FIXED_FRAMES = 1;  // swap and first read, before the delay
+  // Clocks from the first clock of a sequencer frame to the detector outputs it lines up with
+  localparam int unsigned PULSE_COLLAPSE_LAG = 33;
+  localparam int unsigned PULSE_TUNER_LAG = 35;
 
   // CONVERTER DATA
   typedef logic signed [SAMPLE_W-1:0] sample_t;
@@ -234,6 +250,7 @@ package ub_pkg;
 
   // FF_CAUSE bits, bit 0 last
   typedef struct packed {
+    logic pulse;  // the RF pulse ended or stopped while the feedforward pulse ran
     logic ratio;
     logic disabled;
     logic clear;
@@ -267,6 +284,91 @@ package ub_pkg;
     logic                  q_word;
     logic [31:0]           wdata;
   } ff_access_t;
+
+  // PULSED OPERATION
+  typedef struct packed {
+    logic                     enable;
+    logic                     capture;  // the capture counts from segment 0
+    logic [PULSE_DELAY_W-1:0] delay;    // frames from the fixed frame to segment 0
+  } pulse_bank_t;
+
+  typedef enum logic [1:0] {
+    PULSE_IDLE    = 2'd0,
+    PULSE_DELAY   = 2'd1,  // from the accepting clock to segment 0
+    PULSE_SEGMENT = 2'd2
+  } pulse_state_e;
+
+  // One segment as the sequencer uses it
+  typedef struct packed {
+    logic                        last;
+    logic                        tuner;
+    logic                        collapse;
+    logic [PULSE_DURATION_W-1:0] duration;    // frames
+    logic [PHASE_W-1:0]          phase_step;  // per frame, 0 follows at once
+    logic [AMP_W-1:0]            amp_step;
+    polar_t                      target;
+  } pulse_segment_t;
+
+  // The two RAM words of a segment, word 0 holding host words 1 and 0, word 1 host words 3 and 2
+  typedef struct packed {
+    logic [4:0]                       unused_high;
+    logic                             last;
+    logic                             tuner;
+    logic                             collapse;
+    logic [PULSE_DURATION_HIGH_W-1:0] duration_high;
+    logic [PHASE_W-1:0]               phase;
+    logic [PULSE_DURATION_LOW_W-1:0]  duration_low;
+    logic [AMP_W-1:0]                 amp;
+  } pulse_word0_t;
+
+  typedef struct packed {
+    logic [31-PHASE_W:0] unused_high;
+    logic [PHASE_W-1:0]  phase_step;
+    logic [31-AMP_W:0]   unused_low;
+    logic [AMP_W-1:0]    amp_step;
+  } pulse_word1_t;
+
+  // Targets and steps of the playing segment, for the controller's ramp
+  typedef struct packed {
+    logic [PHASE_W-1:0] phase_step;
+    logic [AMP_W-1:0]   amp_step;
+    polar_t             target;
+  } pulse_setpoint_t;
+
+  // Pulse state of a channel, handed by ub_vsum from a leader to its followers
+  typedef struct packed {
+    logic pulsed;    // the channel is in pulsed operation
+    logic playing;   // a segment plays
+    logic collapse;  // flags of the playing segment
+    logic tuner;
+    logic capture;   // first clock of segment 0 of a pulse that took the capture option
+  } pulse_flags_t;
+
+  typedef struct packed {
+    pulse_state_e               state;
+    logic [PULSE_SEGMENT_W-1:0] segment;
+    logic                       active_half;
+    logic                       valid;
+    logic                       pending;  // swap
+    logic                       busy;     // clear after reset
+    logic [PULSE_COUNT_W-1:0]   count;    // accepted triggers
+  } pulse_status_t;
+
+  typedef struct packed {
+    logic refused;
+    logic stopped;
+    logic ended;
+  } pulse_events_t;
+
+  // Table window access, req high in the first clock of the access phase
+  typedef struct packed {
+    logic                       req;
+    logic                       write;
+    logic                       half;
+    logic [PULSE_SEGMENT_W-1:0] segment;
+    logic [1:0]                 word;
+    logic [31:0]                wdata;
+  } pulse_access_t;
 
   // CHANNEL BANK
   typedef struct packed {
@@ -317,6 +419,7 @@ package ub_pkg;
     ff_bank_t                 ff;
     logic [CHAN_INDEX_W-1:0]  vs_leader;           // reset to the channel's index
     logic [VS_SHIFT_W-1:0]    vs_shift;
+    pulse_bank_t              pulse;
   } chan_bank_t;
 
   // STATUS FROM UNITS
@@ -369,6 +472,7 @@ package ub_pkg;
     ff_status_t                ff;
     polar_t                    vsum;      // latest detector output of the vector-sum output
     vs_role_e                  vs_role;
+    pulse_status_t             pulse;
   } chan_status_t;
 
   typedef struct packed {
@@ -382,6 +486,8 @@ package ub_pkg;
     logic vs_overflow;    // vector-sum output saturated, not a follower
     logic group_trip;     // a trip started with the group source among its sources
     logic rearm_group;    // a re-arm refused because a follower is tripped
+    pulse_events_t pulse;
+    logic capture_replaced;  // a trip replaced the count or freeze of a pulse
   } chan_events_t;
 
   // Commands decoded from the action registers of one channel
@@ -390,6 +496,7 @@ package ub_pkg;
     logic capture_trigger;
     logic capture_rearm;
     logic ff_clear;
+    logic pulse_swap;
   } chan_cmd_t;
 
   // CAPTURE WINDOW ACCESS

@@ -5,7 +5,7 @@ package ub_reg_pkg;
   localparam int unsigned DATA_W = 32;
 
   localparam logic [31:0] ID_VALUE = 32'h5542_4C52;
-  localparam logic [15:0] REVISION = 16'h0004;
+  localparam logic [15:0] REVISION = 16'h0005;
 
   // REGION BASES
   localparam logic [ADDR_W-1:0] GLOBAL_BASE = 18'h0_0000;
@@ -21,6 +21,11 @@ package ub_reg_pkg;
   localparam logic [ADDR_W-1:0] FF_TABLE_STRIDE = 18'h0_2000;
   localparam logic [ADDR_W-1:0] FF_TABLE_ENTRY_STRIDE = 18'h0_0008;  // I word, then Q word
   localparam int unsigned FF_TABLE_WAIT_STATES = ub_pkg::FF_WINDOW_WAITS;
+  localparam logic [ADDR_W-1:0] PULSE_TABLE_BASE = 18'h1_C000;
+  localparam logic [ADDR_W-1:0] PULSE_TABLE_STRIDE = 18'h0_0800;
+  localparam logic [ADDR_W-1:0] PULSE_TABLE_HALF_STRIDE = 18'h0_0400;
+  localparam logic [ADDR_W-1:0] PULSE_TABLE_SEGMENT_STRIDE = 18'h0_0010;  // words 0 to 3
+  localparam int unsigned PULSE_TABLE_WAIT_STATES = ub_pkg::PULSE_WINDOW_WAITS;
 
   // GLOBAL REGISTERS
   localparam logic [11:0] REG_ID = 12'h000;
@@ -128,6 +133,8 @@ package ub_reg_pkg;
   localparam logic [9:0] REG_FF_LIMIT = 10'h0D0;
   localparam logic [9:0] REG_FF_ERR_LIMIT = 10'h0D4;
   localparam logic [9:0] REG_VS_CTRL = 10'h0D8;
+  localparam logic [9:0] REG_PULSE_CTRL = 10'h0DC;
+  localparam logic [9:0] REG_PULSE_DELAY = 10'h0E0;
 
   // CHANNEL LOCAL REGISTERS
   localparam logic [9:0] REG_CH_STATUS = 10'h100;
@@ -153,6 +160,9 @@ package ub_reg_pkg;
   localparam logic [9:0] REG_FF_CAUSE = 10'h150;
   localparam logic [9:0] REG_VS_AMP = 10'h154;
   localparam logic [9:0] REG_VS_PHASE = 10'h158;
+  localparam logic [9:0] REG_PULSE_CMD = 10'h15C;
+  localparam logic [9:0] REG_PULSE_STATE = 10'h160;
+  localparam logic [9:0] REG_PULSE_COUNT = 10'h164;
 
   // CHANNEL STATUS BITS
   localparam int unsigned CH_STATUS_TRIP = 0;
@@ -167,7 +177,11 @@ package ub_reg_pkg;
   localparam int unsigned CH_STATUS_VS_OVERFLOW = 9;
   localparam int unsigned CH_STATUS_GROUP_TRIP = 10;
   localparam int unsigned CH_STATUS_REARM_GROUP = 11;
-  localparam int unsigned CH_STATUS_W = 12;
+  localparam int unsigned CH_STATUS_PULSE_ENDED = 12;
+  localparam int unsigned CH_STATUS_PULSE_STOPPED = 13;
+  localparam int unsigned CH_STATUS_PULSE_REFUSED = 14;
+  localparam int unsigned CH_STATUS_CAPTURE_REPLACED = 15;
+  localparam int unsigned CH_STATUS_W = 16;
 
   // CHANNEL STATE BITS
   localparam int unsigned CH_STATE_TRIPPED = 0;
@@ -229,7 +243,29 @@ package ub_reg_pkg;
   localparam int unsigned FF_CAUSE_CLEAR = 4;
   localparam int unsigned FF_CAUSE_DISABLE = 5;
   localparam int unsigned FF_CAUSE_RATIO = 6;
-  localparam int unsigned FF_CAUSE_W = 7;
+  localparam int unsigned FF_CAUSE_PULSE = 7;
+  localparam int unsigned FF_CAUSE_W = 8;
+  localparam int unsigned PULSE_CTRL_ENABLE = 0;
+  localparam int unsigned PULSE_CTRL_CAPTURE = 1;
+  localparam int unsigned PULSE_CMD_SWAP = 0;
+  localparam int unsigned PULSE_STATE_LSB = 0;
+  localparam int unsigned PULSE_STATE_W = 2;
+  localparam int unsigned PULSE_STATE_SEGMENT_LSB = 8;
+  localparam int unsigned PULSE_STATE_ACTIVE_HALF = 16;
+  localparam int unsigned PULSE_STATE_VALID = 17;
+  localparam int unsigned PULSE_STATE_PENDING = 18;
+  localparam int unsigned PULSE_STATE_BUSY = 19;
+
+  // PULSE TABLE WORDS
+  // Host word w of a segment is half w mod 2 of RAM word w / 2. Word 3 lands the
+  // segment with the held words 0 to 2.
+  localparam int unsigned PULSE_WORDS = 4;
+  localparam int unsigned PULSE_LAST_WORD = 3;
+  localparam int unsigned PULSE_VALUE_LSB = 0;  // target or step in every word
+  localparam int unsigned PULSE_DURATION_LSB = 18;  // duration bits in words 0 and 1
+  localparam int unsigned PULSE_COLLAPSE_BIT = 24;  // flags in word 1
+  localparam int unsigned PULSE_TUNER_BIT = 25;
+  localparam int unsigned PULSE_LAST_BIT = 26;
 
   // FIELD WIDTHS
   localparam int unsigned BUILD_COUNT_W = 8;
