@@ -1,4 +1,4 @@
-// Feedforward table of one channel, with its pulse sequencer and host window
+// Feedforward table of one channel, with its pulse timing, learning and host window
 module ub_ff_table
   import ub_pkg::*;
 (
@@ -9,6 +9,9 @@ module ub_ff_table
     input  logic              iq_mode_i,
     input  logic              mode_change_i,
     input  logic              ratio_change_i,
+    input  logic              pulsed_i,        // pulsed operation, level
+    input  logic              pulse_accept_i,  // the sequencer accepts the trigger
+    input  logic              pulse_end_i,     // the RF pulse ends or stops
     input  logic              trip_i,
     input  logic              hold_i,
     input  logic              trigger_i,       // accepting clock
@@ -177,11 +180,18 @@ module ub_ff_table
     cause_now.clear     = clear_now;
     cause_now.disabled  = enable_q && !bank_i.enable;
     cause_now.ratio     = ratio_change_i;
+    cause_now.pulse     = running && pulse_end_i;
   end
 
-  assign stopping = cause_now.trip || cause_now.mode || cause_now.clear || cause_now.disabled;
+  // The end of an RF pulse counts only while a pulse runs, so it never drops
+  // the half that a clean pulse left pending.
+  assign stopping = cause_now.trip || cause_now.mode || cause_now.clear || cause_now.disabled
+                    || cause_now.pulse;
   assign stop = running && stopping;
-  assign refuse = running || busy_q || trip_i || !iq_mode_i || host_write_active || clear_i;
+
+  // In pulsed operation a pulse starts only in the sequencer's accepting clock
+  assign refuse = running || busy_q || trip_i || !iq_mode_i || host_write_active || clear_i
+                  || (pulsed_i && !pulse_accept_i);
   assign accept = trigger_i && bank_i.enable && !refuse;
   assign recording = running || left_pending_q;
   assign pulse_end = running && phase == HOST_PHASE && tail_last;
@@ -521,7 +531,8 @@ module ub_ff_table
   `UB_ASSERT_KNOWN(a_status_known, status_o)
   `UB_ASSERT_KNOWN(a_events_known, events_o)
   `UB_ASSERT_KNOWN(a_inputs_known, {trigger_i, clear_i, trip_i, hold_i, iq_mode_i, mode_change_i,
-                                    ratio_change_i, access_i.req})
+                                    ratio_change_i, pulsed_i, pulse_accept_i, pulse_end_i,
+                                    access_i.req})
   `UB_ASSERT(a_phase_steps, $past(rst_ni) |-> phase == $past(phase) + 2'd1)
   // A value trails its frame by up to two frames, so it can reach the tail
   `UB_ASSERT(a_value_zero_outside_play,
@@ -553,6 +564,17 @@ module ub_ff_table
   `UB_ASSERT(a_access_spacing, access_i.req |=> !access_i.req [* FF_WINDOW_WAITS])
   `UB_ASSERT(a_clear_between_accesses,
              clear_i |-> !(host_read_q || host_write_q || host_second_q || host_data_q))
+
+  // pulsed operation
+  `UB_ASSERT(a_sequencer_accepts_trigger, pulse_accept_i |-> trigger_i && pulsed_i)
+  `UB_ASSERT(a_pulsed_start_with_sequencer, accept && pulsed_i |-> pulse_accept_i)
+  `UB_ASSERT(a_pulsed_refused_with_sequencer,
+             trigger_i && bank_i.enable && pulsed_i && !pulse_accept_i |-> events_o.refused)
+  `UB_ASSERT(a_pulse_end_stops, running && pulse_end_i |=> !running && value_o == '0
+                                && status_o.cause.pulse && !pending_q)
+  `UB_ASSERT(a_pulse_cause_while_running,
+             $past(rst_ni) && status_o.cause.pulse && !$past(status_o.cause.pulse)
+             |-> $past(running && pulse_end_i))
 
 `ifndef UB_NO_ASSERT
   // The pulse length from its own sum, N = D + (L + A + 1) n + 8 frames. The
@@ -602,6 +624,17 @@ module ub_ff_table
   `UB_ASSERT(a_clear_covers_table, $past(rst_ni) && $fell(busy_q) |-> $past(clear_writes_q)
                                    == (FF_ADDR_W + 2)'(2 * FF_ENTRIES - 1) && $past(clear_write))
   `UB_ASSERT(a_clear_within_frames, busy_q |-> busy_clocks_q < 13'(FF_CLEAR_FRAMES * FRAME_CLOCKS))
+
+  // An RF pulse end alone leaves a pending half in place
+  ff_cause_t cause_other;
+
+  always_comb begin
+    cause_other       = cause_now;
+    cause_other.pulse = 1'b0;
+  end
+
+  `UB_ASSERT(a_pulse_end_keeps_pending, $past(rst_ni) && $past(pending_q && pulse_end_i && !accept
+                                        && cause_other == '0) |-> pending_q)
 `endif
 
   `UB_COVER(c_swap, accept && pending_q && cause_now == '0)
@@ -623,6 +656,13 @@ module ub_ff_table
   `UB_COVER(c_cause_disabled, running && cause_now.disabled)
   `UB_COVER(c_cause_ratio, running && cause_now.ratio)
   `UB_COVER(c_clear_mid_pulse, running && clear_now)
+  `UB_COVER(c_pulsed_accept, accept && pulsed_i)
+  `UB_COVER(c_refused_with_sequencer, events_o.refused && pulsed_i && !pulse_accept_i && !running
+                                      && !busy_q && !trip_i && iq_mode_i && !host_write_active)
+  `UB_COVER(c_sequencer_accepts_alone, trigger_i && bank_i.enable && pulse_accept_i && refuse)
+  `UB_COVER(c_pulse_end_in_play, cause_now.pulse && position_q.kind == FF_PLAY)
+  `UB_COVER(c_pulse_end_in_tail, cause_now.pulse && position_q.kind == FF_TAIL)
+  `UB_COVER(c_pulse_end_with_pending, pulse_end_i && pending_q && !running)
   `UB_COVER(c_pending_dropped, pending_q && !accept && cause_now != '0)
   `UB_COVER(c_latch_hit, access_i.req && !access_i.write && access_i.q_word && latch_hit && !busy_q)
   `UB_COVER(c_write_refused, access_i.req && access_i.write && !write_accepted)

@@ -1,4 +1,4 @@
-// Vector-sum groups: membership, sums, oscillator selection and group trips
+// Vector-sum groups: membership, sums, oscillator selection, group trips and pulse flags
 module ub_vsum
   import ub_pkg::*;
 #(
@@ -20,7 +20,9 @@ module ub_vsum
     input  logic           [NUM_CHANNELS-1:0]                   trip_event_i,
     output logic           [NUM_CHANNELS-1:0]                   group_trip_o,
     output logic           [NUM_CHANNELS-1:0]                   rearm_block_o,
-    output logic           [NUM_CHANNELS-1:0]                   gate_o
+    output logic           [NUM_CHANNELS-1:0]                   gate_o,
+    input  pulse_flags_t   [NUM_CHANNELS-1:0]                   pulse_i,
+    output pulse_flags_t   [NUM_CHANNELS-1:0]                   pulse_o
 );
 
   `include "ub_assert.svh"
@@ -240,13 +242,24 @@ module ub_vsum
   assign group_trip_o  = rearm_block_o | (follower & member_event);
   assign gate_o        = follower | rearm_block_o;
 
+  // PULSE FLAGS
+  // A follower takes its leader's flags in the same clock
+  always_comb begin
+    for (int k = 0; k < N; k++) begin
+      pulse_o[k] = follower[k] ? '0 : pulse_i[k];
+      for (int j = 0; j < N; j++) begin
+        pulse_o[k] |= follows[k][j] ? pulse_i[j] : '0;
+      end
+    end
+  end
+
   // ASSERTIONS
   `UB_RESET_AGE(reset_age)
 
   `UB_STATIC_ASSERT(s_channels, (N >= 1) && (N <= MAX_CHANNELS) && (N <= 2 ** CHAN_INDEX_W))
   `UB_STATIC_ASSERT(s_tree, TERMS == 7)
   `UB_STATIC_ASSERT(s_sum_width, 2 ** (VS_SUM_W - 1) >= MAX_CHANNELS * 2 ** (IQ_W - 1) + 4)
-  `UB_ASSERT_KNOWN(a_inputs_known, {leader_i, shift_i, cav_valid_i, trip_i, trip_event_i})
+  `UB_ASSERT_KNOWN(a_inputs_known, {leader_i, shift_i, cav_valid_i, trip_i, trip_event_i, pulse_i})
   `UB_ASSERT(a_sum_after_ddc, sum_valid_o == $past(cav_valid_i))
   `UB_ASSERT(a_one_sum_per_frame, reset_age >= 5'd3 && sum_valid_o |->
              !$past(sum_valid_o, 1) && !$past(sum_valid_o, 2) && !$past(sum_valid_o, 3))
@@ -268,6 +281,7 @@ module ub_vsum
                sum_iq_o[k] == $past(cav_iq_i[k]) && !overflow_o[k])
     `UB_ASSERT(a_carrier_own, reset_age >= 5'd1 && $past(!follower[k]) |->
                carrier_phase_o[k] == $past(phase_next_i[k]))
+    `UB_ASSERT(a_pulse_own, !follower[k] |-> pulse_o[k] == pulse_i[k])
 
     for (genvar j = 0; j < N; j++) begin : g_pair
       if (j != k) begin : g_other
@@ -279,6 +293,7 @@ module ub_vsum
                    |-> sum_iq_o[k] == sum_iq_o[j])
         `UB_ASSERT(a_follower_carrier_is_leader, reset_age >= 5'd1 && $past(follows[k][j]) |->
                    carrier_phase_o[k] == $past(phase_next_i[j]))
+        `UB_ASSERT(a_follower_pulse_is_leader, follows[k][j] |-> pulse_o[k] == pulse_i[j])
       end
     end
   end
@@ -287,6 +302,7 @@ module ub_vsum
 `ifndef UB_NO_ASSERT
   logic two_followers;
   logic any_invalid;
+  logic follower_playing;
 
   always_comb begin
     two_followers = 1'b0;
@@ -297,11 +313,19 @@ module ub_vsum
     end
   end
 
+  always_comb begin
+    follower_playing = 1'b0;
+    for (int k = 0; k < N; k++) begin
+      follower_playing |= follower[k] && pulse_o[k].playing && !pulse_i[k].playing;
+    end
+  end
+
   `UB_COVER(c_leader_two_followers, two_followers)
   `UB_COVER(c_invalid_channel, any_invalid)
   `UB_COVER(c_sum_saturated, cav_valid_i && saturated != '0)
   `UB_COVER(c_follower_group_event, (group_trip_o & follower) != '0)
   `UB_COVER(c_leader_group_level, (group_trip_o & leader) != '0)
+  `UB_COVER(c_follower_takes_leader_pulse, follower_playing)
 `endif
 
 endmodule

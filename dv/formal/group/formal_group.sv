@@ -15,6 +15,7 @@ module formal_group
   input iq_t            [1:0]              cav_iq_i,
   input logic                              cav_iq_valid_i,
   input carrier_phase_t [1:0]              phase_next_i,
+  input pulse_flags_t   [1:0]              pulse_i,
   input drive_t                            drive_i,
   input logic                              drive_valid_i,
   input sincos_pair_t                      carrier_i
@@ -46,6 +47,9 @@ module formal_group
   logic        [N-1:0]       gate;
   vs_role_e    [N-1:0]       role;
 
+  pulse_flags_t [N-1:0] pulse;       // as ub_vsum hands them to each channel
+  logic         [N-1:0] left_group;
+
   for (genvar k = 0; k < N; k++) begin : g_channel
     ub_fault_mgr u_fault_mgr (
       .clk_i               (clk_i),
@@ -63,6 +67,8 @@ module formal_group
       .rearm_i             (rearm_i[k]),
       .group_i             (group_source[k]),
       .rearm_block_i       (rearm_block[k]),
+      .pulse_i             (pulse[k]),
+      .leave_group_i       (left_group[k]),
       .trip_o              (trip[k]),
       .established_o       (),
       .first_cause_o       (first_cause[k]),
@@ -95,8 +101,25 @@ module formal_group
     .trip_event_i   (trip_event),
     .group_trip_o   (group_source),
     .rearm_block_o  (rearm_block),
-    .gate_o         (gate)
+    .gate_o         (gate),
+    .pulse_i        (pulse_i),
+    .pulse_o        (pulse)
   );
+
+  // first clock after the follower role, as the channel forms it
+  vs_role_e [N-1:0] role_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      role_q <= {N{VS_STANDALONE}};
+    end else begin
+      role_q <= role;
+    end
+  end
+
+  for (genvar k = 0; k < N; k++) begin : g_leave
+    assign left_group[k] = role_q[k] == VS_FOLLOWER && role[k] != VS_FOLLOWER;
+  end
 
   // LEADER UPCONVERTER
   sample_pair_t dac;
@@ -264,6 +287,13 @@ module formal_group
   a_clear_after_reset :
   assert property (@(posedge clk_i) !rst_ni || past_valid_q || (trip == '0));
 
+  // pulse flags, a follower's from its leader in the same clock
+  for (genvar k = 0; k < N; k++) begin : g_pulse
+    a_pulse_flags :
+    assert property (@(posedge clk_i)
+      !rst_ni || (pulse[k] == (follower[k] ? pulse_i[N - 1 - k] : pulse_i[k])));
+  end
+
   // REACH
   // The covers ask for a leader trip that the group source started, so the
   // traces do not lean on the leader's own sources.
@@ -299,6 +329,11 @@ module formal_group
   c_leader_rearm_refused :
   cover property (@(posedge clk_i)
     rst_ni && group_tripped_q && trip[0] && rearm_i[0] && tripped_follower && rearm_refused[0]);
+  c_follower_leader_pulse :
+  cover property (@(posedge clk_i)
+    rst_ni && grouped && pulse_i[0].playing && !pulse_i[1].playing && pulse[1].playing);
+  c_follower_leaves_in_pulse :
+  cover property (@(posedge clk_i) rst_ni && left_group[1] && pulse_i[1].pulsed && !pulse_i[0].pulsed);
   c_leader_rearm_after_follower :
   cover property (@(posedge clk_i) rst_ni && follower_rearmed_q && grouped_q && past_trip_q[0] && !trip[0]);
 

@@ -31,7 +31,8 @@ CAUSE_ERR_LIMIT = 1 << 3
 CAUSE_CLEAR = 1 << 4
 CAUSE_DISABLE = 1 << 5
 CAUSE_RATIO = 1 << 6
-STOPPING = CAUSE_TRIP | CAUSE_MODE | CAUSE_CLEAR | CAUSE_DISABLE
+CAUSE_PULSE = 1 << 7
+STOPPING = CAUSE_TRIP | CAUSE_MODE | CAUSE_CLEAR | CAUSE_DISABLE | CAUSE_PULSE
 
 # FF_STATE.state
 IDLE, DELAY, PLAY, OBSERVE, TAIL = range(5)
@@ -170,6 +171,21 @@ def phase_of(bank, f):
     return TAIL
 
 
+def rf_pulse_end(trigger_clock, delay, duration):
+    """Clock E of an RF pulse taken in the same clock, ending after duration frames of segments.
+
+    The trigger frame ends in clock b = 4 m0 + 19, segment 0 starts in clock
+    b + 4 delay + 5 and the last segment ends 4 duration clocks later.
+    """
+    last_of_trigger_frame = FRAME_CLOCKS * first_frame(trigger_clock) + FRAME_START + 3
+    return last_of_trigger_frame + FRAME_CLOCKS * (delay + duration) + 4
+
+
+def fits_rf_pulse(bank, delay, duration):
+    """A feedforward pulse that ends before the last frame of its RF pulse."""
+    return pulse_frames(bank) <= delay + duration + 1
+
+
 class Pulse:
     def __init__(self, clock, bank, table):
         self.start = clock
@@ -236,6 +252,9 @@ class Inputs:
     iq_mode: int = 1
     mode_change: int = 0
     ratio_change: int = 0
+    pulsed: int = 0  # pulsed operation, level
+    pulse_accept: int = 0  # the sequencer accepts the trigger
+    pulse_end: int = 0  # the RF pulse ends or stops
     trip: int = 0
     hold: int = 0
     clear: int = 0
@@ -347,6 +366,8 @@ class Channel:
             causes |= CAUSE_DISABLE
         if inputs.ratio_change:
             causes |= CAUSE_RATIO
+        if inputs.pulse_end and running:
+            causes |= CAUSE_PULSE
         self.previous_enable = inputs.bank.enable
 
         # window access
@@ -355,11 +376,13 @@ class Channel:
 
         # trigger
         accepted = False
+        if inputs.pulse_accept and not (inputs.trigger and inputs.pulsed):
+            raise ScenarioError(f"clock {c}: sequencer accept without a trigger in pulsed operation")
         if inputs.trigger and inputs.bank.enable:
             if busy is None:
                 raise ScenarioError(f"clock {c}: trigger while the clear may be ending")
             blocked = (running or busy or inputs.trip or not inputs.iq_mode or clear
-                       or c <= self.write_until)
+                       or c <= self.write_until or (inputs.pulsed and not inputs.pulse_accept))
             if not blocked and c <= self.refused_write_until:
                 raise ScenarioError(f"clock {c}: trigger during a refused table write")
             if blocked:

@@ -29,6 +29,8 @@ class Driver:
         self.bank = Bank()
         self.intended = Bank()
         self.iq = 1
+        self.pulsed = 0
+        self.rf_end_at = None  # last clock of the RF pulse that the sequencer plays
         self.trip = 0
         self.hold = 0
         self.once = {}
@@ -63,20 +65,43 @@ class Driver:
         self.set_bank(self.intended.but(enable=enable))
 
     def set_iq(self, iq):
+        self.stop_rf()
         self.iq = iq
         self.once["mode_change"] = 1
         self.line("M", self.clock, iq, 1)
 
     def other_mode(self):
         assert not self.iq
+        self.stop_rf()
         self.once["mode_change"] = 1
         self.line("M", self.clock, 0, 1)
+
+    def set_pulsed(self, level):
+        """Enter or leave pulsed operation, with the mode-change strobe of that clock."""
+        self.pulsed = level
+        self.line("Q", self.clock, level)
+        self.set_iq(self.iq)
+
+    def rf_end(self):
+        if "pulse_end" not in self.once:
+            self.once["pulse_end"] = 1
+            self.line("J", self.clock)
+            if self.model.running(self.clock):
+                self.counts["RF pulse ends in a pulse"] += 1
+
+    def stop_rf(self):
+        """A stopping cause of the sequencer ends its running RF pulse in this clock."""
+        if self.rf_end_at is not None:
+            self.rf_end()
+            self.rf_end_at = None
 
     def ratio(self):
         self.once["ratio_change"] = 1
         self.line("A", self.clock)
 
     def set_trip(self, level):
+        if level:
+            self.stop_rf()
         self.trip = level
         self.line("P", self.clock, level)
 
@@ -91,13 +116,19 @@ class Driver:
         self.once["clear"] = 1
         self.line("C", self.clock)
 
-    def trigger(self, bank=None):
+    def trigger(self, bank=None, sequencer=0):
+        """A trigger, with the sequencer's accept when it is given in pulsed operation."""
         if bank is not None:
             self.set_bank(bank)
         elif self.bank != self.intended:
             self.drive_bank(self.intended)
         self.once["trigger"] = 1
         self.line("T", self.clock)
+        if sequencer:
+            if not self.pulsed:
+                raise ff_law.ScenarioError(f"clock {self.clock}: sequencer accept outside pulsed operation")
+            self.once["pulse_accept"] = 1
+            self.line("G", self.clock)
 
     def access(self, write, entry, q_word, wdata=0):
         if self.clock < self.access_free:
@@ -124,6 +155,8 @@ class Driver:
 
     def step(self):
         c = self.clock
+        if self.rf_end_at == c:
+            self.stop_rf()
         if self.reads and "access" not in self.once and c >= self.access_free:
             entry, q_word = self.reads.popleft()
             self.read(entry, q_word)
@@ -132,7 +165,9 @@ class Driver:
 
         inputs = Inputs(trigger=self.once.get("trigger", 0), bank=self.bank, iq_mode=self.iq,
                         mode_change=self.once.get("mode_change", 0),
-                        ratio_change=self.once.get("ratio_change", 0), trip=self.trip,
+                        ratio_change=self.once.get("ratio_change", 0), pulsed=self.pulsed,
+                        pulse_accept=self.once.get("pulse_accept", 0),
+                        pulse_end=self.once.get("pulse_end", 0), trip=self.trip,
                         hold=self.hold, clear=self.once.get("clear", 0),
                         access=self.once.get("access"))
         if c % FRAME_CLOCKS == 0:
@@ -189,6 +224,7 @@ class Driver:
         self.line("Z", self.clock, RESET_CLOCKS)
         self.model.reset()
         self.clock = 0
+        self.rf_end_at = None
         self.access_free = 0
         self.reads.clear()
         self.once = {}
@@ -244,8 +280,8 @@ class Driver:
                     law["leaks"] += 1
 
     # A step whose outcome the specification leaves open is taken back.
-    SAVED = ["clock", "bank", "intended", "iq", "trip", "hold", "once", "access_free",
-             "last_value", "last_status"]
+    SAVED = ["clock", "bank", "intended", "iq", "pulsed", "rf_end_at", "trip", "hold", "once",
+             "access_free", "last_value", "last_status"]
 
     def save(self):
         state = {name: copy.copy(getattr(self, name)) for name in self.SAVED}
@@ -363,7 +399,11 @@ LAW_MINIMUMS = {"entry_log2 0": 20, "entry_log2 7": 2, "advance 0": 5, "advance 
                 "leak halves": 50, "leaks": 2000}
 SCENARIO_MINIMUMS = ["error limit in play", "error limit in observation", "error limit in tail"] + [
     f"{cause} in {situation}" for cause in ("trip", "mode", "hold", "clear", "disable", "ratio")
-    for situation in ("delay", "play", "observation", "tail", "last", "after")]
+    for situation in ("delay", "play", "observation", "tail", "last", "after")] + [
+    f"RF pulse end in {situation}" for situation in ("delay", "play", "observation", "tail", "last")
+] + ["RF pulse end after a clean pulse keeps the pending half", "trigger refused without the sequencer",
+     "feedforward pulse within its RF pulse", "feedforward pulse one frame too long",
+     "soak sequencer accepts", "soak pulsed changes", "soak RF pulse end"]
 COUNT_MINIMUMS = {"learned": 80, "dropped": 50, "refused": 30, "reads": 15000,
                   "reads across a swap": 8, "writes refused": 8, "resets": 3}
 
@@ -590,7 +630,9 @@ def cause_clock(d, situation):
 
 
 def apply_cause(d, cause):
-    if cause == "trip":
+    if cause == "RF pulse end":
+        d.stop_rf()
+    elif cause == "trip":
         d.set_trip(1)
     elif cause == "mode":
         d.set_iq(0)
@@ -917,6 +959,163 @@ def refusals(d):
         d.run_through()
 
 
+def pulsed_learned_pending(d):
+    d.trigger(BASE, sequencer=1)
+    d.tick(1)
+    d.expect(d.accepted(), "setup pulse accepted with the sequencer")
+    d.run_through()
+    d.expect(d.model.pending, "setup pulse pending in pulsed operation")
+
+
+def pulsed_operation(d):
+    """Triggers with and without the sequencer's accept, and RF pulse ends against every phase."""
+    d.error_source = uniform_errors(d.rng, 4000)
+    d.clamp_source = random_clamps(d.rng, 0.05)
+    d.set_pulsed(1)
+    d.tick(3)
+
+    # refused unless the sequencer accepts, in every frame phase
+    for phase in range(4):
+        d.to_phase(phase)
+        refused = d.counts["refused"]
+        d.trigger(BASE.but(learn=0, length=3))
+        d.tick(1)
+        d.expect(not d.accepted() and d.counts["refused"] == refused + 1,
+                 "trigger refused without the sequencer")
+        d.tick(5)
+        d.to_phase(phase)
+        d.trigger(sequencer=1)
+        d.tick(1)
+        d.expect(d.accepted(), "trigger accepted with the sequencer")
+        d.run_through()
+
+    # a disabled feedforward ignores the trigger the sequencer refuses or takes
+    d.set_enable(0)
+    d.tick(2)
+    for sequencer in (0, 1):
+        refused = d.counts["refused"]
+        d.trigger(sequencer=sequencer)
+        d.tick(1)
+        d.expect(not d.accepted() and d.counts["refused"] == refused, "disabled feedforward ignores")
+        d.tick(3)
+    d.set_enable(1)
+    d.tick(3)
+
+    # the sequencer accepts and the feedforward refuses on its own conditions
+    d.trigger(BASE.but(learn=0, length=30), sequencer=1)
+    d.tick(1)
+    d.tick(d.rng.randrange(4, 60))
+    d.trigger(sequencer=1)
+    d.tick(1)
+    d.expect(not d.accepted() and d.model.running(d.clock), "sequencer accept while a pulse runs")
+    d.run_through()
+    d.set_iq(0)
+    d.tick(3)
+    d.trigger(sequencer=1)
+    d.tick(1)
+    d.expect(not d.accepted(), "RF pulse without feedforward outside I/Q")
+    d.set_iq(1)
+    d.tick(3)
+    d.run_to(d.access_free)
+    d.write(60, 0, 321)
+    d.tick(3)
+    d.trigger(sequencer=1)
+    d.tick(1)
+    d.expect(not d.accepted(), "sequencer accept during a table write")
+    d.run_to(d.access_free)
+    d.write(60, 1, -321)
+    d.tick(ACCESS_SPACING)
+
+    # an RF pulse end drops a running pulse in every phase, after a swap
+    for situation in ["delay", "play", "observation", "tail", "last", "after"]:
+        pulsed_learned_pending(d)
+        half = d.model.active
+        d.trigger(BASE, sequencer=1)
+        d.tick(1)
+        d.expect(d.model.active != half, "swap before the RF pulse end")
+        p = d.pulse()
+        at = {"last": p.end, "after": p.end + 1}.get(situation) or cause_clock(d, situation)
+        d.run_to(at)
+        d.rf_end()
+        d.tick(1)
+        if situation == "after":
+            d.expect(d.model.pending and d.model.cause == 0,
+                     "RF pulse end after a clean pulse keeps the pending half")
+        else:
+            d.expect(d.model.cause == ff_law.CAUSE_PULSE and not d.model.pending
+                     and not d.model.running(d.clock), f"RF pulse end in {situation}")
+        d.run_to(max(d.clock, p.end + 1) + 3)
+        active = d.model.active
+        d.trigger(BASE.but(learn=0), sequencer=1)
+        d.tick(1)
+        d.expect(d.accepted() and d.model.active == active ^ (situation == "after"),
+                 "swap only after a clean pulse")
+        d.run_through()
+
+    # The specification's length bound, with the RF pulse ending on its own. A
+    # dropped pulse does not learn, because the lengths differ and it would leave
+    # unknown entries beyond the next learned length.
+    for phase in range(4):
+        for spare in (0, 1):
+            rf_delay = d.rng.randrange(4)
+            bank = BASE.but(learn=spare, delay=d.rng.randrange(4), length=d.rng.randint(2, 12),
+                            advance=d.rng.randrange(3), entry_log2=d.rng.randrange(2))
+            duration = ff_law.pulse_frames(bank) - 1 - rf_delay - 1 + spare
+            d.tick(5)
+            d.to_phase(phase)
+            d.trigger(bank, sequencer=1)
+            d.tick(1)
+            d.run_to(ff_law.rf_pulse_end(d.clock - 1, rf_delay, duration))
+            d.expect(ff_law.fits_rf_pulse(bank, rf_delay, duration) == bool(spare)
+                     and d.model.running(d.clock) != bool(spare), "length bound")
+            d.rf_end()
+            d.tick(1)
+            d.expect(d.model.pending if spare else d.model.cause == ff_law.CAUSE_PULSE,
+                     "feedforward pulse within its RF pulse" if spare
+                     else "feedforward pulse one frame too long")
+            d.tick(3)
+
+    # a trip or a change out of pulsed operation in the clock of the RF pulse end
+    for cause in ["trip", "leave"]:
+        d.trigger(BASE.but(learn=0, length=20), sequencer=1)
+        d.tick(1)
+        d.run_to(cause_clock(d, "play"))
+        if cause == "trip":
+            d.set_trip(1)
+        else:
+            d.set_pulsed(0)
+        d.rf_end()
+        d.tick(1)
+        both = (ff_law.CAUSE_TRIP if cause == "trip" else ff_law.CAUSE_MODE) | ff_law.CAUSE_PULSE
+        d.expect(d.model.cause == both, f"RF pulse end with a {cause}")
+        d.run_to(d.pulse().end + 1)
+        if cause == "trip":
+            d.set_trip(0)
+        else:
+            d.trigger(BASE.but(learn=0))
+            d.tick(1)
+            d.expect(d.accepted(), "trigger in CW without the sequencer")
+            d.run_through()
+            d.set_pulsed(1)
+        d.tick(3)
+
+    # an RF pulse end while idle, and in a pulse taken in the clock that leaves pulsed operation
+    d.tick(3)
+    d.rf_end()
+    d.tick(1)
+    d.expect(d.model.cause == 0, "RF pulse end while idle")
+    d.set_pulsed(0)
+    d.trigger(BASE.but(learn=0, length=10))
+    d.tick(1)
+    d.expect(d.accepted(), "trigger in the clock that leaves pulsed operation")
+    d.run_to(cause_clock(d, "play"))
+    d.rf_end()
+    d.tick(1)
+    d.expect(d.model.cause == ff_law.CAUSE_PULSE, "RF pulse end in a pulse started in CW")
+    d.run_to(d.pulse().end + 1)
+    d.tick(3)
+
+
 def throughput(d):
     """One-frame entries over the whole table, triggers at the shortest period, reads every 8 clocks."""
     d.error_source = uniform_errors(d.rng, 6000)
@@ -1057,7 +1256,10 @@ def soak(d, clocks):
     taken = Counter()
     while d.clock < end:
         state = d.save()
-        action = r.choices(["trigger", "cause", "access", "write"], [6, 1, 4, 1])[0]
+        # pulsed operation about a fifth of the time, so CW keeps most of the learning
+        action = r.choices(["trigger", "cause", "access", "write", "pulsed"],
+                           [6, 1, 4, 1, 0.4 if d.pulsed else 0.1])[0]
+        reached = []
         # entries that a dropped pulse may have written are written again by the host
         unknown = [k for k in range(32) if None in (d.model.table[0][k], d.model.table[1][k])]
         if unknown and not d.model.running(d.clock) and d.model.busy(d.clock) is False:
@@ -1075,9 +1277,26 @@ def soak(d, clocks):
                                 gain_re=r.randint(-32768, 32767), gain_im=r.randint(-32768, 32767),
                                 leak=r.randint(0, 14), limit=r.choice([0x1FFFF, r.randint(0, 0x1FFFF)]),
                                 err_limit=r.choice([0, 0, 0, r.randint(1, ERROR_MAX)]))
-                d.trigger(bank)
+                # An RF pulse around the length of the feedforward pulse, which may outlast
+                # it. Its end comes after this step and cannot be taken back, so the pulse
+                # has no error limit, whose cause clock the model leaves open.
+                sequencer = d.pulsed and d.rf_end_at is None and not d.trip and r.random() < 0.9
+                if sequencer:
+                    bank = bank.but(err_limit=0)
+                d.trigger(bank, sequencer=int(sequencer))
+                if sequencer:
+                    rf_delay = r.randrange(4)
+                    duration = max(1, ff_law.pulse_frames(bank) - 1 - rf_delay + r.randint(-2, 4))
+                    d.rf_end_at = ff_law.rf_pulse_end(d.clock, rf_delay, duration)
+                    reached.append("sequencer accepts")
+            elif action == "pulsed":
+                d.set_pulsed(1 - d.pulsed)
+                reached.append("pulsed changes")
             elif action == "cause":
-                cause = r.choice(["trip", "mode", "hold", "disable", "ratio", "ratio", "clear"])
+                cause = r.choice(["trip", "mode", "hold", "disable", "ratio", "ratio", "clear",
+                                  "RF pulse end"])
+                if cause == "RF pulse end" and d.rf_end_at is None:
+                    raise ff_law.ScenarioError("no RF pulse to stop")
                 if cause == "clear" and r.random() > 0.1:
                     raise ff_law.ScenarioError("clears kept rare")
                 apply_cause(d, cause)
@@ -1092,6 +1311,7 @@ def soak(d, clocks):
                 d.access(int(action == "write"), r.randrange(32), r.randint(0, 1), r.getrandbits(32))
             d.tick(r.choice([1, 2, 3, 5, 8, 20, 60, 150]))
             taken[action] += 1
+            taken.update(reached)
         except ff_law.ScenarioError:
             d.restore(state)
             taken["taken back"] += 1
@@ -1110,7 +1330,7 @@ def main():
     d = Driver(args.output, args.seed)
     values = [(table_value(d.rng, k), table_value(d.rng, k)) for k in range(ENTRIES)]
     steps = [power_up, lambda d: fill(d, values), learning_chain, error_limits, pulse_timing,
-             drop_causes, refusals, throughput, clear_command, reset_in_pulse]
+             drop_causes, refusals, pulsed_operation, throughput, clear_command, reset_in_pulse]
     for run in steps:
         run(d)
         d.tick(20)
@@ -1132,6 +1352,8 @@ def main():
         missing.append("known table values")
     if soaked["learned"] < 80 or soaked["dropped"] < 80 or soaked["unknown values"] > soaked["played"] // 100:
         missing.append("soak")
+    if soaked["RF pulse ends in a pulse"] < 10:
+        missing.append("RF pulse ends in the soak")
     if missing:
         sys.exit("stimulus falls short of: " + ", ".join(missing))
 

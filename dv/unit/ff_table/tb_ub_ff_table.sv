@@ -21,6 +21,9 @@ module tb_ub_ff_table;
   logic              iq_mode;
   logic              mode_change;
   logic              ratio_change;
+  logic              pulsed;
+  logic              pulse_accept;
+  logic              pulse_end;
   logic              trip;
   logic              hold;
   logic              trigger;
@@ -46,6 +49,9 @@ module tb_ub_ff_table;
       .iq_mode_i     (iq_mode),
       .mode_change_i (mode_change),
       .ratio_change_i(ratio_change),
+      .pulsed_i      (pulsed),
+      .pulse_accept_i(pulse_accept),
+      .pulse_end_i   (pulse_end),
       .trip_i        (trip),
       .hold_i        (hold),
       .trigger_i     (trigger),
@@ -161,6 +167,10 @@ module tb_ub_ff_table;
   longint busy_longest = 0;
   int unsigned cause_windows = 0;
   int unsigned resets = 0;
+  int unsigned pulsed_clocks = 0;
+  int unsigned sequencer_accepts = 0;
+  int unsigned pulse_ends = 0;
+  int unsigned pulse_drops = 0;
   longint end_counts[5];
 
   // INPUTS
@@ -182,6 +192,8 @@ module tb_ub_ff_table;
     trigger      = 1'b0;
     mode_change  = 1'b0;
     ratio_change = 1'b0;
+    pulse_accept = 1'b0;
+    pulse_end    = 1'b0;
     clear        = 1'b0;
     error_next   = '0;
     clamp_next   = '0;
@@ -219,6 +231,9 @@ module tb_ub_ff_table;
         mode_change = field[1][0];
       end
       "A":     ratio_change = 1'b1;
+      "Q":     pulsed = field[0][0];
+      "G":     pulse_accept = 1'b1;
+      "J":     pulse_end = 1'b1;
       "P":     trip = field[0][0];
       "H":     hold = field[0][0];
       "C":     clear = 1'b1;
@@ -468,6 +483,7 @@ module tb_ub_ff_table;
 
     bank        = '0;
     iq_mode     = 1'b1;
+    pulsed      = 1'b0;
     trip        = 1'b0;
     hold        = 1'b0;
     access_held = '0;
@@ -526,6 +542,12 @@ module tb_ub_ff_table;
         next_record();
       end else begin
         @(negedge clk);
+        if (pulsed) pulsed_clocks++;
+        if (pulse_accept) sequencer_accepts++;
+        if (pulse_end) begin
+          pulse_ends++;
+          if (status.state != FF_IDLE) pulse_drops++;
+        end
         check_value();
         check_status();
         check_events();
@@ -554,6 +576,8 @@ module tb_ub_ff_table;
              events_matched[1], lag[1], events_matched[2], lag[2]);
     $display("busy falls %0d, longest %0d clocks, error-limit cause windows %0d", busy_falls,
              busy_longest, cause_windows);
+    $display("pulsed clocks %0d, sequencer accepts %0d, RF pulse ends %0d (%0d in a pulse)",
+             pulsed_clocks, sequencer_accepts, pulse_ends, pulse_drops);
     if (errors != 0) begin
       foreach (errors_by_kind[word]) $display("mismatches of %s: %0d", word, errors_by_kind[word]);
       $fatal(1, "feedforward table check failed with %0d errors", errors);

@@ -104,5 +104,97 @@ class PulseTiming(unittest.TestCase):
         self.assertEqual(channel.table[1][0], (7 * 16384, -7 * 16384))
 
 
+class PulsedOperation(unittest.TestCase):
+    START = ff_law.CLEAR_CLOCKS + 10
+
+    def run_channel(self, clocks, inputs_of):
+        channel = Channel()
+        outputs = [channel.step(inputs_of(clock)) for clock in range(clocks)]
+        return channel, outputs
+
+    @staticmethod
+    def events(outputs, kind):
+        return [c for c, out in enumerate(outputs) if any(e[0] == kind for e in out.events)]
+
+    def test_trigger_needs_the_sequencer(self):
+        bank = Bank(enable=1, length=1)
+        t = self.START
+
+        def inputs_of(clock):
+            return Inputs(trigger=int(clock in (t, t + 100)), pulsed=1,
+                          pulse_accept=int(clock == t + 100), bank=bank)
+        _, outputs = self.run_channel(t + 110, inputs_of)
+        self.assertEqual(self.events(outputs, ff_law.EVENT_REFUSED), [t])
+        self.assertEqual(outputs[t + 1].status[4], 0)
+        self.assertEqual(outputs[t + 101].status[0], ff_law.PLAY)
+
+    def test_disabled_feedforward_ignores_a_refused_trigger(self):
+        t = self.START
+        _, outputs = self.run_channel(t + 10, lambda clock: Inputs(
+            trigger=int(clock == t), pulsed=1, bank=Bank(enable=0)))
+        self.assertEqual(self.events(outputs, ff_law.EVENT_REFUSED), [])
+
+    def test_accept_without_a_trigger_is_no_scenario(self):
+        with self.assertRaises(ff_law.ScenarioError):
+            Channel().step(Inputs(pulsed=1, pulse_accept=1))
+
+    def test_rf_pulse_timing(self):
+        # s mod 4 = 0 gives b = s + 4 and S0 = s + 9 + 4 D, with t = s + 3, one clock later here
+        for s in range(4 * 50, 4 * 50 + 4):
+            t = s + 3 - 1
+            b = s + {0: 4, 1: 3, 2: 6, 3: 5}[s % 4] - 1
+            self.assertEqual(ff_law.rf_pulse_end(t, 7, 30), b + 4 * 7 + 5 + 4 * 30 - 1)
+
+    def learning_pulse(self, rf_duration):
+        bank = Bank(enable=1, learn=1, length=2, delay=1, advance=1, gain_re=UNITY)
+        rf_delay = 2
+        t = self.START
+        end = ff_law.rf_pulse_end(t, rf_delay, rf_duration)
+
+        def inputs_of(clock):
+            return Inputs(trigger=int(clock == t), pulsed=1, pulse_accept=int(clock == t),
+                          pulse_end=int(clock == end), bank=bank,
+                          error=(5, 5) if clock % 4 == 0 else None, clamp=0)
+        channel, outputs = self.run_channel(end + 20, inputs_of)
+        fits = ff_law.fits_rf_pulse(bank, rf_delay, rf_duration)
+        return channel, outputs, end, fits
+
+    def test_pulse_that_fits_keeps_its_pending_half(self):
+        # N = 1 + 4 + 8 = 13 frames against D + sum(d) + 1 = 2 + 10 + 1
+        channel, outputs, end, fits = self.learning_pulse(10)
+        self.assertTrue(fits)
+        self.assertEqual(outputs[end + 1].status[6], 0)
+        self.assertEqual(outputs[end + 1].status[2], 1)
+        self.assertEqual(self.events(outputs, ff_law.EVENT_DROPPED), [])
+        self.assertEqual(len(self.events(outputs, ff_law.EVENT_LEARNED)), 1)
+
+    def test_pulse_one_frame_too_long_is_dropped_in_its_last_clock(self):
+        channel, outputs, end, fits = self.learning_pulse(9)
+        self.assertFalse(fits)
+        self.assertEqual(channel.pulse.end, end)
+        self.assertEqual(outputs[end].status[0], ff_law.TAIL)
+        self.assertEqual(outputs[end + 1].status[0], ff_law.IDLE)
+        self.assertEqual(outputs[end + 1].status[6], ff_law.CAUSE_PULSE)
+        self.assertEqual(outputs[end + 1].status[2], 0)
+        self.assertEqual(self.events(outputs, ff_law.EVENT_DROPPED), [end])
+        self.assertEqual(self.events(outputs, ff_law.EVENT_LEARNED), [])
+
+    def test_rf_pulse_end_stops_play(self):
+        bank = Bank(enable=1, length=4, delay=0)
+        t = self.START
+        m0 = ff_law.first_frame(t)
+        end = 4 * m0 + ff_law.VALUE_FIRST + 5
+        channel = Channel()
+        for clock in range(t):
+            channel.step(Inputs(bank=bank))
+        channel.table[0][:4] = [(1, 2), (3, 4), (5, 6), (7, 8)]
+        values = [channel.step(Inputs(trigger=int(c == t), pulsed=1, pulse_accept=int(c == t),
+                                      pulse_end=int(c == end), bank=bank)).value
+                  for c in range(t, end + 10)]
+        self.assertEqual(values[end - t], (3, 4))
+        self.assertEqual(values[end - t + 1:], [(0, 0)] * 9)
+        self.assertEqual(channel.cause, ff_law.CAUSE_PULSE)
+
+
 if __name__ == "__main__":
     unittest.main()
