@@ -19,12 +19,14 @@ module ub_capture
     input  logic                         sum_valid_i,
     input  logic                         trip_event_i,
     input  logic                         trigger_i,
+    input  logic                         pulse_trigger_i,  // clock S0 of a pulse with the capture option
     input  logic                         rearm_i,
     input  logic                         read_req_i,
     input  logic            [ADDR_W-1:0] read_addr_i,
     output logic            [      31:0] read_data_o,
     output logic                         frozen_o,
     output logic                         frozen_event_o,
+    output logic                         replaced_o,       // a trip took over a pulse count or freeze
     output logic            [ADDR_W-1:0] pointer_o
 );
 
@@ -189,14 +191,26 @@ module ub_capture
   // overrides a re-arm of the same clock. The pointer is the address before
   // the next write, and a re-arm sends the next write to address 0, so a
   // freeze in the re-arm clock leaves the pointer at the top of the ring.
+  //
+  // A count or freeze started by a pulse trigger alone gives way to a trip,
+  // so a trip never loses its record to a pulse. The trip restarts a pulse
+  // count where it stands, also in the clock the count would freeze, and
+  // re-arms a pulse freeze. A host re-arm in the trip clock acts first, and
+  // the trip then starts an ordinary count.
+  logic  host_or_trip;
   logic  trigger;
   logic  start;
+  logic  pulse_q;  // the count or freeze belongs to a pulse trigger
+  logic  pulse_d;
+  logic  pulse_trip;
   addr_t remaining_q;
   addr_t remaining_d;
   addr_t next_addr;
   addr_t pointer_q;
 
-  assign trigger = trigger_i || trip_event_i;
+  assign host_or_trip = trigger_i || trip_event_i;
+  assign trigger      = host_or_trip || pulse_trigger_i;
+  assign pulse_trip   = trip_event_i && pulse_q;
   assign next_addr = rearm_taken ? addr_t'(0) : write_now ? write_addr_q + addr_t'(1) : write_addr_q;
 
   always_comb begin
@@ -212,7 +226,10 @@ module ub_capture
         start       = trigger;
       end
       CAPTURE_COUNT: begin
-        if (write_now && remaining_q == addr_t'(1)) begin
+        if (pulse_trip) begin
+          rearm_taken = rearm_i;
+          start       = 1'b1;
+        end else if (write_now && remaining_q == addr_t'(1)) begin
           freeze = 1'b1;
         end else if (rearm_i) begin
           rearm_taken = 1'b1;
@@ -223,7 +240,7 @@ module ub_capture
         end
       end
       CAPTURE_FROZEN: begin
-        if (rearm_i) begin
+        if (rearm_i || pulse_trip) begin
           rearm_taken = 1'b1;
           state_d     = CAPTURE_RUN;
           start       = trigger;
@@ -248,13 +265,25 @@ module ub_capture
     end
   end
 
+  always_comb begin
+    pulse_d = pulse_q;
+    if (rearm_taken) begin
+      pulse_d = 1'b0;
+    end
+    if (start) begin
+      pulse_d = !host_or_trip;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q     <= CAPTURE_RUN;
+      pulse_q     <= 1'b0;
       remaining_q <= '0;
       pointer_q   <= '0;
     end else begin
       state_q     <= state_d;
+      pulse_q     <= pulse_d;
       remaining_q <= remaining_d;
       if (freeze) begin
         pointer_q <= next_addr - addr_t'(1);
@@ -264,25 +293,39 @@ module ub_capture
 
   assign frozen_o       = frozen_q;
   assign frozen_event_o = freeze;
+  assign replaced_o     = pulse_trip && !rearm_i;
   assign pointer_o      = pointer_q;
 
   // ASSERTIONS
   `UB_ASSERT_KNOWN(a_state_known, state_q)
   `UB_ASSERT(a_state_legal, state_q inside {CAPTURE_RUN, CAPTURE_COUNT, CAPTURE_FROZEN})
   `UB_ASSERT(a_frozen_never_written, frozen_q |-> !(ram_req && write_now))
-  `UB_ASSERT(a_frozen_until_rearm, frozen_q && !rearm_i |=> frozen_q)
-  `UB_ASSERT(a_frozen_pointer_stable, frozen_q && !rearm_i |=> $stable(pointer_q))
+  `UB_ASSERT(a_frozen_until_rearm, frozen_q && !rearm_i && !pulse_trip |=> frozen_q)
+  `UB_ASSERT(a_frozen_pointer_stable, frozen_q && !rearm_i && !pulse_trip |=> $stable(pointer_q))
+  `UB_ASSERT(a_host_trip_freeze_held, frozen_q && !pulse_q && !rearm_i |=> frozen_q && !pulse_q)
+  `UB_ASSERT(a_pulse_freeze_held, frozen_q && pulse_q && !rearm_i && !trip_event_i |=>
+             frozen_q && pulse_q)
+  `UB_ASSERT(a_pulse_freeze_left, frozen_q && pulse_q && !rearm_i && trip_event_i |->
+             rearm_taken && start && replaced_o)
+  `UB_ASSERT(a_replaced_takes_over, replaced_o |-> start && !pulse_d)
+  `UB_ASSERT(a_run_not_pulse, state_q == CAPTURE_RUN |-> !pulse_q)
+  `UB_ASSERT_KNOWN(a_pulse_trigger_known, pulse_trigger_i)
   `UB_ASSERT(a_read_meets_no_write, read_req_i |-> !write_now)
   `UB_ASSERT(a_read_requests_apart, read_req_i |=> !read_req_i)
   `UB_ASSERT(a_staged_word_not_lost, keep |-> !staged_q || write_now)
   `UB_ASSERT(a_nothing_staged_after_freeze, freeze |=> !staged_q)
   `UB_ASSERT(a_nothing_staged_after_rearm, rearm_taken |=> !staged_q)
   `UB_ASSERT(a_count_in_range, state_q == CAPTURE_COUNT |-> remaining_q != '0)
-  `UB_ASSERT(a_freeze_from_live_state, freeze |-> !frozen_q || rearm_i)
+  `UB_ASSERT(a_freeze_from_live_state, freeze |-> !frozen_q || rearm_i || pulse_trip)
   `UB_ASSERT(a_pointer_before_next_write, frozen_q |-> pointer_q == write_addr_q - addr_t'(1))
   `UB_COVER(c_freeze, freeze)
   `UB_COVER(c_freeze_beats_rearm, freeze && rearm_i && state_q == CAPTURE_COUNT)
   `UB_COVER(c_freeze_in_rearm_clock, freeze && rearm_taken)
   `UB_COVER(c_write_deferred, staged_q && read_req_i)
+  `UB_COVER(c_pulse_freeze, freeze && pulse_d)
+  `UB_COVER(c_pulse_count_replaced, replaced_o && state_q == CAPTURE_COUNT)
+  `UB_COVER(c_pulse_freeze_replaced, replaced_o && frozen_q)
+  `UB_COVER(c_replaced_at_count_end, replaced_o && write_now && remaining_q == addr_t'(1))
+  `UB_COVER(c_pulse_rearm_in_trip_clock, pulse_trip && rearm_i)
 
 endmodule

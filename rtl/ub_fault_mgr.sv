@@ -16,6 +16,8 @@ module ub_fault_mgr
   input  logic                    fwd_valid_i,
   input  logic                    group_i,               // group source of ub_vsum
   input  logic                    rearm_block_i,         // a follower of this leader is tripped
+  input  pulse_flags_t            pulse_i,               // own pulses, or the leader's
+  input  logic                    leave_group_i,         // first clock after the follower role
   input  logic                    rearm_i,
   output logic                    trip_o,
   output logic                    established_o,
@@ -63,29 +65,73 @@ module ub_fault_mgr
   // This keeps the last compare free of arithmetic, and a count of zero acts as one.
   localparam run_t RUN_START = run_t'(1);
 
+  // PULSE FLAGS
+  // The collapse flag of the segment playing in clock 4n + 1 belongs to the
+  // cavity detector output of clock 4n + 34. The flag is taken in every clock
+  // 4n + 1 and shifted once per frame, so the last stage holds it from clock
+  // 4n + 34 to the end of that frame.
+  localparam logic [1:0] FLAG_PHASE = 2'd1;
+  localparam int unsigned FLAG_STAGES = (PULSE_COLLAPSE_LAG - 1) / FRAME_CLOCKS + 1;
+
+  logic                   pulsed;
+  logic                   pulsed_q;
+  logic                   pulsed_change;
+  logic                   pulsed_left;
+  logic [FLAG_STAGES-1:0] collapse_flags_q;
+  logic                   collapse_flag;
+
+  assign pulsed        = pulse_i.pulsed;
+  assign pulsed_change = pulsed != pulsed_q;
+  assign pulsed_left   = pulsed_q && !pulsed;
+  assign collapse_flag = collapse_flags_q[FLAG_STAGES-1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pulsed_q         <= 1'b0;
+      collapse_flags_q <= '0;
+    end else begin
+      pulsed_q <= pulsed;
+      if (timing_i.frame_phase == FLAG_PHASE) begin
+        collapse_flags_q <= {collapse_flags_q[FLAG_STAGES-2:0], pulse_i.playing && pulse_i.collapse};
+      end
+    end
+  end
+
   // COLLAPSE DETECTION
+  // In CW a frame counts once the field is established. In pulsed operation a
+  // run starts on a flagged frame and goes on through unflagged ones. A change
+  // into or out of pulsed operation drops the run before the frame of its
+  // clock is judged.
   logic cav_below;
   logic cav_above;
+  run_t collapse_run;
+  logic collapse_started;
+  logic collapse_armed;
+  logic collapse_count;
   logic collapse_last;
   logic collapse_hit;
   run_t collapse_run_q;
 
-  assign cav_below = cav_amp_i < collapse_threshold_i;
-  assign cav_above = cav_amp_i > collapse_threshold_i;
-  assign collapse_last = collapse_run_q >= collapse_frames_i;
-  assign collapse_hit = cav_valid_i && established_q && cav_below && collapse_last;
+  assign cav_below        = cav_amp_i < collapse_threshold_i;
+  assign cav_above        = cav_amp_i > collapse_threshold_i;
+  assign collapse_run     = pulsed_change ? RUN_START : collapse_run_q;
+  assign collapse_started = collapse_run != RUN_START;
+  assign collapse_armed   = pulsed ? collapse_flag || collapse_started : established_q;
+  assign collapse_count   = cav_valid_i && cav_below && collapse_armed;
+  assign collapse_last    = collapse_run >= collapse_frames_i;
+  assign collapse_hit     = collapse_count && collapse_last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       collapse_run_q <= RUN_START;
-    end else if (trip_d || !established_q) begin
+    end else if (trip_d || !(pulsed || established_q)) begin
       collapse_run_q <= RUN_START;
-    end else if (cav_valid_i) begin
-      if (!cav_below) begin
-        collapse_run_q <= RUN_START;
-      end else if (collapse_run_q != '1) begin
-        collapse_run_q <= collapse_run_q + run_t'(1);
-      end
+    end else if (!cav_valid_i) begin
+      collapse_run_q <= collapse_run;
+    end else if (!collapse_count) begin
+      collapse_run_q <= RUN_START;
+    end else if (collapse_run != '1) begin
+      collapse_run_q <= collapse_run + run_t'(1);
     end
   end
 
@@ -144,10 +190,18 @@ module ub_fault_mgr
     end
   end
 
+  // The flag is unused in pulsed operation. It stays clear there, and leaving
+  // pulsed operation or a group clears it over a set in the same clock, because
+  // the CW loop then starts from whatever field is left.
+  logic established_clear;
+
+  assign established_clear = trip_d || collapse_threshold_i == '0 || pulsed || pulsed_left
+                           || leave_group_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       established_q <= 1'b0;
-    end else if (trip_d || collapse_threshold_i == '0) begin
+    end else if (established_clear) begin
       established_q <= 1'b0;
     end else if (cav_valid_i && cav_above) begin
       established_q <= 1'b1;
@@ -189,7 +243,7 @@ module ub_fault_mgr
 
   // OUTPUTS
   assign trip_o             = trip_q;
-  assign established_o      = established_q;
+  assign established_o      = established_q && !pulsed;
   assign first_cause_o      = first_cause_q;
   assign causes_o           = causes_q;
   assign trip_time_o        = trip_time_q;
@@ -205,8 +259,10 @@ module ub_fault_mgr
   `UB_STATIC_ASSERT(s_cause_collapse, CAUSE_COLLAPSE == 4'b0010)
   `UB_STATIC_ASSERT(s_cause_forward, CAUSE_FORWARD == 4'b0100)
   `UB_STATIC_ASSERT(s_cause_group, CAUSE_GROUP == 4'b1000)
+  `UB_STATIC_ASSERT(s_flag_stages, FLAG_STAGES >= 2)
   `UB_ASSERT_KNOWN(a_rearm_known, rearm_i)
   `UB_ASSERT_KNOWN(a_group_known, {group_i, rearm_block_i})
+  `UB_ASSERT_KNOWN(a_pulse_known, {pulse_i, leave_group_i})
   `UB_ASSERT_KNOWN(a_cav_valid_known, cav_valid_i)
   `UB_ASSERT_KNOWN(a_fwd_valid_known, fwd_valid_i)
   `UB_ASSERT_KNOWN(a_trip_known, trip_q)
@@ -234,8 +290,20 @@ module ub_fault_mgr
   `UB_ASSERT(a_first_in_causes, trip_q |-> (causes_q & first_cause_q) != '0)
   `UB_ASSERT(a_first_one_hot, trip_q |-> $onehot(first_cause_q))
   `UB_ASSERT(a_not_established_tripped, trip_q |-> !established_q)
-  `UB_ASSERT(a_collapse_needs_established, collapse_hit |-> established_q)
+  `UB_ASSERT(a_collapse_needs_established, collapse_hit && !pulsed |-> established_q)
   `UB_ASSERT(a_runs_start_at_one, collapse_run_q != '0 && fwd_run_q != '0)
+
+  // Pulsed operation
+  `UB_ASSERT(a_pulsed_not_established, pulsed |-> !established_o)
+  `UB_ASSERT(a_pulsed_clears_established, pulsed |=> !established_q)
+  `UB_ASSERT(a_leaving_clears_established, pulsed_left || leave_group_i |=> !established_q)
+  `UB_ASSERT(a_pulsed_run_starts_flagged, pulsed && collapse_count && !collapse_started |->
+             collapse_flag)
+  `UB_ASSERT(a_pulsed_change_ends_run, pulsed_change && !collapse_count |=>
+             collapse_run_q == RUN_START)
+  `UB_ASSERT(a_unflagged_low_frame_idle, pulsed && cav_valid_i && !collapse_armed |=>
+             collapse_run_q == RUN_START)
+  `UB_ASSERT(a_flag_shift_phase, timing_i.frame_phase != FLAG_PHASE |=> $stable(collapse_flags_q))
 
   `UB_COVER(c_interlock_trip, trip_start && hits[0])
   `UB_COVER(c_collapse_trip, trip_start && hits[1])
@@ -247,5 +315,11 @@ module ub_fault_mgr
   `UB_COVER(c_group_trip, trip_start && hits[3])
   `UB_COVER(c_group_rearm_refused, trip_q && rearm_group)
   `UB_COVER(c_group_cause_added, trip_q && !fresh && hits[3] && !causes_q[3])
+  `UB_COVER(c_pulsed_collapse_trip, pulsed && trip_start && hits[1])
+  `UB_COVER(c_run_done_unflagged, pulsed && collapse_hit && !collapse_flag && collapse_started)
+  `UB_COVER(c_unflagged_decay, pulsed && cav_valid_i && cav_below && !collapse_armed)
+  `UB_COVER(c_change_ends_run, pulsed_change && collapse_run_q != RUN_START)
+  `UB_COVER(c_leave_beats_set, (pulsed_left || leave_group_i) && cav_valid_i && cav_above
+            && !trip_d && collapse_threshold_i != '0)
 
 endmodule

@@ -4,8 +4,10 @@ module ub_tuner
 (
     input  logic                         clk_i,
     input  logic                         rst_ni,
+    input  timing_t                      timing_i,
     input  chan_bank_t                   bank_i,
-    input  logic                         mode_change_i,  // first clock of a new mode or follower role
+    input  pulse_flags_t                 pulse_i,        // own pulses, or the leader's
+    input  logic                         mode_change_i,  // new mode, follower role or pulsed operation
     input  logic                         follower_i,     // vector-sum follower, always driven
     input  polar_t                       cav_polar_i,
     input  logic                         cav_valid_i,
@@ -47,6 +49,27 @@ module ub_tuner
   assign enable   = bank_i.tuner_enable;
   assign sel_mode = (bank_i.mode == MODE_SEL) && !follower_i;
 
+  // PULSE FLAGS
+  // The tuner flag of the segment playing in clock 4n + 1 belongs to the
+  // frame whose cavity detector output comes in clock 4n + 34 and forward
+  // output in clock 4n + 36. The flag is taken in every clock 4n + 1 and
+  // shifted once per frame, so the last stage holds it for both.
+  localparam logic [1:0] FLAG_PHASE = 2'd1;
+  localparam int unsigned FLAG_STAGES = (PULSE_TUNER_LAG - 1) / FRAME_CLOCKS + 1;
+
+  logic [FLAG_STAGES-1:0] tuner_flags_q;
+  logic                   frame_flagged;
+
+  assign frame_flagged = tuner_flags_q[FLAG_STAGES-1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tuner_flags_q <= '0;
+    end else if (timing_i.frame_phase == FLAG_PHASE) begin
+      tuner_flags_q <= {tuner_flags_q[FLAG_STAGES-2:0], pulse_i.playing && pulse_i.tuner};
+    end
+  end
+
   // PHASE ERROR
   // The forward detector output follows the cavity one of the same frame by
   // two clocks. A frame uses the active bank of the clock its forward value
@@ -59,6 +82,9 @@ module ub_tuner
   logic                 error_valid_q;
   logic                 error_enable_q;
   logic                 error_trip_q;
+  logic                 error_pulsed_q;
+  logic                 error_flagged_q;
+  logic   [  AMP_W-1:0] flagged_amp_q;  // cavity of the latest flagged frame
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -72,16 +98,28 @@ module ub_tuner
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      error_q        <= '0;
-      error_valid_q  <= 1'b0;
-      error_enable_q <= 1'b0;
-      error_trip_q   <= 1'b0;
+      flagged_amp_q <= '0;
+    end else if (cav_valid_i && frame_flagged) begin
+      flagged_amp_q <= cav_polar_i.amp;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_q         <= '0;
+      error_valid_q   <= 1'b0;
+      error_enable_q  <= 1'b0;
+      error_trip_q    <= 1'b0;
+      error_pulsed_q  <= 1'b0;
+      error_flagged_q <= 1'b0;
     end else begin
       error_valid_q <= fwd_valid_i;
       if (fwd_valid_i) begin
-        error_q        <= error_t'(cav_phase_q - fwd_phase_i - bank_i.tuner_setpoint);
-        error_enable_q <= enable;
-        error_trip_q   <= trip_i;
+        error_q         <= error_t'(cav_phase_q - fwd_phase_i - bank_i.tuner_setpoint);
+        error_enable_q  <= enable;
+        error_trip_q    <= trip_i;
+        error_pulsed_q  <= pulse_i.pulsed;
+        error_flagged_q <= frame_flagged;
       end
     end
   end
@@ -90,11 +128,15 @@ module ub_tuner
   // The phase of a tripped or empty cavity means nothing, so a frame seen while
   // tripped or below the minimum amplitude restarts the window and clears the
   // decision. The amplitude check of the frame's own cavity value is ready in
-  // the clock of its error.
+  // the clock of its error. In pulsed operation only flagged frames count, and
+  // an unflagged one stops the tuner only while tripped, so the decay between
+  // pulses leaves the window alone.
   logic amp_ok_q;
+  logic frame_counts;
   logic stopped;
 
-  assign stopped = error_valid_q && (error_trip_q || !amp_ok_q);
+  assign frame_counts = !error_pulsed_q || error_flagged_q;
+  assign stopped      = error_valid_q && (error_trip_q || (frame_counts && !amp_ok_q));
 
   // AVERAGING WINDOW
   // A window takes its length and deadband from the bank of its first frame.
@@ -158,7 +200,7 @@ module ub_tuner
       high_valid_q <= 1'b0;
       if (!frame_enabled || stopped) begin
         frame_index_q <= '0;
-      end else if (error_valid_q) begin
+      end else if (error_valid_q && frame_counts) begin
         low_q         <= low_next[LOW_W-1:0];
         carry_q       <= low_next[LOW_W];
         negative_q    <= error_q[PHASE_W-1];
@@ -253,9 +295,13 @@ module ub_tuner
   end
 
   // STOP CONDITIONS
+  // In pulsed operation the amplitude stop reads the latest flagged frame, so
+  // the motor can still move between pulses on the last decision.
   logic request;
   logic request_up;
   logic limit_ahead;
+  logic flagged_amp_ok_q;
+  logic amp_stop;
   logic go;
 
   assign request    = sel_mode ? sel_request_q && !sel_clear : request_q && !mode_change_i;
@@ -263,14 +309,17 @@ module ub_tuner
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      amp_ok_q <= 1'b0;
+      amp_ok_q         <= 1'b0;
+      flagged_amp_ok_q <= 1'b0;
     end else begin
-      amp_ok_q <= cav_amp_q >= bank_i.tuner_min_amp;
+      amp_ok_q         <= cav_amp_q >= bank_i.tuner_min_amp;
+      flagged_amp_ok_q <= flagged_amp_q >= bank_i.tuner_min_amp;
     end
   end
 
   assign limit_ahead = request_up ? !limit_ni[UPPER] : !limit_ni[LOWER];
-  assign go = request && enable && !trip_i && !limit_ahead && amp_ok_q;
+  assign amp_stop    = pulse_i.pulsed ? !flagged_amp_ok_q : !amp_ok_q;
+  assign go          = request && enable && !trip_i && !limit_ahead && !amp_stop;
 
   // STEP PULSES
   // Pulses run to their full width once started. The interval is counted
@@ -366,7 +415,9 @@ module ub_tuner
   `UB_ASSERT_KNOWN(a_load_known, load_i)
   `UB_ASSERT_KNOWN(a_mode_change_known, mode_change_i)
   `UB_ASSERT(a_mode_change_with_bank, reset_age >= 5'd1 && mode_change_i |->
-             $changed(bank_i.mode) || $changed(follower_i))
+             $changed(bank_i.mode) || $changed(follower_i) || $changed(pulse_i.pulsed))
+  `UB_ASSERT(a_pulsed_change_strobed, reset_age >= 5'd1 && $changed(pulse_i.pulsed) |->
+             mode_change_i)
   `UB_ASSERT(a_follower_change_strobed, reset_age >= 5'd1 && $changed(follower_i) |-> mode_change_i)
   `UB_ASSERT(a_count_on_step, counted_q && !load_i |=> steps_q == $past(steps_q + count_delta))
   `UB_ASSERT(a_count_direction, counted_q |-> dir_q == $past(dir_q, 2))
@@ -395,6 +446,22 @@ module ub_tuner
   `UB_ASSERT(a_mode_change_clears, mode_change_i |=> !request_q && !sel_request_q && frame_index_q == '0
              && !high_valid_q && !window_done_q && !average_valid_q)
   `UB_ASSERT(a_no_phase_window_in_sel, sel_mode |=> frame_index_q == '0 && !high_valid_q)
+  `UB_STATIC_ASSERT(s_flag_stages, FLAG_STAGES >= 2)
+  `UB_STATIC_ASSERT(s_cavity_same_stage,
+                    (PULSE_COLLAPSE_LAG - 1) / FRAME_CLOCKS + 1 == FLAG_STAGES)
+  `UB_ASSERT_KNOWN(a_pulse_known, pulse_i)
+  `UB_ASSERT(a_flag_shift_phase, timing_i.frame_phase != FLAG_PHASE |=> $stable(tuner_flags_q))
+  `UB_ASSERT(a_unflagged_frame_skipped, error_valid_q && !frame_counts && !error_trip_q |=>
+             !high_valid_q && (frame_index_q == $past(frame_index_q) || frame_index_q == '0))
+  `UB_ASSERT(a_unflagged_frame_keeps_decision,
+             error_valid_q && !frame_counts && !error_trip_q && enable && !mode_change_i
+             && !sel_mode && !average_valid_q |=> request_q == $past(request_q))
+  `UB_ASSERT(a_pulsed_step_flagged_amp, fire && pulse_i.pulsed |-> flagged_amp_ok_q)
+  `UB_COVER(c_unflagged_frame, error_valid_q && !frame_counts && frame_enabled
+            && frame_index_q != '0)
+  `UB_COVER(c_unflagged_low_amp, error_valid_q && !frame_counts && !amp_ok_q && request_q)
+  `UB_COVER(c_pulsed_step, fire && pulse_i.pulsed)
+  `UB_COVER(c_step_between_pulses, fire && pulse_i.pulsed && !pulse_i.playing)
   `UB_COVER(c_turn, turn)
   `UB_COVER(c_step_up, fire && dir_q)
   `UB_COVER(c_step_down, fire && !dir_q)

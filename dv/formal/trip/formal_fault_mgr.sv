@@ -13,6 +13,8 @@ module formal_fault_mgr
   input logic                   fwd_valid_i,
   input logic                   group_i,
   input logic                   rearm_block_i,
+  input pulse_flags_t           pulse_i,
+  input logic                   leave_group_i,
   input logic                   rearm_i
 );
 
@@ -41,6 +43,8 @@ module formal_fault_mgr
     .fwd_valid_i    (fwd_valid_i),
     .group_i        (group_i),
     .rearm_block_i  (rearm_block_i),
+    .pulse_i        (pulse_i),
+    .leave_group_i  (leave_group_i),
     .rearm_i        (rearm_i),
     .trip_o         (trip),
     .established_o  (established),
@@ -62,23 +66,35 @@ module formal_fault_mgr
   logic       past_sync_low_q;
   logic       fwd_over_q;  // latest forward frame over its threshold
   logic       past_fwd_over_q;
+  logic       past_pulsed_q;
+  logic       past_leave_q;
+  logic       past_established_q;
+  logic       was_pulsed_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      low_q           <= '0;
-      past_valid_q    <= 1'b0;
-      past_trip_q     <= 1'b0;
-      past_rearm_q    <= 1'b0;
-      past_sync_low_q <= 1'b0;
-      fwd_over_q      <= 1'b0;
-      past_fwd_over_q <= 1'b0;
+      low_q              <= '0;
+      past_valid_q       <= 1'b0;
+      past_trip_q        <= 1'b0;
+      past_rearm_q       <= 1'b0;
+      past_sync_low_q    <= 1'b0;
+      fwd_over_q         <= 1'b0;
+      past_fwd_over_q    <= 1'b0;
+      past_pulsed_q      <= 1'b0;
+      past_leave_q       <= 1'b0;
+      past_established_q <= 1'b0;
+      was_pulsed_q       <= 1'b0;
     end else begin
-      low_q           <= {low_q[1:0], !interlock_ni};
-      past_valid_q    <= 1'b1;
-      past_trip_q     <= trip;
-      past_rearm_q    <= rearm_i;
-      past_sync_low_q <= low_q[1];
-      past_fwd_over_q <= fwd_over_q;
+      low_q              <= {low_q[1:0], !interlock_ni};
+      past_valid_q       <= 1'b1;
+      past_trip_q        <= trip;
+      past_rearm_q       <= rearm_i;
+      past_sync_low_q    <= low_q[1];
+      past_fwd_over_q    <= fwd_over_q;
+      past_pulsed_q      <= pulse_i.pulsed;
+      past_leave_q       <= leave_group_i;
+      past_established_q <= established;
+      was_pulsed_q       <= was_pulsed_q || pulse_i.pulsed;
       if (fwd_valid_i) begin
         fwd_over_q <= fwd_amp_i > bank_i.fwd_threshold;
       end
@@ -117,6 +133,14 @@ module formal_fault_mgr
   a_clear_after_reset :
   assert property (@(posedge clk_i) !rst_ni || past_valid_q || !trip);
 
+  // the established flag reads clear in pulsed operation, and a CW start
+  // after pulsed operation or a group finds it clear for at least one clock
+  a_pulsed_not_established :
+  assert property (@(posedge clk_i) !rst_ni || !pulse_i.pulsed || !established);
+
+  a_left_not_established :
+  assert property (@(posedge clk_i) !rst_ni || !(past_pulsed_q || past_leave_q) || !established);
+
   // reachability
   c_interlock_trip :
   cover property (@(posedge clk_i) rst_ni && low_q[2] && trip && !past_trip_q);
@@ -124,5 +148,10 @@ module formal_fault_mgr
   cover property (@(posedge clk_i) rst_ni && past_trip_q && !trip);
   c_rearm_refused :
   cover property (@(posedge clk_i) rst_ni && past_trip_q && past_rearm_q && trip);
+  c_pulsed_collapse_trip :
+  cover property (@(posedge clk_i) rst_ni && pulse_i.pulsed && past_pulsed_q && !past_trip_q
+                  && trip && causes == 4'b0010);
+  c_established_after_pulsed :
+  cover property (@(posedge clk_i) rst_ni && established && !past_established_q && was_pulsed_q);
 
 endmodule

@@ -1,4 +1,4 @@
-// Capture runs with triggers, trips, re-arms, host reads, source changes and resets, checked word by word
+// Capture runs with triggers, trips, pulse triggers, re-arms, reads, source changes and resets, word by word
 module tb_ub_capture;
   import ub_pkg::*;
 
@@ -25,12 +25,14 @@ module tb_ub_capture;
   logic                         sum_valid;
   logic                         trip_event;
   logic                         trigger;
+  logic                         pulse_trigger;
   logic                         rearm;
   logic                         read_req;
   logic            [ADDR_W-1:0] read_addr;
   logic            [      31:0] read_data;
   logic                         frozen;
   logic                         frozen_event;
+  logic                         replaced;
   logic            [ADDR_W-1:0] pointer;
 
   always #5 clk = ~clk;
@@ -53,12 +55,14 @@ module tb_ub_capture;
       .sum_valid_i   (sum_valid),
       .trip_event_i  (trip_event),
       .trigger_i     (trigger),
+      .pulse_trigger_i(pulse_trigger),
       .rearm_i       (rearm),
       .read_req_i    (read_req),
       .read_addr_i   (read_addr),
       .read_data_o   (read_data),
       .frozen_o      (frozen),
       .frozen_event_o(frozen_event),
+      .replaced_o    (replaced),
       .pointer_o     (pointer)
   );
 
@@ -79,6 +83,11 @@ module tb_ub_capture;
   int unsigned taken_after_frozen_frame = 0;
   int unsigned taken_after_skipped_frame = 0;
   int unsigned sum_freezes = 0;
+  int unsigned pulse_freezes = 0;
+  int unsigned replaced_counts = 0;  // trips that restarted a pulse count
+  int unsigned replaced_freezes = 0;  // trips that re-armed a pulse freeze
+  int unsigned rearms_in_trip_clock = 0;  // on a pulse count or freeze, no replacement
+  int unsigned trips_ignored = 0;  // trips on counts and freezes of other triggers
 
   always @(posedge clk) begin
     clocks <= clocks + 1;
@@ -168,6 +177,7 @@ module tb_ub_capture;
   logic               previous_dropped = 1'b0;
   int unsigned        skip = 0;
   logic               counting = 1'b0;
+  logic               model_pulse = 1'b0;  // the count or freeze belongs to a pulse trigger
   int unsigned        count_target = 0;
   int unsigned        after_trigger = 0;
   logic               model_frozen = 1'b0;
@@ -243,6 +253,8 @@ module tb_ub_capture;
     int  now;
     int  gap;
     logic frozen_before;
+    logic rearm_now;
+    logic pulse_trip;
 
     edge_index++;
     now = edge_index;
@@ -256,6 +268,7 @@ module tb_ub_capture;
       previous_dropped     = 1'b0;
       skip                 = 0;
       counting             = 1'b0;
+      model_pulse          = 1'b0;
       after_trigger        = 0;
       model_frozen         = 1'b0;
       frozen_from_earliest = NEVER;
@@ -285,9 +298,35 @@ module tb_ub_capture;
         last_read_clock = now;
       end
 
+      // A trip on a pulse count or freeze takes it over, unless a re-arm in
+      // the same clock has released it. The buffer's own freeze output tells
+      // a freeze from a count whose last word waits for its write edge.
+      pulse_trip = trip_event && model_pulse && (counting || model_frozen);
+      check(replaced == (pulse_trip && !rearm), $sformatf(
+            "replaced %b in clock %0d, expected %b", replaced, now, pulse_trip && !rearm));
+      rearm_now = rearm || (pulse_trip && frozen);
+      if (pulse_trip) begin
+        if (!frozen) begin
+          counting             = 1'b0;
+          model_frozen         = 1'b0;
+          frozen_from_earliest = NEVER;
+          frozen_from_latest   = NEVER;
+          freeze_frame_clock   = NEVER;
+        end
+        if (rearm) begin
+          rearms_in_trip_clock++;
+        end else if (frozen) begin
+          replaced_freezes++;
+        end else begin
+          replaced_counts++;
+        end
+      end else if (trip_event && (counting || model_frozen)) begin
+        trips_ignored++;
+      end
+
       // Re-arm, then trigger, then the frame of this clock
       frozen_before = model_frozen;
-      if (rearm) begin
+      if (rearm_now) begin
         forget_recent_write(now);
         if (model_frozen) begin
           held_pointer       = frozen_pointer;
@@ -296,6 +335,7 @@ module tb_ub_capture;
         kept.delete();
         skip                 = 0;
         counting             = 1'b0;
+        model_pulse          = 1'b0;
         after_trigger        = 0;
         model_frozen         = 1'b0;
         frozen_from_earliest = NEVER;
@@ -303,8 +343,9 @@ module tb_ub_capture;
         freeze_frame_clock   = NEVER;
       end
 
-      if ((trigger || trip_event) && !counting && !model_frozen) begin
+      if ((trigger || trip_event || pulse_trigger) && !counting && !model_frozen) begin
         counting      = 1'b1;
+        model_pulse   = !(trigger || trip_event);
         count_target  = post_count;
         after_trigger = 0;
         if (count_target == 0) begin
@@ -335,7 +376,7 @@ module tb_ub_capture;
             taken_across_sources++;
           end
           previous_stream  = int'(source);
-          previous_dropped = rearm || model_frozen;
+          previous_dropped = rearm_now || model_frozen;
           since_offer      = 0;
           if (previous_dropped) begin
             dropped_offers++;
@@ -481,6 +522,144 @@ module tb_ub_capture;
     check_ring(1'b0);
   endtask
 
+  // PULSE TRIGGERS
+  // Commands go in one clock, placed as trigger_and_check places its trigger.
+  task automatic command(input logic host, input logic trip, input logic pulse_start,
+                         input logic host_rearm);
+    wait_clear_phase();
+    idle($urandom_range(0, FRAME_CLOCKS - 1));
+    trigger       = host;
+    trip_event    = trip;
+    pulse_trigger = pulse_start;
+    rearm         = host_rearm;
+    @(negedge clk);
+    trigger       = 1'b0;
+    trip_event    = 1'b0;
+    pulse_trigger = 1'b0;
+    rearm         = 1'b0;
+  endtask
+
+  task automatic wait_freeze(input string what);
+    int unsigned waited;
+    waited = 0;
+    while (!frozen && waited < 100000) begin
+      @(negedge clk);
+      waited++;
+    end
+    @(negedge clk);
+    check(frozen && model_frozen, $sformatf("%s: no freeze after %0d clocks", what, waited));
+    check(after_trigger == count_target, $sformatf("%s: %0d words after the trigger, post count %0d",
+                                                   what, after_trigger, count_target));
+  endtask
+
+  task automatic pulse_setup(input int unsigned pulse_post);
+    source      = capture_source_e'($urandom_range(0, 3));
+    decim_log2  = 4'($urandom_range(0, 1));
+    drive_phase = $urandom_range(1, 3);
+    post_count  = ADDR_W'(pulse_post);
+    rearm_buffer();
+    idle($urandom_range(4, 3 * DEPTH) * FRAME_CLOCKS);
+  endtask
+
+  // A pulse freeze holds the whole pulse against host triggers, and a trip
+  // then re-arms the buffer and freezes on its own count.
+  task automatic pulse_freeze_then_trip(input int unsigned pulse_post, input int unsigned trip_post);
+    pulse_setup(pulse_post);
+    command(1'b0, 1'b0, 1'b1, 1'b0);
+    wait_freeze("pulse count");
+    check(model_pulse, "pulse freeze not taken as a pulse freeze");
+    pulse_freezes++;
+    check_ring(1'b0);
+    command(1'b1, 1'b0, 1'b0, 1'b0);
+    command(1'b0, 1'b0, 1'b1, 1'b0);
+    idle(12 * FRAME_CLOCKS);
+    check(frozen, "host or pulse trigger thawed a pulse freeze");
+    post_count = ADDR_W'(trip_post);
+    command(1'b0, 1'b1, 1'b0, 1'b0);
+    wait_freeze("trip count after a pulse freeze");
+    check(!model_pulse, "trip freeze taken as a pulse freeze");
+    check_ring(1'b0);
+
+    // A trip freeze holds against further trips and pulse triggers
+    command(1'b0, 1'b1, 1'b1, 1'b0);
+    idle(12 * FRAME_CLOCKS);
+    check(frozen && pointer == ADDR_W'(kept.size() - 1), "trip or pulse trigger moved a trip freeze");
+  endtask
+
+  // A trip during a pulse count restarts the count with its own post count
+  task automatic trip_during_pulse_count(input int unsigned pulse_post, input int unsigned trip_post);
+    pulse_setup(pulse_post);
+    command(1'b0, 1'b0, 1'b1, 1'b0);
+    idle($urandom_range(1, pulse_post - 1) * (FRAME_CLOCKS << decim_log2));
+    post_count = ADDR_W'(trip_post);
+    command(1'b0, 1'b1, 1'b0, 1'b0);
+    wait_freeze("trip count during a pulse count");
+    check_ring(1'b0);
+  endtask
+
+  // A trip in the clock of the write that would freeze the pulse count
+  task automatic trip_at_pulse_count_end(input int unsigned pulse_post, input int unsigned trip_post);
+    pulse_setup(pulse_post);
+    command(1'b0, 1'b0, 1'b1, 1'b0);
+    wait (model_frozen);
+    @(negedge clk);
+    post_count = ADDR_W'(trip_post);
+    trip_event = 1'b1;
+    @(negedge clk);
+    trip_event = 1'b0;
+    wait_freeze("trip count at the end of a pulse count");
+    check_ring(1'b0);
+  endtask
+
+  // A host re-arm in the trip clock releases the pulse record first
+  task automatic rearm_with_trip_on_pulse(input logic on_freeze);
+    pulse_setup($urandom_range(2, 12));
+    command(1'b0, 1'b0, 1'b1, 1'b0);
+    if (on_freeze) begin
+      wait_freeze("pulse count");
+    end else begin
+      idle(FRAME_CLOCKS << decim_log2);
+    end
+    post_count = ADDR_W'($urandom_range(0, 12));
+    command(1'b0, 1'b1, 1'b0, 1'b1);
+    wait_freeze("trip count after a re-arm in the trip clock");
+    check_ring(1'b0);
+  endtask
+
+  // A host re-arm ends a pulse record, and a later trip starts an ordinary count.
+  // The re-arm of a running count comes well before its last write, which a
+  // re-arm in the same clock would not stop.
+  task automatic rearm_then_trip(input logic on_freeze);
+    pulse_setup($urandom_range(4, 12));
+    command(1'b0, 1'b0, 1'b1, 1'b0);
+    if (on_freeze) begin
+      wait_freeze("pulse count");
+    end else begin
+      idle(FRAME_CLOCKS << decim_log2);
+    end
+    command(1'b0, 1'b0, 1'b0, 1'b1);
+    idle($urandom_range(1, 8) * FRAME_CLOCKS);
+    post_count = ADDR_W'($urandom_range(0, 12));
+    command(1'b0, 1'b1, 1'b0, 1'b0);
+    wait_freeze("trip count after a re-armed pulse record");
+    check_ring(1'b0);
+  endtask
+
+  // A pulse trigger in the clock of a host trigger or a trip gives their
+  // count, which trips then leave alone
+  task automatic pulse_with_other_trigger(input logic by_trip);
+    pulse_setup($urandom_range(8, 20));
+    command(!by_trip, by_trip, 1'b1, 1'b0);
+    check(!model_pulse, "pulse trigger with another trigger taken as a pulse count");
+    idle(2 * (FRAME_CLOCKS << decim_log2));
+    command(1'b0, 1'b1, 1'b0, 1'b0);
+    wait_freeze("count of a pulse trigger with another trigger");
+    command(1'b0, 1'b1, 1'b0, 1'b0);
+    idle(12 * FRAME_CLOCKS);
+    check(frozen && pointer == ADDR_W'(kept.size() - 1), "trip moved a host or trip freeze");
+    check_ring(1'b0);
+  endtask
+
   // SOURCE CHANGES
   // Traffic runs one clock at a time from the falling edge: source and drive
   // phase changes at random, and window reads as often as the register file
@@ -509,10 +688,11 @@ module tb_ub_capture;
     int now;
 
     @(negedge clk);
-    read_req   = 1'b0;
-    trigger    = 1'b0;
-    trip_event = 1'b0;
-    rearm      = 1'b0;
+    read_req      = 1'b0;
+    trigger       = 1'b0;
+    pulse_trigger = 1'b0;
+    trip_event    = 1'b0;
+    rearm         = 1'b0;
     now        = edge_index + 1;
 
     if (read_open && now >= read_clock + 2) begin
@@ -609,8 +789,10 @@ module tb_ub_capture;
       traffic_clock(1'b1);
     end
 
-    if (round % 3 == 1) begin
+    if (round % 6 == 1 || round % 6 == 4) begin
       traffic_command(trip_event);
+    end else if (round % 6 == 2 || round % 6 == 5) begin
+      traffic_command(pulse_trigger);
     end else begin
       traffic_command(trigger);
     end
@@ -630,6 +812,10 @@ module tb_ub_capture;
         recounted = 1'b1;
       end else if ($urandom_range(0, 199) == 0) begin
         traffic_command(trigger);
+      end else if ($urandom_range(0, 149) == 0) begin
+        // A trip may meet a pulse freeze, so it is taken before the freeze is tested again
+        traffic_command(trip_event);
+        traffic_clock(1'b1);
       end else begin
         traffic_clock(1'b1);
       end
@@ -659,6 +845,7 @@ module tb_ub_capture;
     post_count = '0;
     trip_event = 1'b0;
     trigger    = 1'b0;
+    pulse_trigger = 1'b0;
     rearm      = 1'b0;
     read_req   = 1'b0;
     read_addr  = '0;
@@ -723,6 +910,19 @@ module tb_ub_capture;
     trigger_and_check(1'b0);
     check(read_data[31:30] == 2'd3, $sformatf("source 3 stored %h, not a sum word", read_data));
 
+    // Pulse triggers, and trips that take over their counts and freezes
+    for (int unsigned run = 0; run < 6; run++) begin
+      pulse_freeze_then_trip($urandom_range(1, DEPTH - 1), $urandom_range(1, DEPTH - 1));
+      trip_during_pulse_count($urandom_range(4, DEPTH - 1), $urandom_range(1, DEPTH - 1));
+      trip_at_pulse_count_end($urandom_range(1, 20), $urandom_range(1, 20));
+      rearm_with_trip_on_pulse(run % 2);
+      rearm_then_trip(run % 2);
+      pulse_with_other_trigger(run % 2);
+    end
+    pulse_freeze_then_trip(0, 0);
+    trip_during_pulse_count(12, 0);
+    trip_at_pulse_count_end(3, 0);
+
     // Source and drive phase changes under window reads put frames of two
     // sources one to three clocks apart, and each round ends in a freeze.
     for (int unsigned round = 0; round < NUM_CHANGE_ROUNDS; round++) begin
@@ -772,6 +972,12 @@ module tb_ub_capture;
     $display("frames dropped at a re-arm or freeze %0d, taken 1 to 3 clocks after a skipped frame %0d, after one that met a frozen buffer %0d",
              dropped_offers, taken_after_skipped_frame, taken_after_frozen_frame);
     $display("frames taken 4 clocks after another source %0d", taken_across_sources);
+    $display("freezes of pulse triggers %0d, trips replacing a pulse count %0d, a pulse freeze %0d",
+             pulse_freezes, replaced_counts, replaced_freezes);
+    $display("trips on a pulse record with a re-arm in their clock %0d, trips ignored by other counts and freezes %0d",
+             rearms_in_trip_clock, trips_ignored);
+    check(pulse_freezes >= 6 && replaced_counts >= 12 && replaced_freezes >= 6 &&
+          rearms_in_trip_clock >= 6 && trips_ignored >= 12, "too few pulse capture cases");
     if (errors != 0 || freezes < NUM_RUNS || change_freezes < NUM_CHANGE_ROUNDS || sum_freezes == 0) begin
       $fatal(1, "capture check failed with %0d errors", errors);
     end

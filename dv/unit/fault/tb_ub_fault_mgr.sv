@@ -1,4 +1,4 @@
-// Fault manager and DAC trip gate against a clock-by-clock reference of the trip rules
+// Fault manager and DAC trip gate against a clock-by-clock reference of the trip rules, CW and pulsed
 `timescale 1ns / 1ps
 module tb_ub_fault_mgr;
   import ub_pkg::*;
@@ -19,6 +19,10 @@ module tb_ub_fault_mgr;
   localparam int unsigned FWD_PHASE = 3;
   localparam int unsigned DRIVE_PHASE = 0;
 
+  // The flags playing in clock 4n + 1 go with the cavity detector output of clock 4n + 34
+  localparam int unsigned FLAG_CLOCK = 1;
+  localparam int unsigned SAMPLE_CLOCK = 34;
+
   localparam logic signed [IQ_W-1:0] DRIVE_I = 18'sd65536;
   localparam logic signed [TRIG_W-1:0] CARRIER_COS = 18'sd131071;
 
@@ -34,6 +38,8 @@ module tb_ub_fault_mgr;
   logic                     fwd_valid;
   logic                     group;
   logic                     rearm_block;
+  pulse_flags_t             pulse;
+  logic                     leave_group;
   logic                     rearm;
   logic                     trip;
   logic                     established;
@@ -64,6 +70,8 @@ module tb_ub_fault_mgr;
     .fwd_valid_i         (fwd_valid),
     .group_i             (group),
     .rearm_block_i       (rearm_block),
+    .pulse_i             (pulse),
+    .leave_group_i       (leave_group),
     .rearm_i             (rearm),
     .trip_o              (trip),
     .established_o       (established),
@@ -164,6 +172,8 @@ module tb_ub_fault_mgr;
   logic ref_fwd_over_q;
   int unsigned ref_start_edge_q;  // start edge of the running trip
   int unsigned ref_latch_edge_q;
+  logic ref_pulsed_q;
+  logic ref_flags[int unsigned];  // collapse flag of each sequencer frame
 
   // Case tallies, sources in cause bit order
   int unsigned count_trip[4];
@@ -181,6 +191,12 @@ module tb_ub_fault_mgr;
   int unsigned count_zero_checks;
   int unsigned count_frame_latency;
   int unsigned count_interlock_latency;
+  int unsigned count_pulsed_trips;
+  int unsigned count_unflagged_done;  // runs completed in an unflagged frame
+  int unsigned count_decay_frames;  // low unflagged frames outside a run
+  int unsigned count_runs_changed;  // runs ended by a change of pulsed operation
+  int unsigned count_leave_clears;  // established cleared or kept clear on leaving
+  int unsigned count_flagged_frames;
   int unsigned failures;
 
   function automatic int unsigned frames_needed(input logic [15:0] frames);
@@ -211,6 +227,12 @@ module tb_ub_fault_mgr;
     count_zero_checks          = 0;
     count_frame_latency        = 0;
     count_interlock_latency    = 0;
+    count_pulsed_trips         = 0;
+    count_unflagged_done       = 0;
+    count_decay_frames         = 0;
+    count_runs_changed         = 0;
+    count_leave_clears         = 0;
+    count_flagged_frames       = 0;
     failures                   = 0;
   end
 
@@ -227,6 +249,8 @@ module tb_ub_fault_mgr;
       ref_fwd_over_q    <= 1'b0;
       ref_start_edge_q  <= 0;
       ref_latch_edge_q  <= 0;
+      ref_pulsed_q      <= 1'b0;
+      ref_flags.delete();
     end else begin
       logic              interlock_hit;
       logic              cav_low;
@@ -234,6 +258,14 @@ module tb_ub_fault_mgr;
       logic              collapse_hit;
       logic              fwd_over;
       logic              fwd_hit;
+      logic              pulsed;
+      logic              pulsed_change;
+      logic              pulsed_left;
+      logic              frame_flag;
+      logic              armed;
+      logic              leaving;
+      int unsigned       run_before;
+      int unsigned       frame;
       logic              refused;
       logic              accepted;
       logic              blocked;
@@ -246,14 +278,49 @@ module tb_ub_fault_mgr;
 
       interlock_hit = ref_low_q[1];
 
+      // Pulsed operation: flags by sequencer frame, and a run that a change of
+      // operation ends before the frame of its clock is judged
+      pulsed        = pulse.pulsed;
+      pulsed_change = pulsed != ref_pulsed_q;
+      pulsed_left   = ref_pulsed_q && !pulsed;
+      leaving       = pulsed_left || leave_group;
+      if (clock_q % FRAME_CLOCKS == FLAG_CLOCK) begin
+        ref_flags[(clock_q - FLAG_CLOCK) / FRAME_CLOCKS] = pulse.playing && pulse.collapse;
+      end
+      frame_flag = 1'b0;
+      if (cav_valid && clock_q >= SAMPLE_CLOCK && (clock_q - SAMPLE_CLOCK) % FRAME_CLOCKS == 0) begin
+        frame = (clock_q - SAMPLE_CLOCK) / FRAME_CLOCKS;
+        if (ref_flags.exists(frame)) begin
+          frame_flag = ref_flags[frame];
+          ref_flags.delete(frame);
+        end
+      end
+      run_before = pulsed_change ? 0 : ref_cav_run_q;
+      armed      = pulsed ? (frame_flag || run_before > 0) : ref_established_q;
+
       cav_low       = cav_valid && (cav_amp < bank.collapse_threshold);
       cav_high      = cav_valid && (cav_amp > bank.collapse_threshold);
-      cav_run       = ref_cav_run_q;
+      cav_run       = (pulsed || ref_established_q) ? run_before : 0;
       if (cav_valid) begin
-        cav_run = (ref_established_q && cav_low) ? ref_cav_run_q + 1 : 0;
+        cav_run = (armed && cav_low) ? run_before + 1 : 0;
       end
-      collapse_hit = cav_low && ref_established_q &&
-        (cav_run >= frames_needed(bank.collapse_frames));
+      collapse_hit = cav_low && armed && (cav_run >= frames_needed(bank.collapse_frames));
+
+      if (pulsed && cav_valid && frame_flag) begin
+        count_flagged_frames++;
+      end
+      if (pulsed && collapse_hit && !frame_flag) begin
+        count_unflagged_done++;
+      end
+      if (pulsed && cav_low && !armed) begin
+        count_decay_frames++;
+      end
+      if (pulsed_change && ref_cav_run_q > 0) begin
+        count_runs_changed++;
+      end
+      if (leaving && (ref_established_q || cav_high)) begin
+        count_leave_clears++;
+      end
 
       fwd_over = fwd_valid && (fwd_amp > bank.fwd_threshold);
       fwd_run = ref_fwd_run_q;
@@ -310,6 +377,9 @@ module tb_ub_fault_mgr;
             count_group_shared++;
           end
         end
+        if (pulsed && collapse_hit) begin
+          count_pulsed_trips++;
+        end
         ref_causes_q     <= hit_set;
         ref_time_q       <= timing.timestamp;
         ref_start_edge_q <= start_edge;
@@ -352,7 +422,7 @@ module tb_ub_fault_mgr;
       if (trip_next) begin
         ref_established_q <= 1'b0;
         ref_cav_run_q     <= 0;
-      end else if (bank.collapse_threshold == '0) begin
+      end else if (bank.collapse_threshold == '0 || pulsed || leaving) begin
         ref_established_q <= 1'b0;
         ref_cav_run_q     <= cav_run;
       end else begin
@@ -367,6 +437,7 @@ module tb_ub_fault_mgr;
       end
 
       ref_trip_q   <= trip_next;
+      ref_pulsed_q <= pulsed;
       ref_low_q[0] <= !interlock_n;
       ref_low_q[1] <= ref_low_q[0];
     end
@@ -383,8 +454,9 @@ module tb_ub_fault_mgr;
       if (trip !== ref_trip_q) begin
         fail($sformatf("trip %b, expected %b", trip, ref_trip_q));
       end
-      if (established !== ref_established_q) begin
-        fail($sformatf("established %b, expected %b", established, ref_established_q));
+      if (established !== (ref_established_q && !pulse.pulsed)) begin
+        fail($sformatf("established %b, expected %b", established,
+                       ref_established_q && !pulse.pulsed));
       end
       if (first_cause !== ref_first_q || causes !== ref_causes_q) begin
         fail(
@@ -812,6 +884,284 @@ module tb_ub_fault_mgr;
     wait_frames(2);
   endtask
 
+  // PULSED OPERATION
+  // A script lists, for each sequencer frame from the next one, whether a
+  // segment plays in its first clock, that segment's collapse flag and the
+  // cavity level of the frame's detector sample, 33 clocks after the frame
+  // starts. Garbled flags show the opposite values in the other three clocks
+  // of each frame, which must not count.
+  typedef struct {
+    logic             playing;
+    logic             collapse;
+    logic [AMP_W-1:0] level;
+  } script_frame_t;
+
+  script_frame_t script[$];
+  logic [63:0]   script_start;  // clock 4n + 1 of the first scripted frame
+
+  function automatic logic [AMP_W-1:0] below();
+    return bank.collapse_threshold - AMP_W'($urandom_range(1, 200));
+  endfunction
+
+  function automatic logic [AMP_W-1:0] above();
+    return bank.collapse_threshold + AMP_W'($urandom_range(1, 2000));
+  endfunction
+
+  task automatic add_frames(input int unsigned count, input logic playing, input logic collapse,
+                            input int level_kind);  // 0 below, 1 above, 2 at the threshold
+    for (int unsigned frame = 0; frame < count; frame++) begin
+      script_frame_t entry;
+      entry.playing  = playing;
+      entry.collapse = collapse;
+      case (level_kind)
+        0: entry.level = below();
+        1: entry.level = above();
+        default: entry.level = bank.collapse_threshold;
+      endcase
+      script.push_back(entry);
+    end
+  endtask
+
+  task automatic run_script(input bit garble);
+    @(posedge clk iff clock_q % FRAME_CLOCKS == 0);
+    #(PERIOD / 4);
+    script_start = clock_q;
+    fork
+      begin
+        foreach (script[frame]) begin
+          pulse.pulsed   = 1'b1;
+          pulse.playing  = script[frame].playing;
+          pulse.collapse = script[frame].collapse;
+          clocks(1);
+          if (garble) begin
+            pulse.playing  = !script[frame].playing;
+            pulse.collapse = !script[frame].collapse;
+          end
+          clocks(FRAME_CLOCKS - 1);
+        end
+        pulse.playing  = 1'b0;
+        pulse.collapse = 1'b0;
+      end
+      begin
+        clocks(SAMPLE_CLOCK - FLAG_CLOCK - 1);
+        foreach (script[frame]) begin
+          cav_level = script[frame].level;
+          clocks(FRAME_CLOCKS);
+        end
+      end
+    join
+    script.delete();
+  endtask
+
+  // The trip of a run completed at scripted frame k has the time of that
+  // frame's detector sample
+  task automatic expect_collapse_at(input int unsigned frame, input string what);
+    logic [63:0] stamp;
+    stamp = timestamp_base + script_start + 64'(FRAME_CLOCKS * frame + SAMPLE_CLOCK - FLAG_CLOCK);
+    expect_value(trip, 1'b1, what);
+    if (first_cause !== CAUSE_COLLAPSE || trip_time !== stamp) begin
+      fail($sformatf("%s recorded %b at %0h, expected collapse at %0h", what, first_cause,
+                     trip_time, stamp));
+    end
+  endtask
+
+  task automatic leave_pulsed();
+    pulse = '0;
+    wait_frames(2);
+  endtask
+
+  // A pulse that never fills trips on its flagged frames
+  task automatic never_fills_case(input logic [15:0] frames);
+    int unsigned needed;
+    needed               = frames_needed(frames);
+    bank.collapse_frames = frames;
+    add_frames(3, 1'b1, 1'b0, 0);
+    add_frames(needed + 2, 1'b1, 1'b1, 0);
+    add_frames(3, 1'b1, 1'b0, 0);
+    run_script($urandom_range(1));
+    expect_collapse_at(3 + needed - 1, "pulse that never fills");
+    rearm_clean();
+    leave_pulsed();
+  endtask
+
+  // A collapse late in the flat top completes its run in the decay
+  task automatic late_collapse_case(input logic [15:0] frames, input int unsigned flagged_low);
+    add_frames(2, 1'b1, 1'b0, 0);
+    add_frames(1, 1'b1, 1'b0, 1);
+    add_frames(4, 1'b1, 1'b1, 1);
+    add_frames(flagged_low, 1'b1, 1'b1, 0);
+    add_frames(frames + 2, 1'b1, 1'b0, 0);
+    bank.collapse_frames = frames;
+    run_script($urandom_range(1));
+    expect_collapse_at(7 + frames - 1, "collapse late in the flat top");
+    rearm_clean();
+    leave_pulsed();
+  endtask
+
+  // A normal decay falls below the threshold only in unflagged frames
+  task automatic normal_decay_case(input logic [15:0] frames);
+    bank.collapse_frames = frames;
+    add_frames(2, 1'b1, 1'b0, 0);
+    add_frames(1, 1'b1, 1'b0, 1);
+    add_frames(5, 1'b1, 1'b1, 1);
+    add_frames(frames_needed(frames) + 4, 1'b1, 1'b0, 0);
+    add_frames(frames_needed(frames) + 4, 1'b0, 1'b0, 0);
+    run_script($urandom_range(1));
+    wait_frames(frames_needed(frames) + 3);
+    expect_value(trip, 1'b0, "trip on a normal decay");
+    leave_pulsed();
+  endtask
+
+  // A frame at the threshold ends a run, and the decay after it starts none
+  task automatic recovery_case(input logic [15:0] frames);
+    bank.collapse_frames = frames;
+    add_frames(2, 1'b1, 1'b1, 1);
+    add_frames(frames - 1, 1'b1, 1'b1, 0);
+    add_frames(1, 1'b1, 1'b0, 2);
+    add_frames(frames + 3, 1'b1, 1'b0, 0);
+    run_script($urandom_range(1));
+    wait_frames(2);
+    expect_value(trip, 1'b0, "trip after a run ended at the threshold");
+    leave_pulsed();
+  endtask
+
+  // A one-frame segment is judged on its own detector sample only. Kind 0
+  // has the low sample in that frame, 1 in the frame after, 2 in the frame
+  // before, and 3 in that frame with the flag only in its other clocks.
+  task automatic alignment_case(input int unsigned kind);
+    logic flag;
+    int unsigned low_frame;
+    bank.collapse_frames = 16'd1;
+    flag      = (kind != 3);
+    low_frame = (kind == 1) ? 5 : (kind == 2) ? 3 : 4;
+    add_frames(4, 1'b1, 1'b0, 1);
+    add_frames(1, 1'b1, flag, 1);
+    add_frames(4, 1'b1, 1'b0, 1);
+    script[low_frame].level = below();
+    run_script((kind == 3) || $urandom_range(1) == 1);
+    wait_frames(2);
+    if (kind == 0) begin
+      expect_collapse_at(4, "one-frame segment over a low sample");
+      rearm_clean();
+    end else begin
+      expect_value(trip, 1'b0, $sformatf("trip on a one-frame segment, case %0d", kind));
+    end
+    leave_pulsed();
+  endtask
+
+  // Changes of pulsed operation end a run. A run started in pulsed operation
+  // is dropped by a short spell of CW, and a CW run by entering pulsed
+  // operation, so later low unflagged frames do not trip.
+  task automatic change_ends_run_case(input logic [15:0] frames);
+    bank.collapse_frames = frames;
+    add_frames(frames - 1, 1'b1, 1'b1, 0);
+    run_script($urandom_range(1));
+    pulse.pulsed = 1'b0;
+    clocks($urandom_range(1, 6));
+    pulse.pulsed = 1'b1;
+    wait_frames(frames + 10);
+    expect_value(trip, 1'b0, "trip on a run across CW");
+    leave_pulsed();
+
+    cav_level = above();
+    wait_frames(2);
+    expect_value(established, 1'b1, "established before entering pulsed operation");
+    cav_level = below();
+    wait_frames(frames - 1);
+    pulse.pulsed = 1'b1;
+    clocks(1);
+    expect_value(established, 1'b0, "established in the first clock of pulsed operation");
+    wait_frames(frames + 10);
+    expect_value(trip, 1'b0, "trip on a CW run carried into pulsed operation");
+    leave_pulsed();
+  endtask
+
+  // A trip ends a run
+  task automatic trip_ends_run_case(input logic [15:0] frames);
+    bank.collapse_frames = frames;
+    add_frames(frames - 1, 1'b1, 1'b1, 0);
+    run_script($urandom_range(1));
+    interlock_set(1'b0);
+    clocks(4);
+    expect_value(trip, 1'b1, "interlock trip during a run");
+    rearm_clean();
+    wait_frames(frames + 10);
+    expect_value(trip, 1'b0, "trip on a run across a trip");
+    leave_pulsed();
+  endtask
+
+  // Leaving pulsed operation or a group clears the established flag in its
+  // first clock, over a frame above the threshold in that clock
+  task automatic leave_case(input bit group_leave);
+    bank.collapse_frames = 16'd2;
+    cav_level = above();
+    wait_frames(2);
+    expect_value(established, 1'b1, "established before the change");
+    if (!group_leave) begin
+      pulse.pulsed = 1'b1;
+      clocks(1);
+      expect_value(established, 1'b0, "established in the first pulsed clock");
+      wait_frames(3);
+      expect_value(established, 1'b0, "established in pulsed operation with the field up");
+    end
+    @(posedge clk iff (clock_q + 1) % FRAME_CLOCKS == CAV_PHASE);
+    #(PERIOD / 4);
+    pulse.pulsed = 1'b0;
+    leave_group  = group_leave;
+    expect_value(cav_valid && cav_amp > bank.collapse_threshold, 1'b1, "frame above in the change clock");
+    after_edge();
+    leave_group = 1'b0;
+    expect_value(established, 1'b0, "established after the first CW clock");
+    wait_frames(1);
+    expect_value(established, 1'b1, "established by the next frame above");
+
+    // Leaving during a fill leaves an empty cavity untripped
+    cav_level = below();
+    if (!group_leave) begin
+      pulse.pulsed = 1'b1;
+      wait_frames(1);
+      pulse.pulsed = 1'b0;
+    end else begin
+      leave_group = 1'b1;
+      clocks(1);
+      leave_group = 1'b0;
+    end
+    wait_frames(6);
+    expect_value(trip, 1'b0, "trip on a CW start from an empty cavity");
+    cav_level = above();
+    wait_frames(2);
+  endtask
+
+  // Flags of random segments, with pulsed operation changing at any clock,
+  // pulses stopped in any clock of a frame and idle flags ignored
+  task automatic random_pulses(input int unsigned frames);
+    int unsigned left;
+    left = 0;
+    @(posedge clk iff clock_q % FRAME_CLOCKS == 0);
+    #(PERIOD / 4);
+    for (int unsigned frame = 0; frame < frames; frame++) begin
+      if ($urandom_range(39) == 0) begin
+        pulse.pulsed = !pulse.pulsed;
+      end
+      if (left == 0) begin
+        pulse.playing = pulse.pulsed && ($urandom_range(2) != 0);
+        left          = $urandom_range(1, 8);
+      end
+      pulse.collapse = $urandom_range(1);
+      left--;
+      for (int unsigned clock = 0; clock < FRAME_CLOCKS; clock++) begin
+        if (pulse.playing && $urandom_range(60) == 0) begin
+          pulse.playing = 1'b0;
+          left          = $urandom_range(1, 8);
+        end
+        leave_group = ($urandom_range(150) == 0);
+        clocks(1);
+      end
+    end
+    pulse       = '0;
+    leave_group = 1'b0;
+  endtask
+
   // RANDOM TRAFFIC
   function automatic logic [AMP_W-1:0] near(input logic [AMP_W-1:0] threshold);
     logic [AMP_W-1:0] level;
@@ -910,6 +1260,7 @@ module tb_ub_fault_mgr;
       random_rearm(frames);
       random_group(frames);
       random_bank(frames);
+      random_pulses(frames);
     join
   endtask
 
@@ -936,6 +1287,8 @@ module tb_ub_fault_mgr;
     rearm       = 1'b0;
     group       = 1'b0;
     rearm_block = 1'b0;
+    pulse       = '0;
+    leave_group = 1'b0;
     streams_on  = 1'b0;
     cav_level   = '0;
     fwd_level   = '0;
@@ -978,6 +1331,29 @@ module tb_ub_fault_mgr;
       group_with_collapse_case();
     end
 
+    bank.collapse_threshold = AMP_W'(1000);
+    for (int unsigned frames = 0; frames <= 4; frames++) begin
+      never_fills_case(16'(frames));
+      normal_decay_case(16'(frames));
+    end
+    for (int unsigned frames = 2; frames <= 5; frames++) begin
+      for (int unsigned low = 1; low < frames; low++) begin
+        late_collapse_case(16'(frames), low);
+      end
+      recovery_case(16'(frames));
+      change_ends_run_case(16'(frames));
+      trip_ends_run_case(16'(frames));
+    end
+    repeat (3) begin
+      for (int unsigned kind = 0; kind < 4; kind++) begin
+        alignment_case(kind);
+      end
+    end
+    repeat (3) begin
+      leave_case(1'b0);
+      leave_case(1'b1);
+    end
+
     random_traffic(RANDOM_FRAMES / 2);
     repeat (3) begin
       reset_in_traffic();
@@ -1001,6 +1377,11 @@ module tb_ub_fault_mgr;
              count_retrip);
     $display("latency cases (interlock, frame): %0d %0d, DAC zero checks: %0d",
              count_interlock_latency, count_frame_latency, count_zero_checks);
+    $display("pulsed collapse trips: %0d, completed in an unflagged frame: %0d",
+             count_pulsed_trips, count_unflagged_done);
+    $display("pulsed frames flagged: %0d, low outside a run: %0d, runs ended by a change: %0d",
+             count_flagged_frames, count_decay_frames, count_runs_changed);
+    $display("established cleared on leaving pulsed operation or a group: %0d", count_leave_clears);
 
     if (count_trip[0] < 50 || count_trip[1] < 10 || count_trip[2] < 10) begin
       fail("too few trips from some source");
@@ -1015,6 +1396,10 @@ module tb_ub_fault_mgr;
     if (count_trip[3] < 20 || count_first[3] < 10 || count_group_added < 5 ||
         count_group_shared < 3 || count_refused_group < 5 || count_rearm_group_idle < 1) begin
       fail("too few group cases");
+    end
+    if (count_pulsed_trips < 30 || count_unflagged_done < 10 || count_decay_frames < 100 ||
+        count_runs_changed < 5 || count_leave_clears < 10) begin
+      fail("too few pulsed cases");
     end
     if (failures != 0) begin
       $fatal(1, "%0d failures", failures);

@@ -3,7 +3,7 @@ FAULT_SEED ?= 1
 .PHONY: test-fault
 test-fault:
 	$(call ub_sim,dv/unit/fault/files.f,tb_ub_fault_mgr,$(FAULT_SEED),,$(BUILD)/fault/sim.log)
-	@grep -E "^(trips|first causes|causes added|group trip events|re-arms|latency cases)" $(BUILD)/fault/sim.log
+	@grep -E "^(trips|first causes|causes added|group trip events|re-arms|latency cases|pulsed|established cleared)" $(BUILD)/fault/sim.log
 
 UNIT_TESTS += test-fault
 

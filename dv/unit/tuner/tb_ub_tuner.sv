@@ -1,4 +1,4 @@
-// Tuner steps against the phase error or the SEL estimate, deadband, pulse timing, stop conditions, count loads and followers
+// Tuner steps against the phase error or the SEL estimate, deadband, pulse timing, stop conditions, count loads, followers and pulsed operation
 module tb_ub_tuner;
   import ub_pkg::*;
 
@@ -6,7 +6,9 @@ module tb_ub_tuner;
 
   logic                         clk = 1'b0;
   logic                         rst_n = 1'b0;
+  timing_t                      timing;
   chan_bank_t                   bank;
+  pulse_flags_t                 pulse;
   polar_t                       cav_polar;
   logic                         cav_valid;
   logic        [   PHASE_W-1:0] fwd_phase;
@@ -27,26 +29,32 @@ module tb_ub_tuner;
   always #5 clk = ~clk;
 
   // The mode-change strobe as the channel forms it, with the follower role
+  // and pulsed operation
   loop_mode_e mode_q;
   logic       follower_q;
+  logic       pulsed_q;
   logic       mode_change;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mode_q     <= MODE_IQ;
       follower_q <= 1'b0;
+      pulsed_q   <= 1'b0;
     end else begin
       mode_q     <= bank.mode;
       follower_q <= follower;
+      pulsed_q   <= pulse.pulsed;
     end
   end
 
-  assign mode_change = (bank.mode != mode_q) || (follower != follower_q);
+  assign mode_change = (bank.mode != mode_q) || (follower != follower_q) || (pulse.pulsed != pulsed_q);
 
   ub_tuner u_dut (
       .clk_i        (clk),
       .rst_ni       (rst_n),
+      .timing_i     (timing),
       .bank_i       (bank),
+      .pulse_i      (pulse),
       .mode_change_i(mode_change),
       .follower_i   (follower),
       .cav_polar_i  (cav_polar),
@@ -89,15 +97,44 @@ module tb_ub_tuner;
   // DETECTOR FRAMES
   // The cavity frame comes at phase 1 and the forward frame of the same frame
   // at phase 3, two clocks later, as the channel's detector serves the sum
-  // between them.
+  // between them. Every value is driven at the falling edge for the clock
+  // that the next rising edge ends, and the clocks are numbered so that the
+  // cavity value of frame n comes in clock 4n + 34 and the forward value in
+  // clock 4n + 36.
   localparam int unsigned CAV_PHASE = 1;
   localparam int unsigned FWD_PHASE = 3;
+  localparam int unsigned FLAG_CLOCK = 1;
+  localparam int unsigned CAV_CLOCK = 34;
 
   logic        [   PHASE_W-1:0] cav_phase_next;
   logic        [   PHASE_W-1:0] fwd_phase_next;
   logic        [   PHASE_W-1:0] fwd_phase_frame;  // taken with the cavity, so a frame never mixes two errors
   logic        [     AMP_W-1:0] cav_amp_next;
   int unsigned                  phase;
+  longint                       clock_number;
+
+  // PULSE PATTERN
+  // Pulses repeat every pattern_period frames. A segment plays from frame
+  // play_first to play_last of the period, with its tuner flag set from
+  // flat_first to flat_last, and outside the segments the tuner flag is
+  // left set, which must not count. The flags of sequencer frame n are those
+  // of clock 4n + 1, and garbled flags show the opposite in the other three
+  // clocks. A detector frame whose flag is clear takes the gap error and
+  // amplitude instead of the set ones while the pattern runs.
+  logic                         pulsed_set = 1'b0;
+  logic                         pattern_on = 1'b0;
+  logic                         garble = 1'b0;
+  int unsigned                  pattern_period = 12;
+  int unsigned                  play_first = 2;
+  int unsigned                  play_last = 9;
+  int unsigned                  flat_first = 4;
+  int unsigned                  flat_last = 7;
+  int signed                    gap_error = 0;
+  logic        [     AMP_W-1:0] gap_amp = '0;
+  logic                         flags_by_frame[longint];
+  logic                         frame_playing;
+  logic                         frame_tuner;
+  logic                         presented_flagged;  // flag of the frame presented last
 
   // The tracker's estimate changes only with its done strobe. Between strobes
   // the estimate port carries noise, which the tuner must ignore.
@@ -118,15 +155,65 @@ module tb_ub_tuner;
   always @(negedge clk) begin
     if (!rst_n) begin
       phase = 0;
+      clock_number = 0;
       cav_valid <= 1'b0;
       fwd_valid <= 1'b0;
+      timing    <= '0;
+      pulse     <= '0;
+      frame_playing = 1'b0;
+      frame_tuner   = 1'b0;
+      flags_by_frame.delete();
     end else begin
+      logic   flagged;
+      longint frame;
+      clock_number++;
+      timing             <= '0;
+      timing.timestamp   <= 64'(clock_number);
+      timing.frame_phase <= 2'(clock_number);
+      timing.slot_phase  <= 4'(clock_number);
+      timing.frame_last  <= clock_number % FRAME_CLOCKS == FRAME_CLOCKS - 1;
+      timing.slot_last   <= clock_number % SLOT_CLOCKS == SLOT_CLOCKS - 1;
+
+      if (clock_number % FRAME_CLOCKS == FLAG_CLOCK) begin
+        frame         = (clock_number - FLAG_CLOCK) / FRAME_CLOCKS;
+        frame_playing = pattern_on && frame % pattern_period inside {[play_first : play_last]};
+        frame_tuner   = pattern_on && (!frame_playing ||
+                                       frame % pattern_period inside {[flat_first : flat_last]});
+        flags_by_frame[frame] = frame_playing && frame_tuner;
+        pulse.playing <= frame_playing;
+        pulse.tuner   <= frame_tuner;
+      end else if (garble) begin
+        pulse.playing <= !frame_playing;
+        pulse.tuner   <= !frame_tuner;
+      end else begin
+        pulse.playing <= frame_playing;
+        pulse.tuner   <= frame_tuner;
+      end
+      pulse.pulsed   <= pulsed_set;
+      pulse.collapse <= 1'($urandom());
+      pulse.capture  <= 1'b0;
+
       cav_valid <= phase == CAV_PHASE;
       fwd_valid <= phase == FWD_PHASE;
       if (phase == CAV_PHASE) begin
-        cav_polar.phase <= cav_phase_next;
-        cav_polar.amp   <= cav_amp_next;
-        fwd_phase_frame = fwd_phase_next;
+        flagged = 1'b0;
+        if (clock_number >= CAV_CLOCK) begin
+          frame = (clock_number - CAV_CLOCK) / FRAME_CLOCKS;
+          if (flags_by_frame.exists(frame)) begin
+            flagged = flags_by_frame[frame];
+            flags_by_frame.delete(frame);
+          end
+        end
+        presented_flagged = flagged;
+        if (pattern_on && !flagged) begin
+          cav_polar.phase <= fwd_phase_next + bank.tuner_setpoint + PHASE_W'(gap_error);
+          cav_polar.amp   <= gap_amp;
+          fwd_phase_frame = fwd_phase_next;
+        end else begin
+          cav_polar.phase <= cav_phase_next;
+          cav_polar.amp   <= cav_amp_next;
+          fwd_phase_frame = fwd_phase_next;
+        end
       end else begin
         cav_polar <= polar_t'($urandom());
       end
@@ -254,6 +341,20 @@ module tb_ub_tuner;
     repeat (n * FRAME_CLOCKS) @(negedge clk);
   endtask
 
+  // Waits for the edge ending the clock of the first unflagged forward frame
+  // after a flagged one, the start of the decay of a pulse
+  task automatic decay_start();
+    logic previous;
+    previous = 1'b0;
+    forever begin
+      @(posedge clk iff fwd_valid);
+      if (previous && !presented_flagged) begin
+        break;
+      end
+      previous = presented_flagged;
+    end
+  endtask
+
   // Set the frame error e through the phases, with the setpoint applied too.
   task automatic set_error(input int signed error);
     logic [PHASE_W-1:0] base;
@@ -372,6 +473,7 @@ module tb_ub_tuner;
   initial begin
     int unsigned earlier;
     int unsigned earlier_up;
+    int unsigned earlier_down;
     int unsigned count;
     logic        dir_seen;
     chan_bank_t  landing;
@@ -911,6 +1013,121 @@ module tb_ub_tuner;
     follower  <= 1'b0;
     sel_valid = 1'b0;
     frames(1);
+
+    // PULSED OPERATION
+    // Pulses of 12 frames: a segment plays in frames 2 to 9 and the flat top,
+    // frames 4 to 7, carries the tuner flag. Flat-top frames have an error of
+    // 5000 and a full cavity. The other frames have an error near minus half
+    // a turn, so a frame counted against the flags turns the decision down.
+    // Windows of eight frames span two pulses. With an interval of 20 clocks,
+    // a decision held through 120 frames gives 24 pulse starts.
+    bank.mode              = MODE_IQ;
+    bank.tuner_enable      = 1'b1;
+    bank.tuner_avg_log2    = 4'd3;
+    bank.tuner_deadband    = PHASE_W'(100);
+    bank.tuner_pulse_width = 16'd3;
+    bank.tuner_interval    = 16'd20;
+    bank.tuner_min_amp     = AMP_W'(1000);
+    cav_amp_next           = AMP_W'(5000);
+    trip                   = 1'b0;
+    limit_n                = 2'b11;
+    gap_error              = -131000;
+    for (int variant = 0; variant < 4; variant++) begin
+      string name;
+      // Variants 0 and 1 have an empty cavity between flat tops, which would
+      // stop the tuner in CW, and variants 1 and 3 garble the flags.
+      gap_amp = (variant < 2) ? AMP_W'(0) : AMP_W'(5000);
+      garble  = variant % 2;
+      name    = $sformatf("pulsed, gap amplitude %0d, garbled %0d", gap_amp, garble);
+      frame_edge();
+      set_error(5000);
+      pattern_on = 1'b1;
+      pulsed_set = 1'b1;
+      earlier    = pulses;
+      earlier_up = pulses_up;
+      frames(12);
+      expect_pulses(earlier, 0, 0, $sformatf("%s: before two flat tops", name));
+      earlier_down = pulses_down;
+      frames(60);
+      check(dir && moving, $sformatf("%s: not stepping up after two flat tops", name));
+      earlier = pulses;
+      frames(120);
+      expect_pulses(earlier, 23, 25, $sformatf("%s: decision held through the pulses", name));
+      check(pulses_down == earlier_down, $sformatf("%s: stepped down", name));
+
+      // Leaving pulsed operation counts every frame again
+      pulsed_set = 1'b0;
+      frames(40);
+      earlier    = pulses;
+      earlier_up = pulses_up;
+      frames(60);
+      if (variant < 2) begin
+        expect_pulses(earlier, 0, 0, $sformatf("%s: CW with an empty cavity between flat tops", name));
+      end else begin
+        check(pulses_up == earlier_up && !dir, $sformatf("%s: CW did not take the gap error", name));
+      end
+      pattern_on = 1'b0;
+      set_error(5000);
+      frames(40);
+      check(dir, $sformatf("%s: CW not back up", name));
+    end
+    garble = 1'b0;
+
+    // A flagged frame below the minimum amplitude clears the window and the
+    // decision, and the motor stays still between pulses on that amplitude.
+    gap_amp = AMP_W'(5000);
+    frame_edge();
+    pattern_on = 1'b1;
+    pulsed_set = 1'b1;
+    frames(80);
+    check(dir && moving, "pulsed: not stepping up before the low flat top");
+    cav_amp_next = AMP_W'(999);
+    frames(24);
+    earlier = pulses;
+    frames(100);
+    expect_pulses(earlier, 0, 0, "pulsed: flat top below the minimum amplitude");
+    check(!moving, "pulsed: moving after a flat top below the minimum amplitude");
+    cav_amp_next = AMP_W'(1000);
+    earlier = pulses;
+    frames(12);
+    expect_pulses(earlier, 0, 0, "pulsed: first flat top at the minimum amplitude");
+    frames(100);
+    expect_pulses(earlier, 10, 25, "pulsed: flat tops at the minimum amplitude");
+
+    // A trip between pulses clears the window and the decision, and the next
+    // decision needs two whole flat tops.
+    frames(40);
+    check(moving, "pulsed: not moving before a trip between pulses");
+    decay_start();
+    @(negedge clk);
+    trip = 1'b1;
+    frames(2);
+    trip = 1'b0;
+    earlier = pulses;
+    frames(14);
+    expect_pulses(earlier, 0, 0, "pulsed: after a trip between pulses");
+    check(!moving, "pulsed: moving after a trip between pulses");
+    frames(60);
+    check(moving && dir, "pulsed: not stepping two flat tops after a trip");
+
+    // Entering pulsed operation clears the window like a mode change
+    pulsed_set = 1'b0;
+    pattern_on = 1'b0;
+    set_error(-5000);
+    frames(40);
+    check(moving && !dir, "CW not stepping down before pulsed operation");
+    frame_edge();
+    set_error(5000);
+    pattern_on = 1'b1;
+    pulsed_set = 1'b1;
+    earlier    = pulses;
+    frames(12);
+    expect_pulses(earlier, 0, 0, "pulsed: decision of CW carried into pulsed operation");
+    pulsed_set = 1'b0;
+    pattern_on = 1'b0;
+    gap_amp    = '0;
+    gap_error  = 0;
+    frames(20);
 
     $display("pulses %0d (%0d up, %0d down), loads %0d", pulses, pulses_up, pulses_down, loads);
     $display("scenarios %0d", scenarios);
