@@ -1736,7 +1736,9 @@ The collapse source works differently in pulsed operation:
   continues a run that has started whatever its flag. A frame that is not
   below the threshold ends the run. The channel trips on the frame that makes
   the run ``COLLAPSE_FRAMES`` long (0 acts as 1), with cause collapse.
-- A trip, and a change into or out of pulsed operation, end a run.
+- A trip, and a change into or out of pulsed operation, end a run. A frame
+  in the first clock of a change is judged by the new rules, with no run
+  started.
 
 So a pulse that never fills trips in its flagged frames, a collapse late in a
 flagged segment completes its run through the decay, and a normal decay, which
@@ -1759,6 +1761,10 @@ the segment that plays in clock ``4n + 1`` has its ``tuner`` flag set.
 - The amplitude stop of the step pulses uses the cavity amplitude of the
   latest flagged frame, so the motor can move between pulses on the last
   decision.
+- A frame follows these rules when the channel is in pulsed operation in
+  the clock of its forward detector output. Entering or leaving pulsed
+  operation clears the window and the decision, as a change of the active
+  mode does.
 
 Capture of a pulse
 ~~~~~~~~~~~~~~~~~~
@@ -1779,6 +1785,12 @@ A trip never loses its post-mortem record to it:
 - a trip while the buffer holds a pulse freeze re-arms it and starts a count,
   as a capture re-arm and a trigger in the trip clock do;
 - either sets ``CH_STATUS.capture_replaced`` at the edge ending the trip clock.
+
+A pulse count still counts in the clock whose ending edge would write its
+last word, so a trip there restarts the count and that word becomes the
+trip's trigger frame. A ``CAPTURE_CMD`` re-arm in the trip clock acts first,
+as it does before any trigger, so the trip then starts an ordinary count in
+the re-armed buffer and ``capture_replaced`` stays clear.
 
 Trip and host freezes hold until a re-arm, as in CW.
 
@@ -1934,6 +1946,9 @@ Where pulsed-operation requests meet
    * - trip while the capture counts after a pulse trigger, or holds a pulse
        freeze
      - the trip's own count replaces it, ``capture_replaced`` set
+   * - trip and capture re-arm in one clock, on a pulse count or freeze
+     - the buffer is re-armed, the trip starts its count,
+       ``capture_replaced`` stays clear
    * - segment 0 with a duration that reads zero
      - the pulse ends at the edge ending ``S0 - 1`` with ``pulse_ended`` and
        the loop stays held
