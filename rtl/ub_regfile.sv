@@ -1,4 +1,4 @@
-// APB4 register file with shadowed banks, status, capture and feedforward windows
+// APB4 register file with shadowed banks, status, capture, feedforward and pulse table windows
 module ub_regfile
   import ub_pkg::*;
   import ub_reg_pkg::*;
@@ -54,7 +54,11 @@ module ub_regfile
   output logic                                   ff_trigger_o,
   output ff_access_t    [NUM_CHANNELS-1:0]       ff_access_o,
   input  logic          [NUM_CHANNELS-1:0][31:0] ff_rdata_i,
-  input  logic          [NUM_CHANNELS-1:0]       ff_refused_i
+  input  logic          [NUM_CHANNELS-1:0]       ff_refused_i,
+  // pulse tables
+  output pulse_access_t [NUM_CHANNELS-1:0]       pulse_access_o,
+  input  logic          [NUM_CHANNELS-1:0][31:0] pulse_rdata_i,
+  input  logic          [NUM_CHANNELS-1:0]       pulse_refused_i
 );
 
   `include "ub_assert.svh"
@@ -71,58 +75,70 @@ module ub_regfile
   logic [NUM_CHANNELS-1:0]       chan_pending;
   logic [NUM_CHANNELS-1:0]       chan_tuner_load;
   logic [NUM_CHANNELS-1:0]       chan_irq;
+  logic [NUM_CHANNELS-1:0]       chan_sel_shadow;
+  logic [NUM_CHANNELS-1:0]       chan_pulse_shadow;
+
+  for (genvar k = 0; k < NUM_CHANNELS; k++) begin : g_shadow_mode
+    assign chan_sel_shadow[k]   = chan_shadow_o[k].mode == MODE_SEL;
+    assign chan_pulse_shadow[k] = chan_shadow_o[k].pulse.enable;
+  end
 
   // BUS, GLOBAL REGISTERS AND SHARED BANKS
   ub_regfile_core #(
     .NUM_CHANNELS(NUM_CHANNELS)
   ) u_core (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
-    .psel_i            (psel_i),
-    .penable_i         (penable_i),
-    .pwrite_i          (pwrite_i),
-    .paddr_i           (paddr_i),
-    .pwdata_i          (pwdata_i),
-    .pstrb_i           (pstrb_i),
-    .pprot_i           (pprot_i),
-    .prdata_o          (prdata_o),
-    .pready_o          (pready_o),
-    .pslverr_o         (pslverr_o),
-    .irq_o             (irq_o),
-    .timing_i          (timing_i),
-    .ctrl_active_o     (ctrl_active_o),
-    .ctrl_commit_o     (ctrl_commit_o),
-    .synth_active_o    (synth_active_o),
-    .synth_shadow_o    (synth_shadow_o),
-    .synth_pending_o   (synth_pending_o),
-    .synth_commit_o    (synth_commit_o),
-    .synth_land_i      (synth_land_i),
-    .hold_i            (hold_i),
-    .chan_word_o       (chan_word),
-    .chan_write_o      (chan_write),
-    .chan_read_o       (chan_read),
-    .chan_request_o    (chan_request),
-    .chan_rdata_i      (chan_rdata),
-    .chan_hit_i        (chan_hit),
-    .chan_read_only_i  (chan_read_only),
-    .chan_writable_i   (chan_writable),
-    .chan_ratio_valid_i(chan_ratio_valid),
-    .chan_pending_i    (chan_pending),
-    .chan_tuner_load_i (chan_tuner_load),
-    .chan_irq_i        (chan_irq),
-    .pll_status_i      (pll_status_i),
-    .pll_events_i      (pll_events_i),
-    .rot_status_i      (rot_status_i),
-    .dropout_count_i   (dropout_count_i),
-    .overrange_i       (overrange_i),
-    .tuner_load_o      (tuner_load_o),
-    .tuner_load_value_o(tuner_load_value_o),
-    .capture_read_o    (capture_read_o),
-    .capture_rdata_i   (capture_rdata_i),
-    .ff_trigger_o      (ff_trigger_o),
-    .ff_access_o       (ff_access_o),
-    .ff_rdata_i        (ff_rdata_i),
-    .ff_refused_i      (ff_refused_i)
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .psel_i             (psel_i),
+    .penable_i          (penable_i),
+    .pwrite_i           (pwrite_i),
+    .paddr_i            (paddr_i),
+    .pwdata_i           (pwdata_i),
+    .pstrb_i            (pstrb_i),
+    .pprot_i            (pprot_i),
+    .prdata_o           (prdata_o),
+    .pready_o           (pready_o),
+    .pslverr_o          (pslverr_o),
+    .irq_o              (irq_o),
+    .timing_i           (timing_i),
+    .ctrl_active_o      (ctrl_active_o),
+    .ctrl_commit_o      (ctrl_commit_o),
+    .synth_active_o     (synth_active_o),
+    .synth_shadow_o     (synth_shadow_o),
+    .synth_pending_o    (synth_pending_o),
+    .synth_commit_o     (synth_commit_o),
+    .synth_land_i       (synth_land_i),
+    .hold_i             (hold_i),
+    .chan_word_o        (chan_word),
+    .chan_write_o       (chan_write),
+    .chan_read_o        (chan_read),
+    .chan_request_o     (chan_request),
+    .chan_rdata_i       (chan_rdata),
+    .chan_hit_i         (chan_hit),
+    .chan_read_only_i   (chan_read_only),
+    .chan_writable_i    (chan_writable),
+    .chan_ratio_valid_i (chan_ratio_valid),
+    .chan_pending_i     (chan_pending),
+    .chan_tuner_load_i  (chan_tuner_load),
+    .chan_irq_i         (chan_irq),
+    .chan_sel_shadow_i  (chan_sel_shadow),
+    .chan_pulse_shadow_i(chan_pulse_shadow),
+    .pll_status_i       (pll_status_i),
+    .pll_events_i       (pll_events_i),
+    .rot_status_i       (rot_status_i),
+    .dropout_count_i    (dropout_count_i),
+    .overrange_i        (overrange_i),
+    .tuner_load_o       (tuner_load_o),
+    .tuner_load_value_o (tuner_load_value_o),
+    .capture_read_o     (capture_read_o),
+    .capture_rdata_i    (capture_rdata_i),
+    .ff_trigger_o       (ff_trigger_o),
+    .ff_access_o        (ff_access_o),
+    .ff_rdata_i         (ff_rdata_i),
+    .ff_refused_i       (ff_refused_i),
+    .pulse_access_o     (pulse_access_o),
+    .pulse_rdata_i      (pulse_rdata_i),
+    .pulse_refused_i    (pulse_refused_i)
   );
 
   // CHANNELS
@@ -184,6 +200,28 @@ module ub_regfile
     `UB_ASSERT(a_leader_refused, leader_refused |-> pslverr_o)
     `UB_ASSERT(a_leader_refusal_keeps_shadow, leader_refused |=> $stable(chan_shadow_o[k]))
     `UB_COVER(c_leader_refused, leader_refused)
+  end
+
+  // SEL AND PULSED OPERATION
+  for (genvar k = 0; k < NUM_CHANNELS; k++) begin : g_sel_pulse_check
+    logic bank_write;
+    logic sel_refused;
+    logic pulse_refused;
+
+    assign bank_write = pready_o && pwrite_i && paddr_i[17:14] == CHAN_BASE[17:14]
+                      && 32'(paddr_i[13:10]) == k;
+    assign sel_refused = bank_write && paddr_i[9:2] == REG_CH_CTRL[9:2]
+                       && pwdata_i[CH_CTRL_MODE+:CH_CTRL_MODE_W] == MODE_SEL
+                       && chan_shadow_o[k].pulse.enable;
+    assign pulse_refused = bank_write && paddr_i[9:2] == REG_PULSE_CTRL[9:2]
+                         && pwdata_i[PULSE_CTRL_ENABLE] && chan_shadow_o[k].mode == MODE_SEL;
+
+    `UB_ASSERT(a_sel_refused, sel_refused |-> pslverr_o)
+    `UB_ASSERT(a_pulse_refused, pulse_refused |-> pslverr_o)
+    `UB_ASSERT(a_sel_pulse_refusal_keeps_shadow,
+               sel_refused || pulse_refused |=> $stable(chan_shadow_o[k]))
+    `UB_COVER(c_sel_refused, sel_refused)
+    `UB_COVER(c_pulse_refused, pulse_refused)
   end
 `endif
 

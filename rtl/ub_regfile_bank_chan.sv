@@ -267,6 +267,16 @@ module ub_regfile_bank_chan
         shadow_next.vs_leader                   = wdata_i[VS_LEADER_LSB+:CHAN_INDEX_W];
         shadow_next.vs_shift                    = wdata_i[VS_SHIFT_LSB+:VS_SHIFT_W];
       end
+      REG_PULSE_CTRL[9:2]: begin
+        bank_rdata[PULSE_CTRL_ENABLE]  = shadow.pulse.enable;
+        bank_rdata[PULSE_CTRL_CAPTURE] = shadow.pulse.capture;
+        shadow_next.pulse.enable       = wdata_i[PULSE_CTRL_ENABLE];
+        shadow_next.pulse.capture      = wdata_i[PULSE_CTRL_CAPTURE];
+      end
+      REG_PULSE_DELAY[9:2]: begin
+        bank_rdata              = 32'(shadow.pulse.delay);
+        shadow_next.pulse.delay = wdata_i[PULSE_DELAY_W-1:0];
+      end
       default: begin
         bank_hit = 1'b0;
       end
@@ -335,7 +345,7 @@ module ub_regfile_bank_chan
       REG_TRIP_TIME_HI[9:2]: begin
         local_rdata = trip_time_hi_q;
       end
-      REG_REARM[9:2], REG_CAPTURE_CMD[9:2], REG_FF_CMD[9:2]: begin
+      REG_REARM[9:2], REG_CAPTURE_CMD[9:2], REG_FF_CMD[9:2], REG_PULSE_CMD[9:2]: begin
         local_read_only = 1'b0;
       end
       REG_CAPTURE_POINTER[9:2]: begin
@@ -384,6 +394,17 @@ module ub_regfile_bank_chan
       end
       REG_VS_PHASE[9:2]: begin
         local_rdata = 32'(status_i.vsum.phase);
+      end
+      REG_PULSE_STATE[9:2]: begin
+        local_rdata[PULSE_STATE_LSB+:PULSE_STATE_W]           = status_i.pulse.state;
+        local_rdata[PULSE_STATE_SEGMENT_LSB+:PULSE_SEGMENT_W] = status_i.pulse.segment;
+        local_rdata[PULSE_STATE_ACTIVE_HALF]                  = status_i.pulse.active_half;
+        local_rdata[PULSE_STATE_VALID]                        = status_i.pulse.valid;
+        local_rdata[PULSE_STATE_PENDING]                      = status_i.pulse.pending;
+        local_rdata[PULSE_STATE_BUSY]                         = status_i.pulse.busy;
+      end
+      REG_PULSE_COUNT[9:2]: begin
+        local_rdata = status_i.pulse.count;
       end
       default: begin
         local_hit = 1'b0;
@@ -445,6 +466,10 @@ module ub_regfile_bank_chan
   assign status_event[CH_STATUS_VS_OVERFLOW]    = events_i.vs_overflow;
   assign status_event[CH_STATUS_GROUP_TRIP]     = events_i.group_trip;
   assign status_event[CH_STATUS_REARM_GROUP]    = events_i.rearm_group;
+  assign status_event[CH_STATUS_PULSE_ENDED]    = events_i.pulse.ended;
+  assign status_event[CH_STATUS_PULSE_STOPPED]  = events_i.pulse.stopped;
+  assign status_event[CH_STATUS_PULSE_REFUSED]  = events_i.pulse.refused;
+  assign status_event[CH_STATUS_CAPTURE_REPLACED] = events_i.capture_replaced;
 
   always_comb begin
     status_clear   = '0;
@@ -468,6 +493,9 @@ module ub_regfile_bank_chan
         end
         REG_FF_CMD[9:2]: begin
           cmd_d.ff_clear = wdata_i[FF_CMD_CLEAR];
+        end
+        REG_PULSE_CMD[9:2]: begin
+          cmd_d.pulse_swap = wdata_i[PULSE_CMD_SWAP];
         end
         default: begin
         end
@@ -531,6 +559,14 @@ module ub_regfile_bank_chan
   `UB_ASSERT(a_ff_clear_from_write, cmd_q.ff_clear
                                     |-> $past(write_i && word_i == REG_FF_CMD[9:2]
                                               && wdata_i[FF_CMD_CLEAR]))
+  `UB_ASSERT(a_pulse_swap_from_write, cmd_q.pulse_swap
+                                      |-> $past(write_i && word_i == REG_PULSE_CMD[9:2]
+                                                && wdata_i[PULSE_CMD_SWAP]))
+  // the register file core refuses the write that would hold both
+  `UB_ASSERT(a_shadow_sel_not_pulsed, !(shadow.mode == MODE_SEL && shadow.pulse.enable))
+  `UB_ASSERT(a_active_sel_not_pulsed, !(active.mode == MODE_SEL && active.pulse.enable))
+  `UB_ASSERT(a_sel_write_not_pulsed, write_i && bank_hit |-> !(shadow_next.mode == MODE_SEL
+                                                               && shadow_next.pulse.enable))
   `UB_COVER(c_ratio_load, land_i)
   `UB_COVER(c_ratio_refused, refuse_i)
   `UB_COVER(c_sel_refuse_from_active,
@@ -554,5 +590,9 @@ module ub_regfile_bank_chan
             status_event[CH_STATUS_GROUP_TRIP] && !status_q[CH_STATUS_GROUP_TRIP])
   `UB_COVER(c_rearm_group_set,
             status_event[CH_STATUS_REARM_GROUP] && !status_q[CH_STATUS_REARM_GROUP])
+  `UB_COVER(c_pulse_event_set, |(status_event[CH_STATUS_CAPTURE_REPLACED:CH_STATUS_PULSE_ENDED]
+                                 & ~status_q[CH_STATUS_CAPTURE_REPLACED:CH_STATUS_PULSE_ENDED]))
+  `UB_COVER(c_pulse_swap, cmd_q.pulse_swap)
+  `UB_COVER(c_pulse_bank_copy, commit_o && active.pulse.enable)
 
 endmodule

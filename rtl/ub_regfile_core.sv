@@ -43,6 +43,8 @@ module ub_regfile_core
   input  logic          [NUM_CHANNELS-1:0]       chan_pending_i,
   input  logic          [NUM_CHANNELS-1:0]       chan_tuner_load_i,
   input  logic          [NUM_CHANNELS-1:0]       chan_irq_i,
+  input  logic          [NUM_CHANNELS-1:0]       chan_sel_shadow_i,    // shadow mode is SEL
+  input  logic          [NUM_CHANNELS-1:0]       chan_pulse_shadow_i,  // shadow PULSE_CTRL.enable
   // status and events from units
   input  pll_status_t                            pll_status_i,
   input  pll_events_t                            pll_events_i,
@@ -58,7 +60,11 @@ module ub_regfile_core
   output logic                                   ff_trigger_o,
   output ff_access_t    [NUM_CHANNELS-1:0]       ff_access_o,
   input  logic          [NUM_CHANNELS-1:0][31:0] ff_rdata_i,
-  input  logic          [NUM_CHANNELS-1:0]       ff_refused_i
+  input  logic          [NUM_CHANNELS-1:0]       ff_refused_i,
+  // pulse tables
+  output pulse_access_t [NUM_CHANNELS-1:0]       pulse_access_o,
+  input  logic          [NUM_CHANNELS-1:0][31:0] pulse_rdata_i,
+  input  logic          [NUM_CHANNELS-1:0]       pulse_refused_i
 );
 
   `include "ub_assert.svh"
@@ -66,9 +72,12 @@ module ub_regfile_core
   localparam int unsigned CHAN_ADDR_W = 4;  // paddr[13:10]
   localparam int unsigned WINDOW_INDEX_W = 3;  // paddr[16:14]
   localparam int unsigned TABLE_INDEX_W = 3;  // paddr[15:13]
+  localparam int unsigned PULSE_INDEX_W = 3;  // paddr[13:11]
+  localparam int unsigned PULSE_HALF_BIT = PULSE_SEGMENT_W + 4;
   localparam int unsigned WAIT_W = 3;
   localparam logic [WAIT_W-1:0] CAPTURE_LAST_WAIT = WAIT_W'(CAPTURE_WAIT_STATES);
   localparam logic [WAIT_W-1:0] TABLE_LAST_WAIT = WAIT_W'(FF_TABLE_WAIT_STATES);
+  localparam logic [WAIT_W-1:0] PULSE_LAST_WAIT = WAIT_W'(PULSE_TABLE_WAIT_STATES);
   localparam logic [31:0] BUILD_VALUE = (32'(REVISION) << BUILD_REVISION_LSB)
                                       | (NUM_INPUTS << BUILD_INPUTS_LSB)
                                       | (NUM_CHANNELS << BUILD_CHANNELS_LSB);
@@ -106,6 +115,11 @@ module ub_regfile_core
   logic                      table_sel_valid;
   logic [  NUM_CHANNELS-1:0] table_sel;
   logic [  NUM_CHANNELS-1:0] table_request;
+  logic                      pulse_space;
+  logic [ PULSE_INDEX_W-1:0] pulse_index;
+  logic                      pulse_sel_valid;
+  logic [  NUM_CHANNELS-1:0] pulse_sel;
+  logic [  NUM_CHANNELS-1:0] pulse_request;
   logic [              31:0] table_rdata;
   logic                      table_refused;
   logic                      hit;
@@ -142,7 +156,11 @@ module ub_regfile_core
   // WRITE DATA CHECKS
   logic                      setup_commit;
   logic                      setup_chan;
+  loop_mode_e                setup_mode;
+  logic                      setup_sel;     // shadow of the setup channel
+  logic                      setup_pulsed;
   logic                      mode_error;
+  logic                      pulse_error;
   logic                      leader_error;
   logic                      value_error;
   logic                      data_error;
@@ -150,6 +168,7 @@ module ub_regfile_core
   logic                      mode_write;
   logic                      range_write;
   logic                      leader_write;
+  logic                      pulse_write;
 
   // COMMIT
   logic                      commit_write;
@@ -187,7 +206,22 @@ module ub_regfile_core
   // sees a single flag.
   assign setup_commit = paddr_i[17:2] == {GLOBAL_BASE[17:12], REG_COMMIT[11:2]};
   assign setup_chan = paddr_i[17:14] == CHAN_BASE[17:14];
-  assign mode_error = loop_mode_e'(pwdata_i[CH_CTRL_MODE+:CH_CTRL_MODE_W]) == MODE_RESERVED;
+
+  // SEL and pulsed operation exclude each other in a shadow bank
+  always_comb begin
+    setup_sel    = 1'b0;
+    setup_pulsed = 1'b0;
+    for (int k = 0; k < NUM_CHANNELS; k++) begin
+      if (paddr_i[13:10] == CHAN_ADDR_W'(k)) begin
+        setup_sel    = chan_sel_shadow_i[k];
+        setup_pulsed = chan_pulse_shadow_i[k];
+      end
+    end
+  end
+
+  assign setup_mode = loop_mode_e'(pwdata_i[CH_CTRL_MODE+:CH_CTRL_MODE_W]);
+  assign mode_error = (setup_mode == MODE_RESERVED) | ((setup_mode == MODE_SEL) & setup_pulsed);
+  assign pulse_error = pwdata_i[PULSE_CTRL_ENABLE] & setup_sel;
   assign leader_error = 32'(pwdata_i[VS_LEADER_LSB+:CHAN_INDEX_W]) >= NUM_CHANNELS;
 
   // The feedforward ranges are judged on the whole written word, not on the stored bits
@@ -211,6 +245,9 @@ module ub_regfile_core
       end
       REG_VS_CTRL[9:2]: begin
         value_error = leader_error;
+      end
+      REG_PULSE_CTRL[9:2]: begin
+        value_error = pulse_error;
       end
       default: begin
       end
@@ -249,25 +286,37 @@ module ub_regfile_core
   assign chan_index       = address_q[13:10];
   assign window_index     = address_q[16:14];
   assign table_index      = address_q[15:13];
+  assign pulse_space      = address_q[17:14] == PULSE_TABLE_BASE[17:14];
+  assign pulse_index      = address_q[13:11];
 
   assign chan_sel_valid   = chan_space & (32'(chan_index) < NUM_CHANNELS);
   assign window_sel_valid = window_space & (32'(window_index) < NUM_CHANNELS);
   assign table_sel_valid  = table_space & (32'(table_index) < NUM_CHANNELS);
+  assign pulse_sel_valid  = pulse_space & (32'(pulse_index) < NUM_CHANNELS);
 
   for (genvar k = 0; k < NUM_CHANNELS; k++) begin : g_select
     assign chan_sel[k]   = chan_space & (chan_index == CHAN_ADDR_W'(k));
     assign window_sel[k] = window_space & (window_index == WINDOW_INDEX_W'(k));
     assign table_sel[k]  = table_space & (table_index == TABLE_INDEX_W'(k));
+    assign pulse_sel[k]  = pulse_space & (pulse_index == PULSE_INDEX_W'(k));
   end
 
-  // Window accesses wait for the capture RAM or the feedforward table, every
-  // other access completes at once
-  assign last_wait = table_space ? TABLE_LAST_WAIT : CAPTURE_LAST_WAIT;
+  // Window accesses wait for the capture RAM or a table, every other access
+  // completes at once. The pulse windows lie in the feedforward table space
+  // above its last channel.
+  always_comb begin
+    last_wait = CAPTURE_LAST_WAIT;
+    if (pulse_space) begin
+      last_wait = PULSE_LAST_WAIT;
+    end else if (table_space) begin
+      last_wait = TABLE_LAST_WAIT;
+    end
+  end
 
   always_comb begin
     wait_d   = '0;
     complete = access;
-    if (access && armed_q && (window_sel_valid || table_sel_valid)) begin
+    if (access && armed_q && (window_sel_valid || table_sel_valid || pulse_sel_valid)) begin
       complete = wait_q == last_wait;
       wait_d   = complete ? '0 : wait_q + WAIT_W'(1);
     end
@@ -299,7 +348,7 @@ module ub_regfile_core
           rdata = capture_rdata_i[k];
         end
       end
-    end else if (table_sel_valid) begin
+    end else if (table_sel_valid || pulse_sel_valid) begin
       hit = 1'b1;
     end else if (chan_sel_valid) begin
       for (int k = 0; k < NUM_CHANNELS; k++) begin
@@ -320,8 +369,10 @@ module ub_regfile_core
     table_rdata   = '0;
     table_refused = 1'b0;
     for (int k = 0; k < NUM_CHANNELS; k++) begin
-      table_rdata   = table_rdata | (ff_rdata_i[k] & {32{table_sel[k]}});
-      table_refused = table_refused | (ff_refused_i[k] & table_sel[k]);
+      table_rdata   = table_rdata | (ff_rdata_i[k] & {32{table_sel[k]}})
+                    | (pulse_rdata_i[k] & {32{pulse_sel[k]}});
+      table_refused = table_refused | (ff_refused_i[k] & table_sel[k])
+                    | (pulse_refused_i[k] & pulse_sel[k]);
     end
   end
 
@@ -332,6 +383,7 @@ module ub_regfile_core
                                                              REG_FF_ADVANCE[9:2],
                                                              REG_FF_LEAK[9:2]});
   assign leader_write = chan_space & (address_q[9:2] == REG_VS_CTRL[9:2]);
+  assign pulse_write  = chan_space & (address_q[9:2] == REG_PULSE_CTRL[9:2]);
 
   // A read fails on the address alone, so the write checks stay off the read data
   always_comb begin
@@ -370,6 +422,19 @@ module ub_regfile_core
     assign ff_access_o[k].entry  = address_q[FF_ENTRY_W+2:3];
     assign ff_access_o[k].q_word = address_q[2];
     assign ff_access_o[k].wdata  = pwdata_i;
+  end
+
+  // PULSE TABLE REQUEST
+  // As for the feedforward table, a write without all four strobes stays here.
+  for (genvar k = 0; k < NUM_CHANNELS; k++) begin : g_pulse
+    assign pulse_request[k]          = rst_ni & access & armed_q & pulse_sel[k] & (wait_q == '0)
+                                     & (~write_q | full_strobe_q);
+    assign pulse_access_o[k].req     = pulse_request[k];
+    assign pulse_access_o[k].write   = write_q;
+    assign pulse_access_o[k].half    = address_q[PULSE_HALF_BIT];
+    assign pulse_access_o[k].segment = address_q[PULSE_HALF_BIT-1:4];
+    assign pulse_access_o[k].word    = address_q[3:2];
+    assign pulse_access_o[k].wdata   = pwdata_i;
   end
 
   // COMMIT REQUESTS
@@ -619,8 +684,16 @@ module ub_regfile_core
   `UB_STATIC_ASSERT(s_window_stride, CAPTURE_STRIDE == 18'h0_4000 && CAPTURE_BASE[16:0] == '0)
   `UB_STATIC_ASSERT(s_table_stride, FF_TABLE_STRIDE == 18'h0_2000 && FF_TABLE_BASE[15:0] == '0
                                     && FF_TABLE_ENTRY_STRIDE == 18'h0_0008)
+  `UB_STATIC_ASSERT(s_pulse_stride, PULSE_TABLE_STRIDE == 18'h0_0800
+                                    && PULSE_TABLE_BASE[13:0] == '0
+                                    && PULSE_TABLE_HALF_STRIDE == 18'(1 << PULSE_HALF_BIT)
+                                    && PULSE_TABLE_SEGMENT_STRIDE == 18'h0_0010)
+  // the pulse windows sit where the table index is past every build
+  `UB_STATIC_ASSERT(s_pulse_above_tables, PULSE_TABLE_BASE[17:16] == FF_TABLE_BASE[17:16]
+                                          && 32'(PULSE_TABLE_BASE[15:13]) >= MAX_CHANNELS)
   `UB_STATIC_ASSERT(s_waits_fit, FF_TABLE_WAIT_STATES < 2 ** WAIT_W
-                                 && CAPTURE_WAIT_STATES < 2 ** WAIT_W)
+                                 && CAPTURE_WAIT_STATES < 2 ** WAIT_W
+                                 && PULSE_TABLE_WAIT_STATES < 2 ** WAIT_W)
   `UB_RESET_AGE(reset_age)
   `UB_ASSERT(a_ready_low_in_reset, !rst_ni |-> !pready_o, clk_i, 1'b1)
   `UB_ASSERT(a_irq_low_in_reset, !rst_ni |-> !irq_o, clk_i, 1'b1)
@@ -642,9 +715,25 @@ module ub_regfile_core
                  && $past(access && !pready_o, 1) && $past(access && !pready_o, 2)
                  && $past(access && !pready_o, 3) && $past(access && !pready_o, 4)
                  && $past(access && !pready_o, 5) && $past(access && !pready_o, 6))
-  `UB_ASSERT(a_register_zero_wait, access && !window_sel_valid && !table_sel_valid |-> pready_o)
+  `UB_ASSERT(a_pulse_five_waits,
+             pready_o && armed_q && pulse_sel_valid
+             |-> reset_age >= 5'd6 && $past(setup, 6)
+                 && $past(access && !pready_o, 1) && $past(access && !pready_o, 2)
+                 && $past(access && !pready_o, 3) && $past(access && !pready_o, 4)
+                 && $past(access && !pready_o, 5))
+  `UB_ASSERT(a_register_zero_wait,
+             access && !window_sel_valid && !table_sel_valid && !pulse_sel_valid |-> pready_o)
   `UB_ASSERT(a_one_capture_request, $onehot0(capture_request))
   `UB_ASSERT(a_one_table_request, $onehot0(table_request))
+  `UB_ASSERT(a_one_pulse_request, $onehot0(pulse_request))
+  `UB_ASSERT(a_windows_apart, !(table_sel_valid && pulse_sel_valid))
+  `UB_ASSERT(a_pulse_request_first_clock, |pulse_request |-> $past(setup) && !pready_o)
+  `UB_ASSERT(a_pulse_request_sent,
+             pready_o && armed_q && pulse_sel_valid && (!write_q || full_strobe_q)
+             |-> $past(|pulse_request, 5))
+  `UB_ASSERT(a_partial_pulse_write,
+             pready_o && armed_q && pulse_sel_valid && write_q && !full_strobe_q
+             |-> pslverr_o && !$past(|pulse_request, 5))
   `UB_ASSERT(a_table_request_first_clock, |table_request |-> $past(setup) && !pready_o)
   `UB_ASSERT(a_table_request_sent,
              pready_o && armed_q && table_sel_valid && (!write_q || full_strobe_q)
@@ -663,13 +752,17 @@ module ub_regfile_core
   `UB_COVER(c_table_read, read_ok && table_sel_valid)
   `UB_COVER(c_table_write, write_ok && table_sel_valid)
   `UB_COVER(c_table_write_refused, pready_o && table_sel_valid && write_q && table_refused)
+  `UB_COVER(c_pulse_read, read_ok && pulse_sel_valid)
+  `UB_COVER(c_pulse_write, write_ok && pulse_sel_valid)
+  `UB_COVER(c_pulse_write_refused, pready_o && pulse_sel_valid && write_q && table_refused)
   `UB_COVER(c_trigger, ff_trigger_o)
   `UB_ASSERT(a_data_error_decoded,
              data_error_q && armed_q && write_q
-             |-> commit_write || mode_write || range_write || leader_write)
+             |-> commit_write || mode_write || range_write || leader_write || pulse_write)
   `UB_COVER(c_commit_error, pready_o && commit_write && write_q && data_error_q)
   `UB_COVER(c_reserved_mode_error, pready_o && mode_write && write_q && data_error_q)
   `UB_COVER(c_range_error, pready_o && range_write && write_q && data_error_q)
   `UB_COVER(c_leader_error, pready_o && leader_write && write_q && data_error_q)
+  `UB_COVER(c_pulse_ctrl_error, pready_o && pulse_write && write_q && data_error_q)
 
 endmodule

@@ -3,11 +3,13 @@
 
 /* BLOCK */
 #define UB_ID_VALUE 0x55424C52u
-#define UB_REVISION 0x0004u
+#define UB_REVISION 0x0005u
 #define UB_CAPTURE_WAIT_STATES 2u
 #define UB_CAPTURE_WORDS 4096u
 #define UB_FF_TABLE_WAIT_STATES 6u
 #define UB_FF_TABLE_ENTRIES 1024u
+#define UB_PULSE_TABLE_WAIT_STATES 5u
+#define UB_PULSE_SEGMENTS 64u
 
 /* REGIONS */
 /* A register address is its region base plus its offset (UB_CHAN_BASE(2) + UB_REG_SP_AMP). */
@@ -21,12 +23,25 @@
 #define UB_CAPTURE_BASE(k) (0x20000u + UB_CAPTURE_STRIDE * (unsigned)(k))
 #define UB_FF_TABLE_STRIDE 0x02000u
 #define UB_FF_TABLE_BASE(k) (0x10000u + UB_FF_TABLE_STRIDE * (unsigned)(k))
+#define UB_PULSE_TABLE_STRIDE 0x00800u
+#define UB_PULSE_TABLE_BASE(k) (0x1C000u + UB_PULSE_TABLE_STRIDE * (unsigned)(k))
 
 /* FEEDFORWARD TABLE WINDOW */
 /* Word offsets of entry e (UB_FF_TABLE_BASE(1) + UB_FF_TABLE_Q(5)). Reading the I word first
    makes the following Q word read return the same entry, even across a swap. */
 #define UB_FF_TABLE_I(e) (8u * (unsigned)(e))
 #define UB_FF_TABLE_Q(e) (8u * (unsigned)(e) + 4u)
+
+/* PULSE TABLE WINDOW */
+/* Word w of segment j of half h sits at UB_PULSE_TABLE_BASE(k) + UB_PULSE_TABLE_HALF(h)
+   + UB_PULSE_TABLE_SEGMENT(j) + UB_PULSE_TABLE_WORD(w). Words 0 to 2 are held until word 3
+   lands the whole segment, so word 3 goes last. Only the shadow half takes writes, and none
+   while a swap is pending. */
+#define UB_PULSE_TABLE_HALF(h) (0x400u * (unsigned)(h))
+#define UB_PULSE_TABLE_SEGMENT(j) (0x010u * (unsigned)(j))
+#define UB_PULSE_TABLE_WORD(w) (4u * (unsigned)(w))
+#define UB_PULSE_WORDS 4u
+#define UB_PULSE_LAST_WORD 3u
 
 /* GLOBAL REGISTERS */
 #define UB_REG_ID 0x000u
@@ -118,6 +133,8 @@
 #define UB_REG_FF_LIMIT 0x0D0u
 #define UB_REG_FF_ERR_LIMIT 0x0D4u
 #define UB_REG_VS_CTRL 0x0D8u
+#define UB_REG_PULSE_CTRL 0x0DCu
+#define UB_REG_PULSE_DELAY 0x0E0u
 
 /* CHANNEL LOCAL REGISTERS */
 #define UB_REG_CH_STATUS 0x100u
@@ -143,6 +160,9 @@
 #define UB_REG_FF_CAUSE 0x150u
 #define UB_REG_VS_AMP 0x154u
 #define UB_REG_VS_PHASE 0x158u
+#define UB_REG_PULSE_CMD 0x15Cu
+#define UB_REG_PULSE_STATE 0x160u
+#define UB_REG_PULSE_COUNT 0x164u
 
 /* BUILD */
 #define UB_BUILD_CHANNELS_SHIFT 0u
@@ -233,6 +253,11 @@
 #define UB_VS_CTRL_LEADER_MASK 0x00000007u
 #define UB_VS_CTRL_SHIFT_SHIFT 4u
 #define UB_VS_CTRL_SHIFT_MASK 0x00000030u
+/* A bank never holds SEL with pulsed operation. A PULSE_CTRL write with enable set is refused
+   while the shadow mode is SEL, and so is a CH_CTRL write of SEL while the shadow enable is set. */
+#define UB_PULSE_CTRL_ENABLE (1u << 0)
+#define UB_PULSE_CTRL_CAPTURE (1u << 1)
+#define UB_PULSE_DELAY_MASK 0x0000FFFFu
 
 /* CHANNEL LOCAL FIELDS */
 #define UB_CH_STATUS_TRIP (1u << 0)
@@ -247,6 +272,10 @@
 #define UB_CH_STATUS_VS_OVERFLOW (1u << 9)
 #define UB_CH_STATUS_GROUP_TRIP (1u << 10)
 #define UB_CH_STATUS_REARM_GROUP (1u << 11)
+#define UB_CH_STATUS_PULSE_ENDED (1u << 12)
+#define UB_CH_STATUS_PULSE_STOPPED (1u << 13)
+#define UB_CH_STATUS_PULSE_REFUSED (1u << 14)
+#define UB_CH_STATUS_CAPTURE_REPLACED (1u << 15)
 #define UB_CH_STATE_TRIPPED (1u << 0)
 #define UB_CH_STATE_ESTABLISHED (1u << 1)
 #define UB_CH_STATE_MODE (1u << 2)
@@ -297,6 +326,36 @@
 #define UB_FF_CAUSE_CLEAR (1u << 4)
 #define UB_FF_CAUSE_DISABLE (1u << 5)
 #define UB_FF_CAUSE_RATIO (1u << 6)
+#define UB_FF_CAUSE_PULSE (1u << 7)
+#define UB_PULSE_CMD_SWAP (1u << 0)
+/* UB_PULSE_STATE_SEGMENT is a state value. Its _SHIFT and _MASK pair holds the segment index. */
+#define UB_PULSE_STATE_SHIFT 0u
+#define UB_PULSE_STATE_MASK 0x00000003u
+#define UB_PULSE_STATE_IDLE 0u
+#define UB_PULSE_STATE_DELAY 1u
+#define UB_PULSE_STATE_SEGMENT 2u
+#define UB_PULSE_STATE_SEGMENT_SHIFT 8u
+#define UB_PULSE_STATE_SEGMENT_MASK 0x00003F00u
+#define UB_PULSE_STATE_ACTIVE_HALF (1u << 16)
+#define UB_PULSE_STATE_VALID (1u << 17)
+#define UB_PULSE_STATE_PENDING (1u << 18)
+#define UB_PULSE_STATE_BUSY (1u << 19)
+
+/* PULSE TABLE WORDS */
+/* Word 0 holds the amplitude target and duration bits 13:0, word 1 the phase target, duration
+   bits 19:14 and the flags, word 2 the amplitude step and word 3 the phase step. A segment lasts
+   1 to UB_PULSE_DURATION_MAX frames, and a word 3 write that would land a zero duration is
+   refused. */
+#define UB_PULSE_VALUE_SHIFT 0u
+#define UB_PULSE_VALUE_MASK 0x0003FFFFu
+#define UB_PULSE_DURATION_SHIFT 18u
+#define UB_PULSE_DURATION_LOW_BITS 14u
+#define UB_PULSE_DURATION_LOW_MASK 0xFFFC0000u
+#define UB_PULSE_DURATION_HIGH_MASK 0x00FC0000u
+#define UB_PULSE_DURATION_MAX 0x000FFFFFu
+#define UB_PULSE_COLLAPSE (1u << 24)
+#define UB_PULSE_TUNER (1u << 25)
+#define UB_PULSE_LAST (1u << 26)
 
 /* RESET VALUES THAT ARE NOT ZERO */
 /* Taps reset to unity in the real part of tap 0. */

@@ -48,7 +48,10 @@ module ub_regfile_large
     output logic                                   ff_trigger_o,
     output ff_access_t    [NUM_CHANNELS-1:0]       ff_access_o,
     input  logic          [NUM_CHANNELS-1:0][31:0] ff_rdata_i,
-    input  logic          [NUM_CHANNELS-1:0]       ff_refused_i
+    input  logic          [NUM_CHANNELS-1:0]       ff_refused_i,
+    output pulse_access_t [NUM_CHANNELS-1:0]       pulse_access_o,
+    input  logic          [NUM_CHANNELS-1:0][31:0] pulse_rdata_i,
+    input  logic          [NUM_CHANNELS-1:0]       pulse_refused_i
 );
 
   `include "ub_assert.svh"
@@ -99,7 +102,10 @@ ub_regfile #(
       .ff_trigger_o      (ff_trigger_o),
       .ff_access_o       (ff_access_o),
       .ff_rdata_i        (ff_rdata_i),
-      .ff_refused_i      (ff_refused_i)
+      .ff_refused_i      (ff_refused_i),
+      .pulse_access_o    (pulse_access_o),
+      .pulse_rdata_i     (pulse_rdata_i),
+      .pulse_refused_i   (pulse_refused_i)
   );
 
   `UB_STATIC_ASSERT(s_large_build, NUM_INPUTS == 2 * NUM_CHANNELS + 1)

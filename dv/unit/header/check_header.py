@@ -11,18 +11,23 @@ ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", "..")
 SIZED = re.compile(r"^(\d+)?'([hdbo])([0-9a-fA-F_xz]+)$")
 LOCALPARAM = re.compile(r"^\s*localparam\s+(?:int\s+unsigned|int|logic(?:\s*\[[^\]]+\])?)\s+"
                         r"(\w+)\s*=\s*([^;]+);")
-ENUM_ITEM = re.compile(r"^\s*((?:CAUSE|MODE|FF|VS|CAPTURE)_\w+)\s*=\s*([^,\s]+)\s*,?")
+ENUM_ITEM = re.compile(r"^\s*((?:CAUSE|MODE|FF|VS|CAPTURE|PULSE)_\w+)\s*=\s*([^,\s]+)\s*,?")
 STRUCT_FIELD = re.compile(r"^\s*logic\s+(\w+)\s*;")
+STRUCT_VECTOR = re.compile(r"^\s*logic\s*(?:\[([^:\]]+):([^\]]+)\])?\s*(\w+)\s*;")
 OTHER_PACKAGE = re.compile(r"^ub_pkg::(\w+)$")
 DEFINE = re.compile(r"^#define\s+(\w+)(\((\w)\))?\s+(.+?)\s*$")
 
-ARG_RANGE = {"k": 6, "t": 3, "i": 13, "e": 0}  # e is the package's entry count
+# e, h, j and w take the package's entry, half, segment and word counts
+ARG_RANGE = {"k": 6, "t": 3, "i": 13, "e": 0, "h": 0, "j": 0, "w": 0}
 
 # Header names of the feedforward states (ff_state_e) and causes (ff_cause_t fields)
 FF_STATES = {"IDLE": "FF_IDLE", "DELAY": "FF_DELAY", "PLAY": "FF_PLAY", "OBSERVE": "FF_OBSERVE",
              "TAIL": "FF_TAIL"}
 FF_CAUSES = {"trip": "TRIP", "mode": "MODE", "hold": "HOLD", "err_limit": "ERR_LIMIT",
-             "clear": "CLEAR", "disabled": "DISABLE", "ratio": "RATIO"}
+             "clear": "CLEAR", "disabled": "DISABLE", "ratio": "RATIO", "pulse": "PULSE"}
+
+# Header names of the pulse sequencer states (pulse_state_e)
+PULSE_STATES = {"IDLE": "PULSE_IDLE", "DELAY": "PULSE_DELAY", "SEGMENT": "PULSE_SEGMENT"}
 
 # Header names of the vector-sum roles (vs_role_e), capture sources (capture_source_e) and
 # trip causes (trip_cause_e)
@@ -106,6 +111,37 @@ def struct_bits(path, name):
     return {field: len(fields) - 1 - n for n, field in enumerate(fields)}
 
 
+def struct_layout(path, name, values):
+    """(lsb, width) of every logic field of a packed struct, and the struct width."""
+    with open(path) as handle:
+        text = handle.read()
+    match = re.search(r"typedef\s+struct\s+packed\s*\{([^}]*)\}\s*" + name + r"\s*;", text)
+    if not match:
+        raise Failure(f"struct {name} not found in {path}")
+    fields = []
+    for line in match.group(1).splitlines():
+        line = line.split("//")[0]
+        if not line.strip():
+            continue
+        field_match = STRUCT_VECTOR.match(line)
+        if not field_match:
+            raise Failure(f"{name}: field is not a logic vector: {line.strip()}")
+        high, low, field_name = field_match.groups()
+        width = 1
+        if high is not None:
+            high_value, low_value = literal(high, values), literal(low, values)
+            if high_value is None or low_value is None:
+                raise Failure(f"{name}: unparsed range of {field_name}")
+            width = high_value - low_value + 1
+        fields.append((field_name, width))
+    layout = {}
+    lsb = 0
+    for field_name, width in reversed(fields):
+        layout[field_name] = (lsb, width)
+        lsb += width
+    return layout, lsb
+
+
 class Tracker:
     """Parameter lookup that records which names were used."""
 
@@ -186,6 +222,8 @@ def expected_values(reg, base):
     e["UB_CAPTURE_WORDS"] = base["CAPTURE_DEPTH"]
     e["UB_FF_TABLE_WAIT_STATES"] = reg["FF_TABLE_WAIT_STATES"]
     e["UB_FF_TABLE_ENTRIES"] = base["FF_ENTRIES"]
+    e["UB_PULSE_TABLE_WAIT_STATES"] = reg["PULSE_TABLE_WAIT_STATES"]
+    e["UB_PULSE_SEGMENTS"] = base["PULSE_SEGMENTS"]
 
     e["UB_GLOBAL_BASE"] = reg["GLOBAL_BASE"]
     e["UB_CTRL_BASE"] = reg["CTRL_BANK_BASE"]
@@ -194,14 +232,24 @@ def expected_values(reg, base):
     e["UB_CHAN_LOCAL"] = reg["CHAN_LOCAL_BASE"]
     e["UB_CAPTURE_STRIDE"] = reg["CAPTURE_STRIDE"]
     e["UB_FF_TABLE_STRIDE"] = reg["FF_TABLE_STRIDE"]
+    e["UB_PULSE_TABLE_STRIDE"] = reg["PULSE_TABLE_STRIDE"]
     for k in range(ARG_RANGE["k"]):
         e[f"UB_CHAN_BASE({k})"] = reg["CHAN_BASE"] + k * reg["CHAN_STRIDE"]
         e[f"UB_CAPTURE_BASE({k})"] = reg["CAPTURE_BASE"] + k * reg["CAPTURE_STRIDE"]
         e[f"UB_FF_TABLE_BASE({k})"] = reg["FF_TABLE_BASE"] + k * reg["FF_TABLE_STRIDE"]
+        e[f"UB_PULSE_TABLE_BASE({k})"] = reg["PULSE_TABLE_BASE"] + k * reg["PULSE_TABLE_STRIDE"]
         e[f"UB_COMMIT_CHAN({k})"] = bit(reg["COMMIT_CHAN_BIT"] + k)
     for entry in range(ARG_RANGE["e"]):
         e[f"UB_FF_TABLE_I({entry})"] = entry * reg["FF_TABLE_ENTRY_STRIDE"]
         e[f"UB_FF_TABLE_Q({entry})"] = entry * reg["FF_TABLE_ENTRY_STRIDE"] + word
+    for half in range(ARG_RANGE["h"]):
+        e[f"UB_PULSE_TABLE_HALF({half})"] = half * reg["PULSE_TABLE_HALF_STRIDE"]
+    for segment in range(ARG_RANGE["j"]):
+        e[f"UB_PULSE_TABLE_SEGMENT({segment})"] = segment * reg["PULSE_TABLE_SEGMENT_STRIDE"]
+    for w in range(ARG_RANGE["w"]):
+        e[f"UB_PULSE_TABLE_WORD({w})"] = w * word
+    e["UB_PULSE_WORDS"] = reg["PULSE_WORDS"]
+    e["UB_PULSE_LAST_WORD"] = reg["PULSE_LAST_WORD"]
 
     # register offsets share their names with the package
     grouped = {"REG_REF_TAP", "REG_FE_TRIM", "REG_CAV_TAP", "REG_FWD_TAP"}
@@ -278,10 +326,14 @@ def expected_values(reg, base):
     e["UB_VS_CTRL_LEADER_MASK"] = field(reg["VS_LEADER_LSB"], base["CHAN_INDEX_W"])
     e["UB_VS_CTRL_SHIFT_SHIFT"] = reg["VS_SHIFT_LSB"]
     e["UB_VS_CTRL_SHIFT_MASK"] = field(reg["VS_SHIFT_LSB"], base["VS_SHIFT_W"])
+    e["UB_PULSE_CTRL_ENABLE"] = bit(reg["PULSE_CTRL_ENABLE"])
+    e["UB_PULSE_CTRL_CAPTURE"] = bit(reg["PULSE_CTRL_CAPTURE"])
+    e["UB_PULSE_DELAY_MASK"] = field(0, base["PULSE_DELAY_W"])
 
     for name in ("TRIP", "REARM_REFUSED", "RATIO_REFUSED", "CAPTURE_FROZEN", "TUNER_LIMIT",
                  "SEL_IN_WINDOW", "FF_LEARNED", "FF_DROPPED", "FF_REFUSED", "VS_OVERFLOW",
-                 "GROUP_TRIP", "REARM_GROUP"):
+                 "GROUP_TRIP", "REARM_GROUP", "PULSE_ENDED", "PULSE_STOPPED", "PULSE_REFUSED",
+                 "CAPTURE_REPLACED"):
         e["UB_CH_STATUS_" + name] = bit(reg["CH_STATUS_" + name])
     for name in ("TRIPPED", "ESTABLISHED", "MODE", "CAPTURE_FROZEN", "TUNER_MOVING",
                  "RATIO_PENDING", "MODE_HIGH", "SEL_VALID", "SEL_IN_WINDOW"):
@@ -312,6 +364,29 @@ def expected_values(reg, base):
         e[f"UB_FF_COUNT_{name}_MASK"] = field(reg[f"FF_COUNT_{name}_LSB"], base["FF_COUNT_W"])
     for name in FF_CAUSES.values():
         e["UB_FF_CAUSE_" + name] = bit(reg["FF_CAUSE_" + name])
+    e["UB_PULSE_CMD_SWAP"] = bit(reg["PULSE_CMD_SWAP"])
+    e["UB_PULSE_STATE_SHIFT"] = reg["PULSE_STATE_LSB"]
+    e["UB_PULSE_STATE_MASK"] = field(reg["PULSE_STATE_LSB"], reg["PULSE_STATE_W"])
+    for name, state in PULSE_STATES.items():
+        e["UB_PULSE_STATE_" + name] = base[state]
+    e["UB_PULSE_STATE_SEGMENT_SHIFT"] = reg["PULSE_STATE_SEGMENT_LSB"]
+    e["UB_PULSE_STATE_SEGMENT_MASK"] = field(reg["PULSE_STATE_SEGMENT_LSB"],
+                                             base["PULSE_SEGMENT_W"])
+    for name in ("ACTIVE_HALF", "VALID", "PENDING", "BUSY"):
+        e["UB_PULSE_STATE_" + name] = bit(reg["PULSE_STATE_" + name])
+
+    # one value mask serves targets and steps, amplitude and phase alike
+    e["UB_PULSE_VALUE_SHIFT"] = reg["PULSE_VALUE_LSB"]
+    e["UB_PULSE_VALUE_MASK"] = field(reg["PULSE_VALUE_LSB"], base["AMP_W"])
+    e["UB_PULSE_DURATION_SHIFT"] = reg["PULSE_DURATION_LSB"]
+    e["UB_PULSE_DURATION_LOW_BITS"] = base["PULSE_DURATION_LOW_W"]
+    e["UB_PULSE_DURATION_LOW_MASK"] = field(reg["PULSE_DURATION_LSB"], base["PULSE_DURATION_LOW_W"])
+    e["UB_PULSE_DURATION_HIGH_MASK"] = field(reg["PULSE_DURATION_LSB"],
+                                             base["PULSE_DURATION_HIGH_W"])
+    e["UB_PULSE_DURATION_MAX"] = (1 << base["PULSE_DURATION_W"]) - 1
+    e["UB_PULSE_COLLAPSE"] = bit(reg["PULSE_COLLAPSE_BIT"])
+    e["UB_PULSE_TUNER"] = bit(reg["PULSE_TUNER_BIT"])
+    e["UB_PULSE_LAST"] = bit(reg["PULSE_LAST_BIT"])
 
     e["UB_MON_DEBOUNCE_RESET"] = reg["MON_DEBOUNCE_RESET"]
     e["UB_HOLD_HISTORY_RESET"] = reg["HOLD_HISTORY_RESET"]
@@ -330,7 +405,7 @@ def expected_values(reg, base):
     return e
 
 
-def package_self_checks(reg, base, causes):
+def package_self_checks(reg, base, causes, words):
     """Package constants that must agree with each other."""
     problems = []
     if reg["FE_TRIM_RESET"] != reg["FE_GAIN_UNITY"] << reg["FE_GAIN_LSB"]:
@@ -422,6 +497,74 @@ def package_self_checks(reg, base, causes):
         name = "FF_CAUSE_" + FF_CAUSES.get(field_name, field_name.upper())
         if name in reg.values and reg[name] != position:
             problems.append(f"{name} is bit {reg[name]}, ff_cause_t bit {position}")
+    problems += pulse_self_checks(reg, base, words)
+    return problems
+
+
+def pulse_self_checks(reg, base, words):
+    """Pulse window, state word and table word layout against each other and the RAM words."""
+    problems = []
+    word = reg["DATA_W"] // 8
+    if reg["FF_TABLE_BASE"] + base["MAX_CHANNELS"] * reg["FF_TABLE_STRIDE"] > \
+            reg["PULSE_TABLE_BASE"]:
+        problems.append("table windows overlap the pulse windows")
+    if reg["PULSE_TABLE_BASE"] + base["MAX_CHANNELS"] * reg["PULSE_TABLE_STRIDE"] > \
+            reg["CAPTURE_BASE"]:
+        problems.append("pulse windows overlap the capture windows")
+    if 2 * reg["PULSE_TABLE_HALF_STRIDE"] != reg["PULSE_TABLE_STRIDE"]:
+        problems.append("a pulse window is not two halves")
+    if base["PULSE_SEGMENTS"] * reg["PULSE_TABLE_SEGMENT_STRIDE"] > reg["PULSE_TABLE_HALF_STRIDE"]:
+        problems.append("a pulse half is smaller than its segments")
+    if reg["PULSE_TABLE_SEGMENT_STRIDE"] != reg["PULSE_WORDS"] * word:
+        problems.append("a segment is not PULSE_WORDS words")
+    if reg["PULSE_LAST_WORD"] != reg["PULSE_WORDS"] - 1:
+        problems.append("the landing word is not the last word of a segment")
+    if base["PULSE_SEGMENTS"] != 1 << base["PULSE_SEGMENT_W"]:
+        problems.append("PULSE_SEGMENT_W does not address PULSE_SEGMENTS")
+    if base["PULSE_RAM_DEPTH"] * base["PULSE_RAM_W"] != \
+            2 * base["PULSE_SEGMENTS"] * reg["PULSE_WORDS"] * reg["DATA_W"]:
+        problems.append("the pulse RAM does not hold two halves of whole segments")
+    states = [base[name] for name in PULSE_STATES.values()]
+    if states != list(range(len(states))) or len(states) > 1 << reg["PULSE_STATE_W"]:
+        problems.append("PULSE_STATE_W does not hold the sequencer states")
+    segment_low = reg["PULSE_STATE_SEGMENT_LSB"]
+    segment_high = segment_low + base["PULSE_SEGMENT_W"]
+    if segment_low < reg["PULSE_STATE_LSB"] + reg["PULSE_STATE_W"]:
+        problems.append("PULSE_STATE segment overlaps the state field")
+    for name in ("ACTIVE_HALF", "VALID", "PENDING", "BUSY"):
+        if reg["PULSE_STATE_" + name] < segment_high:
+            problems.append(f"PULSE_STATE_{name} overlaps the state or segment field")
+    if base["AMP_W"] != base["PHASE_W"]:
+        problems.append("targets and steps of amplitude and phase differ in width")
+    if reg["PULSE_DURATION_LSB"] + base["PULSE_DURATION_LOW_W"] != reg["DATA_W"]:
+        problems.append("duration bits 13:0 do not fill word 0 above the target")
+    if reg["PULSE_VALUE_LSB"] + base["AMP_W"] > reg["PULSE_DURATION_LSB"]:
+        problems.append("the target overlaps the duration")
+    flags = sorted((reg["PULSE_COLLAPSE_BIT"], reg["PULSE_TUNER_BIT"], reg["PULSE_LAST_BIT"]))
+    if flags[0] < reg["PULSE_DURATION_LSB"] + base["PULSE_DURATION_HIGH_W"] or \
+            len(set(flags)) != 3 or flags[-1] >= reg["DATA_W"]:
+        problems.append("the segment flags overlap the duration or leave word 1")
+
+    # host word w is half w mod 2 of RAM word w / 2, as pulse_word0_t and pulse_word1_t lay out
+    (word0, width0), (word1, width1) = words
+    if width0 != base["PULSE_RAM_W"] or width1 != base["PULSE_RAM_W"]:
+        problems.append("a pulse RAM word struct is not PULSE_RAM_W wide")
+    high = reg["DATA_W"]
+    placed = (
+        (word0, "amp", reg["PULSE_VALUE_LSB"], base["AMP_W"]),
+        (word0, "duration_low", reg["PULSE_DURATION_LSB"], base["PULSE_DURATION_LOW_W"]),
+        (word0, "phase", high + reg["PULSE_VALUE_LSB"], base["PHASE_W"]),
+        (word0, "duration_high", high + reg["PULSE_DURATION_LSB"], base["PULSE_DURATION_HIGH_W"]),
+        (word0, "collapse", high + reg["PULSE_COLLAPSE_BIT"], 1),
+        (word0, "tuner", high + reg["PULSE_TUNER_BIT"], 1),
+        (word0, "last", high + reg["PULSE_LAST_BIT"], 1),
+        (word1, "amp_step", reg["PULSE_VALUE_LSB"], base["AMP_W"]),
+        (word1, "phase_step", high + reg["PULSE_VALUE_LSB"], base["PHASE_W"]),
+    )
+    for layout, name, lsb, width in placed:
+        if layout.get(name) != (lsb, width):
+            problems.append(f"RAM field {name} is at {layout.get(name)}, the host words give "
+                            f"{(lsb, width)}")
     return problems
 
 
@@ -551,6 +694,22 @@ def check_spec(path, header):
                 if header[f"UB_FF_TABLE_Q({entry})"] != header[f"UB_FF_TABLE_I({entry})"] + 4 or \
                         header[f"UB_FF_TABLE_I({entry})"] + 8 > step:
                     problems.append(f"table entry {entry} outside its window")
+        elif region.startswith("pulse table window"):
+            for k in range(ARG_RANGE["k"]):
+                if header[f"UB_PULSE_TABLE_BASE({k})"] != start + step * k:
+                    problems.append("UB_PULSE_TABLE_BASE differs from the specification")
+            shape = re.search(r"(\w+) halves of ([\d,]+) segments of (\w+) words, "
+                              r"half 1 at \+0x([0-9A-Fa-f]+)", region)
+            if not shape or shape.group(1) not in NUMBER_WORDS or \
+                    shape.group(3) not in NUMBER_WORDS:
+                raise Failure(f"unparsed pulse window region: {region}")
+            if header["UB_PULSE_SEGMENTS"] != int(shape.group(2).replace(",", "")):
+                problems.append("UB_PULSE_SEGMENTS differs from the specification")
+            if header["UB_PULSE_WORDS"] != NUMBER_WORDS[shape.group(3)]:
+                problems.append("UB_PULSE_WORDS differs from the specification")
+            if header["UB_PULSE_TABLE_HALF(1)"] != int(shape.group(4), 16) or \
+                    NUMBER_WORDS[shape.group(1)] * header["UB_PULSE_TABLE_HALF(1)"] != step:
+                problems.append("UB_PULSE_TABLE_HALF differs from the specification")
         else:
             raise Failure(f"unknown region: {region}")
         checked += 1
@@ -561,6 +720,9 @@ def check_spec(path, header):
     ff_problems, ff_count = check_feedforward(path, all_tables, tables, header)
     problems += ff_problems
     checked += ff_count
+    pulse_problems, pulse_count = check_pulse(path, all_tables, tables, header)
+    problems += pulse_problems
+    checked += pulse_count
 
     header_registers = {re.sub(r"\(\d+\)$", "", name) for name in header
                         if name.startswith("UB_REG_")}
@@ -731,7 +893,7 @@ def table_by_header(all_tables, first_cell):
 FF_STATE_NAMES = {"idle": "IDLE", "delay": "DELAY", "play": "PLAY", "observation": "OBSERVE",
                   "tail": "TAIL"}
 FF_CAUSE_NAMES = {"trip": "TRIP", "mode": "MODE", "hold": "HOLD", "error limit": "ERR_LIMIT",
-                  "clear": "CLEAR", "disable": "DISABLE", "ratio": "RATIO"}
+                  "clear": "CLEAR", "disable": "DISABLE", "ratio": "RATIO", "pulse": "PULSE"}
 
 
 def check_feedforward(path, all_tables, tables, header):
@@ -821,12 +983,158 @@ def check_feedforward(path, all_tables, tables, header):
     # wait states
     with open(path) as handle:
         text = " ".join(handle.read().split())
-    waits = re.search(r"Capture windows answer with (\d+) and feedforward table windows with (\d+)",
-                      text)
+    waits = re.search(r"Capture windows answer with (\d+), feedforward table windows with (\d+) "
+                      r"and pulse table windows with (\d+)", text)
     if not waits:
         raise Failure("window wait states not found in the specification")
     compare("UB_CAPTURE_WAIT_STATES", int(waits.group(1)), "capture windows")
     compare("UB_FF_TABLE_WAIT_STATES", int(waits.group(2)), "table windows")
+    compare("UB_PULSE_TABLE_WAIT_STATES", int(waits.group(3)), "pulse table windows")
+    return problems, checked
+
+
+NUMBER_WORDS = {"two": 2, "three": 3, "four": 4}
+PULSE_STATE_NAMES = {"idle": "IDLE", "delay": "DELAY", "segment": "SEGMENT"}
+PULSE_STATE_BITS = {"active half": "ACTIVE_HALF", "valid": "VALID", "pending": "PENDING",
+                    "busy": "BUSY"}
+PULSE_WORD_FIELDS = {"amplitude target": "VALUE", "phase target": "VALUE",
+                     "amplitude step": "VALUE", "phase step": "VALUE",
+                     "duration bits 13:0": "DURATION_LOW", "duration bits 19:14": "DURATION_HIGH",
+                     "``collapse``": "COLLAPSE", "``tuner``": "TUNER", "``last``": "LAST"}
+
+
+def section_text(path, title):
+    """Text of one titled section up to the next title, on one line."""
+    with open(path) as handle:
+        lines = handle.read().splitlines()
+    underline = re.compile(r"^([=~\-^*])\1{3,}$")
+    for n in range(len(lines) - 1):
+        if lines[n] == title and underline.match(lines[n + 1]):
+            end = n + 2
+            while end < len(lines) - 1 and not (lines[end].strip() and
+                                                underline.match(lines[end + 1])):
+                end += 1
+            return " ".join(" ".join(lines[n + 2:end]).split())
+    raise Failure(f"specification section missing: {title}")
+
+
+def check_pulse(path, all_tables, tables, header):
+    """Compare the pulsed-operation registers, the table window and its words with the
+    specification."""
+    problems = []
+    checked = 0
+    rows = {}
+    for title in ("Channel bank (0x04000 + 0x400 k), type BANK",
+                  "Channel local registers (0x04100 + 0x400 k)"):
+        for row in tables[title][1:]:
+            for name, _ in names_of(row[1]):
+                rows[name] = row[-1]
+
+    def compare(macro, want, what):
+        nonlocal checked
+        checked += 1
+        if macro not in header:
+            problems.append(f"{macro} missing for {what}")
+        elif header[macro] != want:
+            problems.append(f"{macro} is {header[macro]:#x}, specification {want:#x}")
+
+    # registers
+    fields = bit_fields(rows.get("PULSE_CTRL", ""))
+    if [text.split()[0] for _, text in fields] != ["enable", "capture"]:
+        raise Failure("PULSE_CTRL fields not found in the specification")
+    for position, text in fields:
+        compare("UB_PULSE_CTRL_" + text.split()[0].upper(), bit(position), "PULSE_CTRL")
+    delay = re.match(r"\[(\d+):(\d+)\] frames", rows.get("PULSE_DELAY", ""))
+    if not delay:
+        raise Failure("PULSE_DELAY field not found in the specification")
+    compare("UB_PULSE_DELAY_MASK", field(int(delay.group(2)),
+                                         int(delay.group(1)) - int(delay.group(2)) + 1),
+            "PULSE_DELAY")
+    fields = bit_fields(rows.get("PULSE_CMD", ""))
+    if len(fields) != 1 or not fields[0][1].startswith("swap"):
+        raise Failure("PULSE_CMD field not found in the specification")
+    compare("UB_PULSE_CMD_SWAP", bit(fields[0][0]), "PULSE_CMD")
+
+    state_text = rows.get("PULSE_STATE", "")
+    state = re.search(r"\[(\d+):(\d+)\] state \(([^)]*)\)", state_text)
+    segment = re.search(r"\[(\d+):(\d+)\] segment", state_text)
+    if not state or not segment:
+        raise Failure("PULSE_STATE fields not found in the specification")
+    high, low = int(state.group(1)), int(state.group(2))
+    compare("UB_PULSE_STATE_SHIFT", low, "PULSE_STATE")
+    compare("UB_PULSE_STATE_MASK", field(low, high - low + 1), "PULSE_STATE")
+    values = re.findall(r"(\d+) (\w+)", state.group(3))
+    if sorted(text for _, text in values) != sorted(PULSE_STATE_NAMES):
+        raise Failure("PULSE_STATE values in the specification differ from the known list")
+    for value, text in values:
+        compare("UB_PULSE_STATE_" + PULSE_STATE_NAMES[text], int(value), "PULSE_STATE")
+    high, low = int(segment.group(1)), int(segment.group(2))
+    compare("UB_PULSE_STATE_SEGMENT_SHIFT", low, "PULSE_STATE")
+    compare("UB_PULSE_STATE_SEGMENT_MASK", field(low, high - low + 1), "PULSE_STATE")
+    named = sorted(text for _, text in bit_fields(state_text))
+    if named != sorted(PULSE_STATE_BITS):
+        raise Failure("PULSE_STATE bits in the specification differ from the known list")
+    for position, text in bit_fields(state_text):
+        compare("UB_PULSE_STATE_" + PULSE_STATE_BITS[text], bit(position), "PULSE_STATE")
+
+    # window address and words
+    text = section_text(path, "Pulse table access")
+    address = re.search(r"Word w \(0 to (\d+)\) of segment j of half h of channel k is at "
+                        r"``0x([0-9A-Fa-f]+) \+ 0x([0-9A-Fa-f]+) k \+ 0x([0-9A-Fa-f]+) h "
+                        r"\+ 0x([0-9A-Fa-f]+) j \+ (\d+) w``", text)
+    if not address:
+        raise Failure("pulse table address not found in the specification")
+    compare("UB_PULSE_LAST_WORD", int(address.group(1)), "pulse table words")
+    for k in range(ARG_RANGE["k"]):
+        compare(f"UB_PULSE_TABLE_BASE({k})", int(address.group(2), 16)
+                + k * int(address.group(3), 16), "pulse table address")
+    for half in range(ARG_RANGE["h"]):
+        compare(f"UB_PULSE_TABLE_HALF({half})", half * int(address.group(4), 16),
+                "pulse table address")
+    for segment in range(ARG_RANGE["j"]):
+        compare(f"UB_PULSE_TABLE_SEGMENT({segment})", segment * int(address.group(5), 16),
+                "pulse table address")
+    for w in range(ARG_RANGE["w"]):
+        compare(f"UB_PULSE_TABLE_WORD({w})", w * int(address.group(6)), "pulse table address")
+    duration = re.search(r"a duration of 1 to 2\^(\d+) - 1 frames", section_text(path, "Segments"))
+    if not duration:
+        raise Failure("segment duration range not found in the specification")
+    compare("UB_PULSE_DURATION_MAX", (1 << int(duration.group(1))) - 1, "segment duration")
+    waits = re.search(r"Every access to the window of a channel in the build takes exactly (\d+) "
+                      r"wait states", text)
+    if not waits:
+        raise Failure("pulse window wait states not found in the specification")
+    compare("UB_PULSE_TABLE_WAIT_STATES", int(waits.group(1)), "pulse table access")
+
+    words = table_by_header(all_tables, "word")
+    if [int(row[0]) for row in words] != list(range(header["UB_PULSE_WORDS"])):
+        raise Failure("pulse table words in the specification differ from UB_PULSE_WORDS")
+    masks = {"VALUE": header["UB_PULSE_VALUE_MASK"],
+             "DURATION_LOW": header["UB_PULSE_DURATION_LOW_MASK"],
+             "DURATION_HIGH": header["UB_PULSE_DURATION_HIGH_MASK"],
+             "COLLAPSE": header["UB_PULSE_COLLAPSE"], "TUNER": header["UB_PULSE_TUNER"],
+             "LAST": header["UB_PULSE_LAST"]}
+    for row in words:
+        w = int(row[0])
+        compare(f"UB_PULSE_TABLE_WORD({w})", int(row[1], 16), f"pulse table word {w}")
+        cells = re.findall(r"\[(\d+)(?::(\d+))?\]\s*([^,\[]+)", row[2])
+        if not cells:
+            raise Failure(f"unparsed fields of pulse table word {w}: {row[2]}")
+        for high, low, name in cells:
+            name = name.strip()
+            if name not in PULSE_WORD_FIELDS:
+                raise Failure(f"unknown field of pulse table word {w}: {name}")
+            low = int(low) if low else int(high)
+            checked += 1
+            if masks[PULSE_WORD_FIELDS[name]] != field(low, int(high) - low + 1):
+                problems.append(f"pulse table word {w} field {name} is [{high}:{low}] in the "
+                                f"specification, the header mask is "
+                                f"{masks[PULSE_WORD_FIELDS[name]]:#x}")
+            bits = re.fullmatch(r"duration bits (\d+):(\d+)", name)
+            if bits and int(bits.group(2)) == 0:
+                compare("UB_PULSE_DURATION_LOW_BITS", int(bits.group(1)) + 1, "duration bits")
+        if "written last" in row[2]:
+            compare("UB_PULSE_LAST_WORD", w, "the landing word")
     return problems, checked
 
 
@@ -900,7 +1208,12 @@ def main():
         reg = Tracker(parse_package(args.package, strict=True, other=base_values), "ub_reg_pkg")
         base = Tracker(base_values, "ub_pkg")
         causes = struct_bits(args.base_package, "ff_cause_t")
+        words = (struct_layout(args.base_package, "pulse_word0_t", base_values),
+                 struct_layout(args.base_package, "pulse_word1_t", base_values))
         ARG_RANGE["e"] = base["FF_ENTRIES"]
+        ARG_RANGE["h"] = reg["PULSE_TABLE_STRIDE"] // reg["PULSE_TABLE_HALF_STRIDE"]
+        ARG_RANGE["j"] = base["PULSE_SEGMENTS"]
+        ARG_RANGE["w"] = reg["PULSE_WORDS"]
         macros = parse_header(args.header)
         header = evaluate_header(os.path.abspath(args.header), macros, args.build, args.cc)
 
@@ -913,7 +1226,7 @@ def main():
                 problems.append(f"{name} is missing from the header")
             elif header[name] != expected[name]:
                 problems.append(f"{name} is {header[name]:#x}, package gives {expected[name]:#x}")
-        problems += package_self_checks(reg, base, causes)
+        problems += package_self_checks(reg, base, causes, words)
         unused = sorted(set(reg.values) - reg.used)
         for name in unused:
             problems.append(f"package parameter {name} is not compared with the header")

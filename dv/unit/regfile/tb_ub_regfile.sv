@@ -9,8 +9,13 @@ module tb_ub_regfile;
   localparam real PERIOD = 10.0;
   localparam logic [63:0] TIMESTAMP_BASE = 64'h0000_0123_FFFF_F000;
   localparam int unsigned TABLE_WAITS = 6;
-  localparam int unsigned CH_STATUS_BITS = 12;
-  localparam logic [31:0] CH_STATUS_ALL = 32'hFFF;
+  localparam int unsigned PULSE_WAITS = 5;
+  localparam int unsigned PULSE_BUSY_LAST = 510;  // last clock of the table clear after reset
+  localparam int unsigned CH_STATUS_BITS = 16;
+  localparam logic [31:0] CH_STATUS_ALL = 32'hFFFF;
+  // bits of each pulse table word that the RAM holds
+  localparam logic [31:0] PULSE_WORD_MASK[4] = '{32'hFFFF_FFFF, 32'h07FF_FFFF, 32'h0003_FFFF,
+                                                 32'h0003_FFFF};
 
   // MAP MODEL
   typedef enum int {
@@ -83,6 +88,9 @@ module tb_ub_regfile;
   ff_access_t    [NUM_CHANNELS-1:0]       ff_access;
   logic          [NUM_CHANNELS-1:0][31:0] ff_rdata;
   logic          [NUM_CHANNELS-1:0]       ff_refused;
+  pulse_access_t [NUM_CHANNELS-1:0]       pulse_access;
+  logic          [NUM_CHANNELS-1:0][31:0] pulse_rdata;
+  logic          [NUM_CHANNELS-1:0]       pulse_refused;
 
   ub_regfile #(
     .NUM_CHANNELS(NUM_CHANNELS)
@@ -130,7 +138,10 @@ module tb_ub_regfile;
     .ff_trigger_o      (ff_trigger),
     .ff_access_o       (ff_access),
     .ff_rdata_i        (ff_rdata),
-    .ff_refused_i      (ff_refused)
+    .ff_refused_i      (ff_refused),
+    .pulse_access_o    (pulse_access),
+    .pulse_rdata_i     (pulse_rdata),
+    .pulse_refused_i   (pulse_refused)
   );
 
   localparam logic [31:0] TRIGGER_WORDS[4] = '{32'h1, 32'h2, 32'hFFFF_FFFF, 32'h8000_0000};
@@ -196,6 +207,27 @@ module tb_ub_regfile;
   int                            table_refuse_percent;
   int                            table_requests;
 
+  // PULSE SEQUENCER RESPONDER
+  // Stands in for the host side of each channel's pulse sequencer, as its interface
+  // gives it. It decides a request in the first access clock, answers from clock a + 5 on
+  // and holds the answer until the next request. The clear is busy in clocks 0 to 510
+  // after a reset and leaves both halves zero.
+  logic         [          31:0] pulse_ram                          [int];
+  logic         [          31:0] pulse_held                         [NUM_CHANNELS][3];
+  bit                            pulse_active_half                  [NUM_CHANNELS];
+  bit                            pulse_valid                        [NUM_CHANNELS];
+  bit                            pulse_pending                      [NUM_CHANNELS];
+  logic         [          31:0] pulse_count                        [NUM_CHANNELS];
+  bit                            pulse_trigger_request              [NUM_CHANNELS];
+  int                            pulse_age                          [NUM_CHANNELS];
+  logic         [          31:0] pulse_answer_rdata                 [NUM_CHANNELS];
+  bit                            pulse_answer_refused               [NUM_CHANNELS];
+  logic         [          31:0] pulse_rdata_m                      [NUM_CHANNELS];
+  bit                            pulse_refused_m                    [NUM_CHANNELS];
+  bit                            pulse_live;  // the responder's state shows in the channel status
+  int                            pulse_trigger_percent;
+  int                            pulse_requests;
+
   // COVERAGE COUNTS
   int                            n_copy                             [   NUM_BANKS];
   int                            n_refused_write;
@@ -234,6 +266,15 @@ module tb_ub_regfile;
   int                            n_vs_event;
   int                            n_leader_refused;
   int                            n_leader_copy;
+  int                            n_sel_pulsed;
+  int                            n_pulsed_sel;
+  int                            n_pulse_read;
+  int                            n_pulse_write;
+  int                            n_pulse_refused;
+  int                            n_pulse_partial;
+  int                            n_pulse_outside;
+  int                            n_pulse_swap;
+  int                            n_pulse_event;
 
   // CLOCK AND WATCHDOG
   initial begin
@@ -280,7 +321,7 @@ module tb_ub_regfile;
   function automatic void build_map();
     int c;
     logic [31:0] build;
-    build = {16'h0004, 8'(NUM_INPUTS), 8'(NUM_CHANNELS)};
+    build = {16'h0005, 8'(NUM_INPUTS), 8'(NUM_CHANNELS)};
     add('h000, "ID", KIND_CONST, 32'h5542_4C52, '1, -1, -1);
     add('h004, "BUILD", KIND_CONST, build, '1, -1, -1);
     add('h008, "COMMIT", KIND_COMMIT, 0, '1, -1, -1);
@@ -369,6 +410,8 @@ module tb_ub_regfile;
       add(c + 'h0D4, "FF_ERR_LIMIT", KIND_BANK, 0, 32'h3_FFFF, -1, 2 + k);
       // the leader of channel k resets to k
       add(c + 'h0D8, "VS_CTRL", KIND_BANK, 32'(k), 32'h37, -1, 2 + k);
+      add(c + 'h0DC, "PULSE_CTRL", KIND_BANK, 0, 32'h3, -1, 2 + k);
+      add(c + 'h0E0, "PULSE_DELAY", KIND_BANK, 0, 32'hFFFF, -1, 2 + k);
       add(c + 'h100, "CH_STATUS", KIND_W1C, 0, CH_STATUS_ALL, -1, -1);
       add(c + 'h104, "CH_IRQ_ENABLE", KIND_RW, 0, CH_STATUS_ALL, -1, -1);
       add(c + 'h108, "CH_STATE", KIND_RO, 0, 32'h7FF, -1, -1);
@@ -389,9 +432,12 @@ module tb_ub_regfile;
       add(c + 'h144, "FF_CMD", KIND_ACT, 0, 32'h1, -1, -1);
       add(c + 'h148, "FF_STATE", KIND_RO, 0, 32'h77, -1, -1);
       add(c + 'h14C, "FF_COUNT", KIND_RO, 0, '1, -1, -1);
-      add(c + 'h150, "FF_CAUSE", KIND_RO, 0, 32'h7F, -1, -1);
+      add(c + 'h150, "FF_CAUSE", KIND_RO, 0, 32'hFF, -1, -1);
       add(c + 'h154, "VS_AMP", KIND_RO, 0, 32'h3_FFFF, -1, -1);
       add(c + 'h158, "VS_PHASE", KIND_RO, 0, 32'h3_FFFF, -1, -1);
+      add(c + 'h15C, "PULSE_CMD", KIND_ACT, 0, 32'h1, -1, -1);
+      add(c + 'h160, "PULSE_STATE", KIND_RO, 0, 32'h000F_3F03, -1, -1);
+      add(c + 'h164, "PULSE_COUNT", KIND_RO, 0, '1, -1, -1);
     end
   endfunction
 
@@ -457,13 +503,39 @@ module tb_ub_regfile;
     return vs_ctrl_word(addr) && 32'(data[2:0]) >= NUM_CHANNELS;
   endfunction
 
+  function automatic bit pulse_ctrl_word(int addr);
+    return addr >= 'h4000 && addr < 'h4000 + 'h400 * NUM_CHANNELS && (addr % 'h400) == 'h0DC;
+  endfunction
+
+  // SEL written while the shadow enables pulsed operation, or the reverse
+  function automatic bit sel_pulsed_refused(int addr, logic [31:0] data);
+    int c;
+    c = addr - (addr % 'h400);
+    return ch_ctrl_word(addr) && data[1:0] == 2'd2 && shadow_m[c+'h0DC][0];
+  endfunction
+
+  function automatic bit pulsed_sel_refused(int addr, logic [31:0] data);
+    int c;
+    c = addr - (addr % 'h400);
+    return pulse_ctrl_word(addr) && data[0] && shadow_m[c][1:0] == 2'd2;
+  endfunction
+
   function automatic bit value_refused(int addr, logic [31:0] data);
     return (ch_ctrl_word(addr) && data[1:0] == 2'd3) || ff_range_refused(addr, data)
-        || leader_refused(addr, data);
+        || leader_refused(addr, data) || sel_pulsed_refused(addr, data)
+        || pulsed_sel_refused(addr, data);
   endfunction
 
   function automatic bit table_window(logic [17:0] addr);
     return addr[17:16] == 2'b01 && addr[15:13] < NUM_CHANNELS;
+  endfunction
+
+  function automatic bit pulse_window(logic [17:0] addr);
+    return addr[17:14] == 4'b0111 && addr[13:11] < NUM_CHANNELS;
+  endfunction
+
+  function automatic logic [17:0] pulse_address(int k, bit half, int segment, int word);
+    return 18'h1_C000 + 18'(k * 'h800) + 18'(half * 'h400) + 18'(segment * 'h10) + 18'(word * 4);
   endfunction
 
   function automatic logic [31:0] table_pattern(int k, int word);
@@ -630,6 +702,11 @@ module tb_ub_regfile;
     w = bank_word(active, c + 'h0D8);
     b.vs_leader = w[2:0];
     b.vs_shift = w[5:4];
+    w = bank_word(active, c + 'h0DC);
+    b.pulse.enable = w[0];
+    b.pulse.capture = w[1];
+    w = bank_word(active, c + 'h0E0);
+    b.pulse.delay = w[15:0];
     return b;
   endfunction
 
@@ -742,9 +819,19 @@ module tb_ub_regfile;
           v[4] = chan_status[k].ff.cause.clear;
           v[5] = chan_status[k].ff.cause.disabled;
           v[6] = chan_status[k].ff.cause.ratio;
+          v[7] = chan_status[k].ff.cause.pulse;
         end
         'h154:   v = {14'd0, chan_status[k].vsum.amp};
         'h158:   v = {14'd0, chan_status[k].vsum.phase};
+        'h160: begin
+          v[1:0] = chan_status[k].pulse.state;
+          v[13:8] = chan_status[k].pulse.segment;
+          v[16] = chan_status[k].pulse.active_half;
+          v[17] = chan_status[k].pulse.valid;
+          v[18] = chan_status[k].pulse.pending;
+          v[19] = chan_status[k].pulse.busy;
+        end
+        'h164:   v = chan_status[k].pulse.count;
         default: v = '0;
       endcase
     end
@@ -811,7 +898,9 @@ module tb_ub_regfile;
     bit                      boundary;
     bit                      window;
     bit                      in_table;
+    bit                      in_pulse;
     int                      tk;
+    int                      pk;
     int                      k;
     int                      word;
     entry_t                  e;
@@ -842,6 +931,7 @@ module tb_ub_regfile;
         if (chan_active[j] !== chan_active_expect[j]) fail("channel bank not at reset");
         if (capture_read[j].req !== 1'b0) fail("capture request in reset");
         if (ff_access[j].req !== 1'b0) fail("table request in reset");
+        if (pulse_access[j].req !== 1'b0) fail("pulse table request in reset");
         if (tuner_load[j] !== 1'b0) fail("tuner load in reset");
         load_pending[j] = 1'b0;
       end
@@ -876,6 +966,7 @@ module tb_ub_regfile;
         fail($sformatf("chan_cmd[%0d] is %b, model %b", j, chan_cmd[j], cmd_expect[j]));
       end
       if (chan_cmd[j].ff_clear === 1'b1) n_ff_clear++;
+      if (chan_cmd[j].pulse_swap === 1'b1) n_pulse_swap++;
     end
     if (ff_trigger !== trigger_expect) begin
       fail($sformatf("ff_trigger is %b, model %b", ff_trigger, trigger_expect));
@@ -977,6 +1068,26 @@ module tb_ub_regfile;
       end
     end
 
+    // pulse table requests, likewise
+    in_pulse = pulse_window(paddr);
+    pk = paddr[13:11];
+    for (int j = 0; j < NUM_CHANNELS; j++) begin
+      bit want;
+      want = access && !no_setup && in_pulse && pk == j && window_wait == 0
+           && (!pwrite || pstrb == 4'hF);
+      if (pulse_access[j].req !== want) begin
+        fail($sformatf("pulse table request %0d is %b, model %b", j, pulse_access[j].req, want));
+      end
+      if (want) begin
+        if (pulse_access[j].write !== pwrite || pulse_access[j].half !== paddr[10]
+            || pulse_access[j].segment !== paddr[9:4] || pulse_access[j].word !== paddr[3:2]
+            || (pwrite && pulse_access[j].wdata !== pwdata)) begin
+          fail($sformatf("pulse table request %0d fields %h for %s %h", j, pulse_access[j],
+                         pwrite ? "write" : "read", paddr));
+        end
+      end
+    end
+
     if (!access) begin
       if (pready !== 1'b0 || pslverr !== 1'b0) fail("response outside an access phase");
       window_wait = 0;
@@ -1036,6 +1147,32 @@ module tb_ub_regfile;
           n_table_read++;
         end
       end
+    end else if (in_pulse) begin
+      if (window_wait < PULSE_WAITS) begin
+        if (pready !== 1'b0)
+          fail($sformatf("pulse table ready after %0d wait states", window_wait));
+        window_wait++;
+      end else begin
+        window_wait = 0;
+        complete = 1'b1;
+        if (pready !== 1'b1) fail("pulse table not ready after 5 wait states");
+        if (pwrite) begin
+          err = pstrb != 4'hF || pulse_refused_m[pk];
+          if (pstrb != 4'hF) n_pulse_partial++;
+          else if (pulse_refused_m[pk]) n_pulse_refused++;
+          else n_pulse_write++;
+          if (pslverr !== err) begin
+            fail($sformatf("pulse table write %h: pslverr %b, model %b", paddr, pslverr, err));
+          end
+        end else begin
+          if (pslverr !== 1'b0) fail($sformatf("pulse table read %h with error", paddr));
+          if (prdata !== pulse_rdata_m[pk]) begin
+            fail($sformatf("pulse table read %h: %h, channel gave %h", paddr, prdata,
+                           pulse_rdata_m[pk]));
+          end
+          n_pulse_read++;
+        end
+      end
     end else begin
       if (pready !== 1'b1) fail("register access not ready at once");
       complete = 1'b1;
@@ -1047,6 +1184,7 @@ module tb_ub_regfile;
         err = 1'b1;
         n_unmapped++;
         if (paddr[17:16] == 2'b01) n_table_outside++;
+        if (paddr[17:14] == 4'b0111) n_pulse_outside++;
       end else begin
         e = map_q[map_index[word]];
         if (!pwrite) begin
@@ -1063,7 +1201,9 @@ module tb_ub_regfile;
             KIND_BANK: begin
               if (value_refused(e.addr, pwdata)) begin
                 err = 1'b1;
-                if (ch_ctrl_word(e.addr)) n_reserved_mode++;
+                if (sel_pulsed_refused(e.addr, pwdata)) n_sel_pulsed++;
+                else if (pulsed_sel_refused(e.addr, pwdata)) n_pulsed_sel++;
+                else if (ch_ctrl_word(e.addr)) n_reserved_mode++;
                 else if (vs_ctrl_word(e.addr)) n_leader_refused++;
                 else n_range_refused++;
               end else if (pending_m[e.bank] && !copy[e.bank]) begin
@@ -1181,6 +1321,7 @@ module tb_ub_regfile;
                 cmd_expect[k].capture_rearm   = pwdata[1];
               end
               'h144: cmd_expect[k].ff_clear = pwdata[0];
+              'h15C: cmd_expect[k].pulse_swap = pwdata[0];
               default: fail("unknown action register");
             endcase
           end
@@ -1219,6 +1360,10 @@ module tb_ub_regfile;
     for (int j = 0; j < NUM_CHANNELS; j++) begin
       logic [CH_STATUS_BITS-1:0] ev;
       ev = {
+        chan_events[j].capture_replaced,
+        chan_events[j].pulse.refused,
+        chan_events[j].pulse.stopped,
+        chan_events[j].pulse.ended,
         chan_events[j].rearm_group,
         chan_events[j].group_trip,
         chan_events[j].vs_overflow,
@@ -1234,8 +1379,9 @@ module tb_ub_regfile;
       };
       if (refuse[j]) n_refuse++;
       if ((chan_clear[j] & ev) != 0) n_w1c_event++;
-      if ((chan_clear[j] & ev & 12'h1C0) != 0) n_ff_event++;
-      if ((chan_clear[j] & ev & 12'hE00) != 0) n_vs_event++;
+      if ((chan_clear[j] & ev & 16'h01C0) != 0) n_ff_event++;
+      if ((chan_clear[j] & ev & 16'h0E00) != 0) n_vs_event++;
+      if ((chan_clear[j] & ev & 16'hF000) != 0) n_pulse_event++;
       chan_status_m[j] = (chan_status_m[j] & ~chan_clear[j]) | ev;
     end
   endtask
@@ -1286,6 +1432,52 @@ module tb_ub_regfile;
     end
   endtask
 
+  // The answer to a request appears in clock a + 5, every clock before it carries noise
+  task automatic drive_pulse_tables();
+    for (int k = 0; k < NUM_CHANNELS; k++) begin
+      if (!rst_n) pulse_age[k] = -1;
+      else if (pulse_age[k] >= 0 && pulse_age[k] < PULSE_WAITS) pulse_age[k]++;
+      if (pulse_age[k] == PULSE_WAITS) begin
+        pulse_rdata_m[k] = pulse_answer_rdata[k];
+        pulse_refused_m[k] = pulse_answer_refused[k];
+        pulse_age[k] = PULSE_WAITS + 1;
+      end
+      if (pulse_age[k] > PULSE_WAITS) begin
+        pulse_rdata[k]   = pulse_rdata_m[k];
+        pulse_refused[k] = pulse_refused_m[k];
+      end else begin
+        pulse_rdata[k]   = $urandom;
+        pulse_refused[k] = $urandom;
+      end
+    end
+  endtask
+
+  function automatic bit pulse_busy();
+    return cyc >= 0 && cyc <= PULSE_BUSY_LAST;
+  endfunction
+
+  function automatic int pulse_key(int k, bit half, int segment, int word);
+    return ((k * 2 + 32'(half)) * 64 + segment) * 4 + word;
+  endfunction
+
+  function automatic logic [31:0] pulse_ram_word(int k, bit half, int segment, int word);
+    int key;
+    key = pulse_key(k, half, segment, word);
+    return pulse_ram.exists(key) ? pulse_ram[key] : '0;
+  endfunction
+
+  function automatic pulse_status_t pulse_status_of(int k);
+    pulse_status_t status;
+    status = '0;
+    status.state = PULSE_IDLE;
+    status.active_half = pulse_active_half[k];
+    status.valid = pulse_valid[k];
+    status.pending = pulse_pending[k];
+    status.busy = pulse_busy();
+    status.count = pulse_count[k];
+    return status;
+  endfunction
+
   task automatic drive_units();
     bit frozen;
     if (!rst_n) begin
@@ -1308,6 +1500,7 @@ module tb_ub_regfile;
       window_pending[k] = 1'b0;
     end
     drive_tables();
+    drive_pulse_tables();
 
     if (quiet || !rst_n) begin
       pll_status = '0;
@@ -1337,6 +1530,12 @@ module tb_ub_regfile;
       pll_events = (chance(event_percent) ? 5'($urandom) : '0) | force_pll_events;
       overrange  = (chance(event_percent) ? NUM_INPUTS'($urandom) : '0) | force_overrange;
       if (random_hold && chance(2)) hold = ~hold;
+      for (int k = 0; k < NUM_CHANNELS; k++) begin
+        if (chance(pulse_trigger_percent)) pulse_trigger_request[k] = 1'b1;
+      end
+    end
+    if (pulse_live && rst_n) begin
+      for (int k = 0; k < NUM_CHANNELS; k++) chan_status[k].pulse = pulse_status_of(k);
     end
 
     // synthesizer land strobes, never while hold acts
@@ -1351,6 +1550,62 @@ module tb_ub_regfile;
       end
     end
   endtask
+
+  // Pulse table requests are decided mid-clock, on the state of the first access clock. A
+  // trigger sees the pending bit of its clock before a swap command of that clock sets it.
+  always @(negedge clk) begin
+    pulse_access_t op;
+    logic [19:0] duration;
+    bit refused;
+    bit pending;
+    for (int k = 0; k < NUM_CHANNELS; k++) begin
+      if (!rst_n) begin
+        pulse_active_half[k] = 1'b0;
+        pulse_valid[k] = 1'b0;
+        pulse_pending[k] = 1'b0;
+        pulse_count[k] = '0;
+        pulse_trigger_request[k] = 1'b0;
+        for (int w = 0; w < 3; w++) pulse_held[k][w] = '0;
+        continue;
+      end
+      if (pulse_access[k].req === 1'b1) begin
+        op = pulse_access[k];
+        pulse_requests++;
+        if (op.write) begin
+          refused = pulse_busy() || pulse_pending[k] || op.half == pulse_active_half[k];
+          duration = {pulse_held[k][1][23:18], pulse_held[k][0][31:18]};
+          if (op.word == 2'd3 && duration == '0) refused = 1'b1;
+          if (!refused && op.word != 2'd3) begin
+            pulse_held[k][op.word] = op.wdata & PULSE_WORD_MASK[op.word];
+          end else if (!refused) begin
+            for (int w = 0; w < 3; w++) begin
+              pulse_ram[pulse_key(k, op.half, op.segment, w)] = pulse_held[k][w];
+            end
+            pulse_ram[pulse_key(k, op.half, op.segment, 3)] = op.wdata & PULSE_WORD_MASK[3];
+          end
+          pulse_answer_refused[k] = refused;
+          pulse_answer_rdata[k] = $urandom;
+        end else begin
+          pulse_answer_refused[k] = $urandom;
+          pulse_answer_rdata[k] = pulse_busy() ? '0
+                                : pulse_ram_word(k, op.half, op.segment, op.word);
+        end
+        pulse_age[k] = 0;
+      end
+      pending = pulse_pending[k];
+      if (pulse_trigger_request[k] && !pulse_busy() && (pulse_valid[k] || pending)) begin
+        pulse_count[k]++;
+        if (pending) begin
+          pulse_active_half[k] = ~pulse_active_half[k];
+          pulse_valid[k] = 1'b1;
+          pulse_pending[k] = 1'b0;
+        end
+      end
+      pulse_trigger_request[k] = 1'b0;
+      if (chan_cmd[k].pulse_swap === 1'b1 && !pending) pulse_pending[k] = 1'b1;
+    end
+    if (!rst_n) pulse_ram.delete();
+  end
 
   // capture and table requests are seen mid-clock
   always @(negedge clk) begin
@@ -1522,7 +1777,7 @@ module tb_ub_regfile;
     quiet = 1'b1;
     hits  = 0;
     for (int w = 0; w < 'h8000; w++) begin
-      if (!map_index.exists(w) && !table_window(18'(w << 2))) begin
+      if (!map_index.exists(w) && !table_window(18'(w << 2)) && !pulse_window(18'(w << 2))) begin
         if ((w % 4) == 0 || w < 'h800 || (w >= 'h1000 && w < 'h1200)) begin
           read(18'(w << 2), data, 1'b1);
           if (data !== '0) fail("unmapped read nonzero");
@@ -1535,8 +1790,8 @@ module tb_ub_regfile;
     write(18'h0_1028, 32'hFFFF_FFFF, 1'b1);
     write(18'h0_1080 + 18'(4 * NUM_INPUTS), 32'hFFFF_FFFF, 1'b1);
     write(18'h0_2018, 32'hFFFF_FFFF, 1'b1);
-    write(18'h0_40DC, 32'hFFFF_FFFF, 1'b1);
-    write(18'h0_415C, 32'hFFFF_FFFF, 1'b1);
+    write(18'h0_40E4, 32'hFFFF_FFFF, 1'b1);
+    write(18'h0_4168, 32'hFFFF_FFFF, 1'b1);
     write(18'h0_40FC, 32'h0000_0002, 1'b1);
     write(18'h0_4000 + 18'(NUM_CHANNELS * 'h400), 32'hFFFF_FFFF, 1'b1);
     for (int k = NUM_CHANNELS; k < 8; k++) begin
@@ -1802,6 +2057,21 @@ module tb_ub_regfile;
     psel = 1'b0;
     penable = 1'b0;
     rst_n = 1'b1;
+    // a pulse table write abandoned in its wait states
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = 18'h1_C41C;
+    pwdata = 32'h600D_F00D;
+    pstrb = 4'hF;
+    next_clock();
+    penable = 1'b1;
+    idle(4);
+    rst_n = 1'b0;
+    idle(2);
+    psel = 1'b0;
+    penable = 1'b0;
+    rst_n = 1'b1;
     // a window read abandoned in its wait states
     psel = 1'b1;
     penable = 1'b0;
@@ -1853,7 +2123,12 @@ module tb_ub_regfile;
         18'h1_0000 + 18'(NUM_CHANNELS * 'h2000),
         18'h0_0048,
         18'(chan_base(k) + 'h144),
-        18'(chan_base(k) + 'h0B8)
+        18'(chan_base(k) + 'h0B8),
+        pulse_address(k, 1'($urandom), $urandom_range(0, 63), $urandom_range(0, 3)),
+        18'h1_C000 + 18'(NUM_CHANNELS * 'h800),
+        18'h1_F000 + 18'($urandom_range(0, 'h3FF) * 4),
+        18'(chan_base(k) + 'h0DC),
+        18'(chan_base(k) + 'h15C)
     };
     write(18'h0_1014, 32'h1234_5678);
     write(18'(chan_base(k) + 'h004), 32'h0_0005);
@@ -2237,8 +2512,8 @@ module tb_ub_regfile;
              | (32'(ff.busy) << 6);
         read_expect(18'(chan_base(k) + 'h148), want);
         read_expect(18'(chan_base(k) + 'h14C), {ff.learned, ff.pulses});
-        want = {25'd0, ff.cause.ratio, ff.cause.disabled, ff.cause.clear, ff.cause.err_limit,
-                ff.cause.hold, ff.cause.mode, ff.cause.trip};
+        want = {24'd0, ff.cause.pulse, ff.cause.ratio, ff.cause.disabled, ff.cause.clear,
+                ff.cause.err_limit, ff.cause.hold, ff.cause.mode, ff.cause.trip};
         read_expect(18'(chan_base(k) + 'h150), want);
       end
     end
@@ -2346,8 +2621,8 @@ module tb_ub_regfile;
       if (table_requests != requests_before + 4) fail("table reads did not each send a request");
     end
 
-    // windows beyond the build and the space above the sixth window answer at once
-    for (int w = NUM_CHANNELS; w < 8; w++) begin
+    // windows beyond the build answer at once. The pulse windows follow the sixth.
+    for (int w = NUM_CHANNELS; w < 6; w++) begin
       for (int n = 0; n < 2; n++) begin
         apb(n[0], 18'h1_0000 + 18'(w * 'h2000) + 18'($urandom_range(0, 2047) * 4), 32'h1, 4'hF,
             data, err);
@@ -2541,6 +2816,415 @@ module tb_ub_regfile;
     reset_block(3);
   endtask
 
+  // PULSED OPERATION
+  task automatic test_pulse_registers();
+    int c;
+    int copy_before;
+    quiet = 1'b1;
+    land_percent = 100;
+    refuse_percent = 0;
+    for (int k = 0; k < NUM_CHANNELS; k++) begin
+      c = chan_base(k);
+      // unused bits ignore writes and read zero
+      write(18'(c + 'h0DC), 32'hFFFF_FFFE);
+      read_expect(18'(c + 'h0DC), 32'h2);
+      write(18'(c + 'h0E0), 32'hFFFF_8001);
+      read_expect(18'(c + 'h0E0), 32'h8001);
+      write(18'(c + 'h0DC), 32'h1);
+      read_expect(18'(c + 'h0DC), 32'h1);
+      if (chan_shadow[k].pulse.enable !== 1'b1 || chan_shadow[k].pulse.capture !== 1'b0
+          || chan_shadow[k].pulse.delay !== 16'h8001)
+        fail($sformatf("channel %0d pulse shadow %h", k, chan_shadow[k].pulse));
+      if (chan_active[k].pulse !== '0)
+        fail("pulse fields reached the active bank without a commit");
+
+      // the fields land with the bank, refused while pending and taken in the copy clock
+      write(18'(c + 'h004), 32'h0_0ABC + k);
+      to_phase(3);
+      write(18'h0_0008, 32'h100 << k);
+      write(18'(c + 'h0E0), 32'h7, 1'b1);
+      to_phase(14);
+      copy_before = n_copy[2+k];
+      write(18'(c + 'h0DC), 32'h2);
+      if (n_copy[2+k] != copy_before + 1) fail("channel bank did not copy at the boundary");
+      if (chan_active[k].pulse.enable !== 1'b1 || chan_active[k].pulse.capture !== 1'b0
+          || chan_active[k].pulse.delay !== 16'h8001 || chan_active[k].sp_amp !== 18'h0_0ABC + k)
+        fail($sformatf("channel %0d pulse fields after the copy: %h", k, chan_active[k].pulse));
+      read_expect(18'(c + 'h0DC), 32'h2);
+      read_expect(18'(c + 'h0E0), 32'h8001);
+      write(18'h0_0008, 32'h100 << k);
+      idle(18);
+      if (chan_active[k].pulse.enable !== 1'b0 || chan_active[k].pulse.capture !== 1'b1)
+        fail("the write of the copy clock did not land with the next commit");
+    end
+    reset_block(3);
+    for (int k = 0; k < NUM_CHANNELS; k++) begin
+      if (chan_active[k].pulse !== '0 || chan_shadow[k].pulse !== '0)
+        fail($sformatf("channel %0d pulse fields not zero after reset", k));
+    end
+  endtask
+
+  // SEL and pulsed operation never meet in a shadow bank, whichever is written first
+  task automatic test_pulse_sel_refusal();
+    logic [31:0] sel_words[4] = '{32'h2, 32'h6, 32'hFFFF_FFFE, 32'h8000_0002};
+    logic [31:0] enable_words[4] = '{32'h1, 32'h3, 32'hFFFF_FFFF, 32'h8000_0001};
+    logic [31:0] data;
+    bit err;
+    int other;
+    int c;
+    int refusals_before;
+    quiet = 1'b1;
+    land_percent = 100;
+    refuse_percent = 0;
+    for (int k = 0; k < NUM_CHANNELS; k++) begin
+      c = chan_base(k);
+      other = (k + 1) % NUM_CHANNELS;
+
+      // enable first, then SEL refused whatever the upper bits
+      write(18'(c + 'h0DC), 32'h3);
+      write(18'(c), 32'h1);
+      refusals_before = n_sel_pulsed;
+      foreach (sel_words[i]) begin
+        write(18'(c), sel_words[i], 1'b1);
+        read_expect(18'(c), 32'h1);
+        if (chan_shadow[k].mode !== MODE_AP || chan_shadow[k].pulse.enable !== 1'b1
+            || chan_shadow[k].pulse.capture !== 1'b1)
+          fail($sformatf("refused SEL write %h changed the shadow of channel %0d", sel_words[i],
+                         k));
+      end
+      if (n_sel_pulsed - refusals_before != 4) fail("SEL refusals not counted by the model");
+      write(18'(c), 32'h3, 1'b1);
+      write(18'(c), 32'h0);
+      read_expect(18'(c), 32'h0);
+
+      // another channel's shadow is its own
+      if (other != k) begin
+        write(18'(chan_base(other)), 32'h2);
+        read_expect(18'(chan_base(other)), 32'h2);
+        write(18'(chan_base(other) + 'h0DC), 32'h1, 1'b1);
+        read_expect(18'(chan_base(other) + 'h0DC), 32'h0);
+        write(18'(chan_base(other)), 32'h0);
+      end
+
+      // SEL first, then enable refused whatever the upper bits
+      write(18'(c + 'h0DC), 32'hFFFF_FFFE);
+      write(18'(c), 32'h2);
+      read_expect(18'(c), 32'h2);
+      refusals_before = n_pulsed_sel;
+      foreach (enable_words[i]) begin
+        write(18'(c + 'h0DC), enable_words[i], 1'b1);
+        read_expect(18'(c + 'h0DC), 32'h2);
+        if (chan_shadow[k].mode !== MODE_SEL || chan_shadow[k].pulse.enable !== 1'b0
+            || chan_shadow[k].pulse.capture !== 1'b1)
+          fail($sformatf("refused enable %h changed the shadow of channel %0d", enable_words[i],
+                         k));
+      end
+      if (n_pulsed_sel - refusals_before != 4) fail("enable refusals not counted by the model");
+      write(18'(c + 'h0DC), 32'h0);
+      write(18'(c + 'h0E0), 32'h1234);
+      read_expect(18'(c + 'h0E0), 32'h1234);
+
+      // SEL lands, and an enable refused in the copy clock stays out of both banks
+      to_phase(3);
+      write(18'h0_0008, 32'h100 << k);
+      to_phase(14);
+      write(18'(c + 'h0DC), 32'h1, 1'b1);
+      if (chan_active[k].mode !== MODE_SEL || chan_active[k].pulse.enable !== 1'b0
+          || chan_active[k].pulse.capture !== 1'b0 || chan_active[k].pulse.delay !== 16'h1234)
+        fail($sformatf("channel %0d SEL bank after the copy: %h", k, chan_active[k].pulse));
+      read_expect(18'(c + 'h0DC), 32'h0);
+
+      // only the shadow counts, so a bank can leave SEL straight into pulsed operation
+      write(18'(c), 32'h1);
+      write(18'(c + 'h0DC), 32'h1);
+      write(18'(c), 32'h2, 1'b1);
+      write(18'h0_0008, 32'h100 << k);
+      idle(18);
+      if (chan_active[k].mode !== MODE_AP || chan_active[k].pulse.enable !== 1'b1)
+        fail($sformatf("channel %0d did not leave SEL into pulsed operation", k));
+
+      // without a setup phase a permitted value is refused too
+      write(18'(c + 'h0DC), 32'h0);
+      write(18'h0_0014, 32'h0);
+      apb_no_setup(1'b1, 18'(c), 32'h2, 4'hF, data, err);
+      if (!err) fail("CH_CTRL write accepted without a setup phase");
+      read_expect(18'(c), 32'h1);
+    end
+    reset_block(3);
+  endtask
+
+  function automatic chan_events_t pulse_event(int position);
+    chan_events_t events;
+    events = '0;
+    events.pulse.ended = position == 12;
+    events.pulse.stopped = position == 13;
+    events.pulse.refused = position == 14;
+    events.capture_replaced = position == 15;
+    return events;
+  endfunction
+
+  // PULSE_STATE, PULSE_COUNT and FF_CAUSE bit 7 from the channel status, and the four
+  // pulse events as sticky bits into irq
+  task automatic test_pulse_status();
+    pulse_status_t pulse;
+    logic [31:0] want;
+    int c;
+    quiet = 1'b1;
+    fixed_status = 1'b1;
+    for (int k = 0; k < NUM_CHANNELS; k++) fixed_chan_status[k] = '0;
+    for (int n = 0; n < 12; n++) begin
+      for (int k = 0; k < NUM_CHANNELS; k++) begin
+        pulse = pulse_status_t'({$urandom, $urandom});
+        if (n == 9) pulse = '1;
+        if (n == 10) pulse = '0;
+        pulse.state = pulse_state_e'(n % 3);
+        fixed_chan_status[k].pulse = pulse;
+        fixed_chan_status[k].ff.cause = ff_cause_t'(8'h1 << ((n + k) % 8));
+      end
+      idle(1);
+      for (int k = 0; k < NUM_CHANNELS; k++) begin
+        c = chan_base(k);
+        pulse = fixed_chan_status[k].pulse;
+        want = 32'(n % 3) | (32'(pulse.segment) << 8) | (32'(pulse.active_half) << 16)
+             | (32'(pulse.valid) << 17) | (32'(pulse.pending) << 18) | (32'(pulse.busy) << 19);
+        read_expect(18'(c + 'h160), want);
+        read_expect(18'(c + 'h164), pulse.count);
+        read_expect(18'(c + 'h150), 32'h1 << ((n + k) % 8));
+        read_expect(18'(c + 'h15C), 32'h0);
+      end
+    end
+    for (int k = 0; k < NUM_CHANNELS; k++) fixed_chan_status[k] = '0;
+
+    for (int k = 0; k < NUM_CHANNELS; k++) begin
+      c = chan_base(k);
+      for (int b = 12; b < 16; b++) begin
+        write(18'(c + 'h100), CH_STATUS_ALL);
+        write(18'(c + 'h104), CH_STATUS_ALL ^ (32'h1 << b));
+        force_chan_events[k] = pulse_event(b);
+        next_clock();
+        force_chan_events[k] = '0;
+        next_clock();
+        if (irq) fail($sformatf("irq from CH_STATUS bit %0d with its enable low", b));
+        read_expect(18'(c + 'h100), 32'h1 << b);
+        write(18'(c + 'h104), 32'h1 << b);
+        if (!irq) fail($sformatf("irq low with CH_STATUS bit %0d enabled", b));
+        // a clear that meets an event on the same bit leaves it set
+        psel = 1'b1;
+        penable = 1'b0;
+        pwrite = 1'b1;
+        paddr = 18'(c + 'h100);
+        pwdata = 32'h1 << b;
+        pstrb = 4'hF;
+        next_clock();
+        penable = 1'b1;
+        force_chan_events[k] = pulse_event(b);
+        next_clock();
+        psel = 1'b0;
+        penable = 1'b0;
+        force_chan_events[k] = '0;
+        read_expect(18'(c + 'h100), 32'h1 << b);
+        if (!irq) fail($sformatf("CH_STATUS bit %0d cleared by a write that met an event", b));
+        write(18'(c + 'h100), 32'h1 << b);
+        read_expect(18'(c + 'h100), 32'h0);
+        if (irq) fail($sformatf("irq stayed high after the clear of CH_STATUS bit %0d", b));
+        write(18'(c + 'h104), 32'h0);
+      end
+    end
+    fixed_status = 1'b0;
+    reset_block(3);
+  endtask
+
+  // The swap command is high in the clock after its write completes, for one clock
+  task automatic test_pulse_swap();
+    logic [31:0] data;
+    bit err;
+    int c;
+    quiet = 1'b1;
+    for (int k = 0; k < NUM_CHANNELS; k++) begin
+      c = chan_base(k);
+      write(18'(c + 'h15C), 32'h1);
+      for (int j = 0; j < NUM_CHANNELS; j++) begin
+        if (chan_cmd[j].pulse_swap !== (j == k))
+          fail($sformatf("swap of channel %0d is %b in the command clock of channel %0d", j,
+                         chan_cmd[j].pulse_swap, k));
+      end
+      next_clock();
+      if (chan_cmd[k].pulse_swap !== 1'b0) fail("swap command longer than one clock");
+      write(18'(c + 'h15C), 32'hFFFF_FFFE);
+      if (chan_cmd[k].pulse_swap !== 1'b0) fail("PULSE_CMD without bit 0 gave a swap");
+      apb(1'b1, 18'(c + 'h15C), 32'h1, 4'h7, data, err);
+      if (!err || chan_cmd[k].pulse_swap !== 1'b0) fail("partial PULSE_CMD write accepted");
+      read_expect(18'(c + 'h15C), 32'h0);
+      for (int n = 0; n < 3; n++) begin
+        write(18'(c + 'h15C), 32'hFFFF_FFFF);
+        if (chan_cmd[k].pulse_swap !== 1'b1) fail("back-to-back swap command lost");
+      end
+    end
+  endtask
+
+  task automatic pulse_transfer(bit write, int k, bit half, int segment, int word,
+                              logic [31:0] data, logic [3:0] strb, bit expect_err,
+                              output logic [31:0] rdata);
+    bit err;
+    logic [17:0] addr;
+    addr = pulse_address(k, half, segment, word);
+    apb(write, addr, data, strb, rdata, err);
+    if (last_waits != PULSE_WAITS) begin
+      fail($sformatf("pulse table %s %h took %0d wait states", write ? "write" : "read", addr,
+                     last_waits));
+    end
+    if (err !== expect_err) begin
+      fail($sformatf("pulse table %s %h: error %b, expected %b", write ? "write" : "read", addr,
+                     err, expect_err));
+    end
+  endtask
+
+  task automatic pulse_segment(int k, bit half, int segment, logic [31:0] words[4],
+                               bit expect_err);
+    logic [31:0] data;
+    for (int w = 0; w < 4; w++) begin
+      pulse_transfer(1'b1, k, half, segment, w, words[w], 4'hF, expect_err, data);
+    end
+  endtask
+
+  // Reads the four words of a segment, which hold the written words less their unused bits
+  task automatic pulse_expect(int k, bit half, int segment, logic [31:0] words[4]);
+    logic [31:0] data;
+    for (int w = 0; w < 4; w++) begin
+      pulse_transfer(1'b0, k, half, segment, w, '0, 4'h0, 1'b0, data);
+      if (data !== (words[w] & PULSE_WORD_MASK[w])) begin
+        fail($sformatf("channel %0d half %0d segment %0d word %0d read %h, expected %h", k, half,
+                       segment, w, data, words[w] & PULSE_WORD_MASK[w]));
+      end
+    end
+  endtask
+
+  function automatic void pulse_words(output logic [31:0] words[4]);
+    for (int w = 0; w < 4; w++) words[w] = $urandom;
+    words[0][31:18] = 14'($urandom_range(1, 'h3FFF));
+  endfunction
+
+  task automatic test_pulse_window();
+    logic [31:0] data;
+    logic [31:0] zero[4] = '{32'h0, 32'h0, 32'h0, 32'h0};
+    logic [31:0] landed[4][4];
+    logic [31:0] words[4];
+    logic [31:0] held[4];
+    int segments[4];
+    int requests_before;
+    int k;
+    int c;
+    bit err;
+    quiet = 1'b1;
+    pulse_live = 1'b1;
+
+    // a transfer whose setup phase is the first clock after reset meets the busy clear
+    reset_block(3);
+    k = $urandom_range(0, NUM_CHANNELS - 1);
+    pulse_transfer(1'b0, k, 1'b1, 0, 0, '0, 4'h0, 1'b0, data);
+    if (data !== '0)
+      fail($sformatf("pulse table read in the first clock after reset gave %h", data));
+    reset_block(3);
+    pulse_transfer(1'b1, k, 1'b1, 5, 0, 32'hFFFC_0001, 4'hF, 1'b1, data);
+    read_expect(18'(chan_base(k) + 'h160), 32'h0008_0000);
+    while (cyc <= PULSE_BUSY_LAST) next_clock();
+    for (int j = 0; j < NUM_CHANNELS; j++) begin
+      read_expect(18'(chan_base(j) + 'h160), 32'h0);
+      pulse_expect(j, 1'b0, 0, zero);
+      pulse_expect(j, 1'b1, 63, zero);
+    end
+
+    for (k = 0; k < NUM_CHANNELS; k++) begin
+      c = chan_base(k);
+      // segments 10 to 40 serve the held-word cases below
+      segments = '{0, 1, $urandom_range(41, 62), 63};
+
+      // whole segments land in the shadow half, half 1 after reset
+      foreach (segments[i]) begin
+        pulse_words(words);
+        landed[i] = words;
+        pulse_segment(k, 1'b1, segments[i], words, 1'b0);
+      end
+      foreach (segments[i]) begin
+        pulse_expect(k, 1'b1, segments[i], landed[i]);
+        pulse_expect(k, 1'b0, segments[i], zero);
+      end
+
+      // the active half takes no write
+      pulse_words(words);
+      pulse_segment(k, 1'b0, segments[2], words, 1'b1);
+      pulse_expect(k, 1'b0, segments[2], zero);
+
+      // the held words stay after a landing, so word 3 alone lands them again
+      pulse_transfer(1'b1, k, 1'b1, 40, 3, 32'hABCD_1234, 4'hF, 1'b0, data);
+      held = '{landed[3][0], landed[3][1], landed[3][2], 32'hABCD_1234};
+      pulse_expect(k, 1'b1, 40, held);
+
+      // each held word is one register, whatever segment its write names
+      pulse_words(words);
+      pulse_transfer(1'b1, k, 1'b1, 10, 0, words[0], 4'hF, 1'b0, data);
+      pulse_transfer(1'b1, k, 1'b1, 11, 1, words[1], 4'hF, 1'b0, data);
+      pulse_transfer(1'b1, k, 1'b1, 12, 2, words[2], 4'hF, 1'b0, data);
+      pulse_transfer(1'b1, k, 1'b1, 13, 3, words[3], 4'hF, 1'b0, data);
+      pulse_expect(k, 1'b1, 13, words);
+      pulse_expect(k, 1'b1, 10, zero);
+      pulse_expect(k, 1'b1, 12, zero);
+
+      // a zero duration refuses the landing, and the duration may sit in its high bits alone
+      held = words;
+      pulse_transfer(1'b1, k, 1'b1, 13, 0, 32'h0003_5555, 4'hF, 1'b0, data);
+      pulse_transfer(1'b1, k, 1'b1, 13, 1, 32'hFF03_AAAA, 4'hF, 1'b0, data);
+      pulse_transfer(1'b1, k, 1'b1, 13, 3, 32'h0000_0777, 4'hF, 1'b1, data);
+      pulse_expect(k, 1'b1, 13, held);
+      pulse_transfer(1'b1, k, 1'b1, 14, 1, 32'h0004_2222, 4'hF, 1'b0, data);
+      pulse_transfer(1'b1, k, 1'b1, 14, 3, 32'h0000_0888, 4'hF, 1'b0, data);
+      held = '{32'h0003_5555, 32'h0004_2222, words[2], 32'h0000_0888};
+      pulse_expect(k, 1'b1, 14, held);
+
+      // partial strobes stay in the register file and take the wait states
+      requests_before = pulse_requests;
+      pulse_transfer(1'b1, k, 1'b1, 14, 3, 32'h0000_0999, 4'h7, 1'b1, data);
+      pulse_transfer(1'b1, k, 1'b1, 14, 0, 32'hFFFF_FFFF, 4'h0, 1'b1, data);
+      if (pulse_requests != requests_before) fail("partial pulse table write reached the channel");
+      pulse_expect(k, 1'b1, 14, held);
+
+      // a swap command stops shadow writes from the access after its command clock
+      write(18'(c + 'h15C), 32'h1);
+      pulse_words(words);
+      pulse_segment(k, 1'b1, 20, words, 1'b1);
+      read_expect(18'(c + 'h160), 32'h0004_0000);
+      pulse_trigger_request[k] = 1'b1;
+      next_clock();
+      read_expect(18'(c + 'h160), 32'h0003_0000);
+      read_expect(18'(c + 'h164), 32'h1);
+      pulse_segment(k, 1'b1, 20, words, 1'b1);
+      pulse_segment(k, 1'b0, 20, words, 1'b0);
+      pulse_expect(k, 1'b0, 20, words);
+      pulse_expect(k, 1'b1, 14, held);
+      pulse_expect(k, 1'b1, 20, zero);
+
+      // back to back reads, one every 7 clocks
+      requests_before = pulse_requests;
+      for (int n = 0; n < 4; n++) begin
+        pulse_transfer(1'b0, k, n[0], $urandom_range(0, 63), n, '0, 4'h0, 1'b0, data);
+      end
+      if (pulse_requests != requests_before + 4)
+        fail("pulse table reads did not each send a request");
+    end
+
+    // windows beyond the build and the space above the sixth answer at once
+    for (int w = NUM_CHANNELS; w < 8; w++) begin
+      for (int n = 0; n < 4; n++) begin
+        apb(n[0], 18'h1_C000 + 18'(w * 'h800) + 18'($urandom_range(0, 511) * 4), 32'h1, 4'hF,
+            data, err);
+        if (!err || last_waits != 0 || data !== '0)
+          fail($sformatf("pulse table window %0d beyond the build", w));
+      end
+    end
+    pulse_live = 1'b0;
+    reset_block(3);
+  endtask
+
   function automatic logic [31:0] random_data(int addr);
     int edges[8] = '{0, 6, 7, 13, 14, 62, 63, 1023};
     logic [31:0] v;
@@ -2552,6 +3236,9 @@ module tb_ub_regfile;
     end
     if (ch_ctrl_word(addr) && chance(30)) v[1:0] = 2'd2;
     if (vs_ctrl_word(addr) && chance(75)) v[2:0] = 3'($urandom_range(0, NUM_CHANNELS - 1));
+    // table words with a zero duration, so that word 3 meets both held durations
+    if (pulse_window(18'(addr)) && addr[3:2] inside {2'd0, 2'd1} && chance(30)) v[23:18] = '0;
+    if (pulse_window(18'(addr)) && addr[3:2] == 2'd0 && chance(30)) v[31:24] = '0;
     // values at and around the ends of the feedforward ranges
     if (addr >= 'h4000 && addr < 'h5800 && (addr % 'h400) inside {'h0B4, 'h0B8, 'h0C0, 'h0CC}
         && chance(70)) begin
@@ -2574,6 +3261,7 @@ module tb_ub_regfile;
     refuse_percent = 20;
     event_percent = 5;
     table_refuse_percent = 30;
+    pulse_trigger_percent = 2;
     for (int n = 0; n < transfers; n++) begin
       pick = $urandom_range(0, 99);
       if (pick < 60) begin
@@ -2586,9 +3274,12 @@ module tb_ub_regfile;
         addr = 18'(chan_base($urandom_range(0, NUM_CHANNELS - 1)));
       end else if (pick < 88) begin
         addr = 18'($urandom_range(0, 'h1FFFF));
-      end else if (pick < 92) begin
+      end else if (pick < 90) begin
         addr = 18'h1_0000 + 18'($urandom_range(0, 'hFFFF));
         if (chance(80)) addr[15:13] = 3'($urandom_range(0, NUM_CHANNELS - 1));
+      end else if (pick < 94) begin
+        addr = 18'h1_C000 + 18'($urandom_range(0, 'h3FFF));
+        if (chance(80)) addr[13:11] = 3'($urandom_range(0, NUM_CHANNELS - 1));
       end else begin
         addr = 18'h2_0000 + 18'($urandom_range(0, 'h1FFFF));
       end
@@ -2608,6 +3299,7 @@ module tb_ub_regfile;
     end
     random_hold = 1'b0;
     hold = 1'b0;
+    pulse_trigger_percent = 0;
     idle(40);
   endtask
 
@@ -2626,8 +3318,13 @@ module tb_ub_regfile;
     watch_load_req = 1'b0;
     table_refuse_percent = 0;
     table_requests = 0;
+    pulse_live = 1'b0;
+    pulse_trigger_percent = 0;
+    pulse_requests = 0;
     for (int k = 0; k < NUM_CHANNELS; k++) begin
       table_age[k] = -1;
+      pulse_age[k] = -1;
+      pulse_trigger_request[k] = 1'b0;
       force_chan_events[k] = '0;
       fixed_chan_status[k] = '0;
       window_pending[k] = 1'b0;
@@ -2681,6 +3378,11 @@ module tb_ub_regfile;
     test_ff_table();
     test_vs_ctrl();
     test_vs_status();
+    test_pulse_registers();
+    test_pulse_sel_refusal();
+    test_pulse_status();
+    test_pulse_swap();
+    test_pulse_window();
     test_random(RANDOM_TRANSFERS);
 
     // the run must have reached every case it claims to check
@@ -2713,6 +3415,13 @@ module tb_ub_regfile;
     if (n_leader_refused == 0) fail("no refused leader write");
     if (n_leader_copy < NUM_CHANNELS) fail("leader changes did not land in every channel");
     if (n_vs_event < 3 * NUM_CHANNELS) fail("vector-sum status clears did not meet events");
+    if (n_sel_pulsed == 0 || n_pulsed_sel == 0)
+      fail("a form of the SEL and pulse refusal was not reached");
+    if (n_pulse_read == 0 || n_pulse_write == 0 || n_pulse_refused == 0 || n_pulse_partial == 0)
+      fail("a pulse table window response was not reached");
+    if (n_pulse_outside == 0) fail("no pulse table access beyond the build");
+    if (n_pulse_swap < NUM_CHANNELS) fail("swap commands did not reach every channel");
+    if (n_pulse_event < 4 * NUM_CHANNELS) fail("pulse status clears did not meet events");
     $display("copies %0d %0d, refused writes %0d, writes in copy clock %0d, refused loads %0d",
              n_copy[0], n_copy[1], n_refused_write, n_write_in_copy, n_refuse);
     $display("commit errors %0d, window reads %0d, clears meeting events %0d, unmapped %0d",
@@ -2730,6 +3439,12 @@ module tb_ub_regfile;
              n_table_read, n_table_write, n_table_refused, n_table_partial, n_table_outside);
     $display("refused leader writes %0d, leader copies %0d, vector-sum clears meeting events %0d",
              n_leader_refused, n_leader_copy, n_vs_event);
+    $display("SEL refused with pulsed operation %0d, enable refused with SEL %0d", n_sel_pulsed,
+             n_pulsed_sel);
+    $display("pulse table reads %0d, writes %0d, refused %0d, partial %0d, beyond the build %0d",
+             n_pulse_read, n_pulse_write, n_pulse_refused, n_pulse_partial, n_pulse_outside);
+    $display("swap commands %0d, pulse status clears meeting events %0d", n_pulse_swap,
+             n_pulse_event);
     $display("clocks %0d, errors %0d", cyc, errors);
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
