@@ -1875,8 +1875,10 @@ A reset ends everything in flight. After it the sequencer is idle, half 0 is
 active, neither half is valid, no swap is pending, the held words,
 ``PULSE_COUNT``, ``PULSE_CTRL`` and ``PULSE_DELAY`` are zero, so every channel
 runs CW, and the clear runs from clock 0 as given under Pulse table clear. A
-window access in the first clock after reset takes its 5 wait states, a read
-returns zero and a write is refused, because the clear is busy.
+window transfer whose setup phase is in the first clock after reset takes its
+5 wait states, a read returns zero and a write is refused, because the clear
+is busy. An access phase in that clock without a setup phase completes at
+once with ``pslverr_o``, as under Access rules.
 
 Where pulsed-operation requests meet
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
