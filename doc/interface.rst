@@ -291,6 +291,15 @@ clamped, so repeated phase moves in one direction never stall the loop.
 ``INT_LIMIT`` and ``OUT_LIMIT`` are in detector amplitude units in this mode.
 The drive is ``ub_polar_to_iq(ua, up)``.
 
+Frame m takes every bank field it uses from the bank active in clock
+``4m + 31``, four clocks before its detector output. These are the four gains
+and both limits, in the output clamp, the integrator clamp and the anti-windup
+alike. A bank that lands later reaches only the frames whose clock ``4m + 31``
+follows the landing, so no frame mixes two banks. The first frame of a new mode
+reads this clock before the copy edge of its commit and therefore runs on the
+gains and limits of the bank before the commit. The ramped setpoint is not a
+bank field, and a frame takes it as given under Trip input.
+
 Mode switch
 ~~~~~~~~~~~
 
@@ -379,13 +388,16 @@ mode does, and an amplitude/phase to SEL switch does the same.
 
 The following rules fix what the equations above leave open.
 
-- ``SEL_PHASE`` and ``RAMP_PHASE_STEP`` for the offset of frame m, and the
-  ``SEL_PHASE`` that a fresh frame takes, are read in clock ``4m + 31`` with
-  ``SEL_FREQ`` and ``SEL_DELAY``. ``SEL_MIN_AMP`` is read in the clock in which the
-  controller reads the frame's cavity detector output, ``4m + 35``. The entry frame's clock
-  ``4m + 31`` comes before the copy edge, so an entry frame that is not live
-  takes the ``SEL_PHASE`` of the bank before the commit, and the drive holds
-  that phase until the field rises above ``SEL_MIN_AMP``.
+- Frame m takes every bank field from the bank active in clock ``4m + 31``,
+  where ``SEL_FREQ`` is read too. These are ``SEL_PHASE`` and
+  ``RAMP_PHASE_STEP`` for the offset, the ``SEL_PHASE`` that a fresh frame
+  takes, ``SEL_DELAY``, ``SEL_MIN_AMP`` and the gains and limits of the
+  amplitude loop, as in amplitude/phase mode. The entry frame's clock
+  ``4m + 31`` comes before the copy edge, so the entry frame runs on the bank
+  before the commit. An entry frame that is not live by that bank's
+  ``SEL_MIN_AMP`` takes that bank's ``SEL_PHASE``, and the drive holds that
+  phase until the field rises above ``SEL_MIN_AMP``. A new ``SEL_MIN_AMP`` for
+  the entry must therefore be committed before the commit that enters SEL.
 - ``p_drive`` is the drive detector output held in the first clock of the new
   mode, so it is exactly the value that the amplitude/phase integrators take at
   the switch. A drive detector output between the switch and the entry frame
@@ -401,7 +413,7 @@ The following rules fix what the equations above leave open.
 - The ramped phase setpoint is loaded at the edge that ends clock ``4m + 35``,
   where a step would apply, so it reads ``phi(m)`` from the next clock on.
 
-The SEL drive of frame m is presented in clock ``4m + 49``, the clock of an
+The SEL drive of frame m is presented in clock ``4m + 50``, the clock of an
 amplitude/phase drive, so both modes have the same latency and capture source
 timing. A trip restarts SEL fresh, and the offset, the held phase and every
 SEL drive in flight are dropped with the other loop state.
@@ -1172,7 +1184,10 @@ The channel's detector serves four streams in fixed clocks of the frame: the
 own cavity DDC output enters in clock ``4m + 19``, ``y`` in ``4m + 20``, the
 forward DDC output in ``4m + 21`` and the drive in ``4m + 22``. Their outputs
 come in clocks ``4m + 34`` (own cavity), ``4m + 35`` (sum), ``4m + 36``
-(forward) and ``4m + 37`` (drive).
+(forward) and ``4m + 37`` (drive). The drive stream takes the drive of clock
+``4m + 22``. In amplitude/phase mode and SEL that is the drive of frame
+``m - 7``, presented in that clock, and in I/Q mode the drive of frame
+``m - 2``, presented in the clock before.
 
 - The I/Q loop takes ``y(m)`` in clock ``4m + 20``, so ``e(m) = s(m) - y(m)``.
 - The amplitude/phase loop takes the detector output of ``y(m)`` in clock
@@ -1443,9 +1458,9 @@ output of frame m, so its latency depends on the loop mode.
      - 27 clocks
    * - drive
      - amplitude/phase or SEL
-     - ``4m + 49``
      - ``4m + 50``
-     - 47 clocks
+     - ``4m + 51``
+     - 48 clocks
 
 Counted words
 ~~~~~~~~~~~~~
@@ -1470,31 +1485,38 @@ decimation the same rule applies to the frames that are written.
 A trip does not stop the drive source. The controller clears its pipeline on a
 trip and the DAC is held at zero, so the drive source offers a word for every
 frame that the trip leaves without a drive, and while the channel is a follower
-it offers a zero word for every frame in the same way. Both loops present their
-drives in clocks ``4k + 1`` only (clock ``4m + 29`` for frame m in I/Q mode and
-``4m + 49`` in amplitude/phase mode and SEL), and these words take the same
-clocks. We write L
-for the trip clock, which is the value of ``TRIP_TIME`` and ends with the latch
-edge, and R for the clock after an accepted ``REARM`` write completes, which
-ends with the edge that clears the trip.
+it offers a zero word for every frame in the same way. The I/Q loop presents
+its drives in clocks ``4k + 1`` only (clock ``4m + 29`` for frame m), and the
+amplitude/phase loop and SEL in clocks ``4k + 2`` only (clock ``4m + 50``). We
+call these the drive clocks of the modes, and the words below take the drive
+clock of the mode active in that clock. We write L for the trip clock, which is
+the value of ``TRIP_TIME`` and ends with the latch edge, and R for the clock
+after an accepted ``REARM`` write completes, which ends with the edge that
+clears the trip.
 
 - Drives presented up to clock L keep their values.
-- In every clock ``4k + 1`` after L, for as long as the channel is tripped, the
+- In every drive clock after L, for as long as the channel is tripped, the
   drive source presents exactly one word, and it is zero. The drives still in
   the pipeline at the trip are among these words.
-- After the re-arm, every clock ``4k + 1`` before the first new drive presents one
+- After the re-arm, every drive clock before the first new drive presents one
   word, and it is zero.
 - The first new drive is that of the first frame m whose vector-sum output
   (clock ``4m + 20``, I/Q mode) or its detector output (clock ``4m + 35``,
   amplitude/phase mode and SEL) comes after clock R. It is presented in its own
-  clock ``4m + 29`` or ``4m + 49``, and the drives follow once per frame.
-- Every clock ``4k + 1`` from L + 1 to the first new drive thus presents exactly one
+  clock ``4m + 29`` or ``4m + 50``, and the drives follow once per frame.
+- Every drive clock from L + 1 to the first new drive thus presents exactly one
   word, so no frame is written twice and none is missing. A word in clock
-  ``4k + 1`` stands for frame ``k - 7`` in I/Q mode and frame ``k - 12`` in
-  amplitude/phase mode and SEL, taking the mode active in that clock.
+  ``4k + 1`` stands for frame ``k - 7`` in I/Q mode, and a word in clock
+  ``4k + 2`` for frame ``k - 12`` in amplitude/phase mode and SEL.
 - A loop-mode change while the channel is tripped, or before the first new
-  drive, moves no word, because both loops use clocks ``4k + 1``. It only decides
-  which loop presents the first new drive.
+  drive, moves the words to the drive clock of the new mode and decides which
+  loop presents the first new drive. A mode lands in a clock ``4k`` and every
+  drive clock of a mode lies in the four clocks from ``4k`` to ``4k + 3``, so
+  each such window still presents one word. After a change from
+  amplitude/phase mode or SEL to I/Q mode the first I/Q word comes 3 clocks
+  after the last word of the old mode, and the buffer skips it as a frame that
+  arrives less than 4 clocks after the previous one. That window then writes
+  no word. A change between amplitude/phase mode and SEL moves no word.
 - No drive formed before the trip reaches the DAC or the record with its
   value, however soon the re-arm follows. The drive record and the DAC are
   thus zero from the trip to the first new drive, also after a trip of a
