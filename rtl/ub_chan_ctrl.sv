@@ -33,7 +33,7 @@ module ub_chan_ctrl
 
 `include "ub_assert.svh"
 
-  localparam int unsigned POLAR_TO_IQ_LATENCY = 7;
+  localparam int unsigned POLAR_TO_IQ_LATENCY = 8;
   localparam logic [1:0] CAV_IQ_PHASE = 2'd3;
   localparam logic [1:0] CAV_POLAR_PHASE = 2'd2;
   localparam logic [1:0] OWN_POLAR_PHASE = 2'd1;
@@ -43,6 +43,10 @@ module ub_chan_ctrl
   // of the amplitude/phase loop never does
   localparam logic [1:0] SETPOINT_PHASE = 2'd3;
   localparam logic [1:0] AP_DRIVE_PHASE = 2'd1;
+
+  // Frame phases in which the loops present their drives
+  localparam logic [1:0] IQ_OUTPUT_PHASE = 2'd0;
+  localparam logic [1:0] CONVERTED_OUTPUT_PHASE = AP_DRIVE_PHASE + 2'(POLAR_TO_IQ_LATENCY);
 
   logic iq_active;
   logic ap_active;
@@ -124,6 +128,7 @@ module ub_chan_ctrl
   logic   convert_valid;
   logic   setpoint_request;
   iq_t    convert_iq;
+  iq_t    convert_next_iq;
   logic   convert_done;
 
   // The input is chosen by a register of the frame phase in which an A/P drive
@@ -151,21 +156,24 @@ module ub_chan_ctrl
   assign convert_polar    = drive_turn_q ? ap_drive : ramp;
 
   ub_polar_to_iq u_polar_to_iq (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .polar_i(convert_polar),
-    .valid_i(convert_valid),
-    .flush_i(hold),
-    .iq_o   (convert_iq),
-    .valid_o(convert_done)
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .polar_i  (convert_polar),
+    .valid_i  (convert_valid),
+    .flush_i  (hold),
+    .iq_o     (convert_iq),
+    .valid_o  (convert_done),
+    .iq_next_o(convert_next_iq)
   );
 
   // A hold drops every conversion in flight, drives and setpoints alike, so
   // nothing computed before it lands after the re-arm. A drive keeps the mode
-  // its frame entered in.
+  // its frame entered in. The setpoint is taken from the converter a clock
+  // before its output register, the clock before a sum arrives, so the sum of
+  // that clock already meets the new setpoint.
   logic [POLAR_TO_IQ_LATENCY-1:0] convert_drive_q;  // the conversion is a drive
   logic [POLAR_TO_IQ_LATENCY-1:0] convert_sel_q;  // and a SEL drive
-  logic [POLAR_TO_IQ_LATENCY-1:0] convert_setpoint_q;
+  logic [POLAR_TO_IQ_LATENCY-2:0] convert_setpoint_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -180,7 +188,7 @@ module ub_chan_ctrl
       convert_drive_q <= {convert_drive_q[POLAR_TO_IQ_LATENCY-2:0], ap_drive_valid};
       convert_sel_q <= {convert_sel_q[POLAR_TO_IQ_LATENCY-2:0], ap_drive_valid && ap_drive_sel};
       convert_setpoint_q <= {
-        convert_setpoint_q[POLAR_TO_IQ_LATENCY-2:0], setpoint_request && !ap_drive_valid
+        convert_setpoint_q[POLAR_TO_IQ_LATENCY-3:0], setpoint_request && !ap_drive_valid
       };
     end
   end
@@ -193,8 +201,8 @@ module ub_chan_ctrl
       setpoint_iq_q <= '0;
     end else if (hold) begin
       setpoint_iq_q <= '0;
-    end else if (convert_setpoint_q[POLAR_TO_IQ_LATENCY-1]) begin
-      setpoint_iq_q <= convert_iq;
+    end else if (convert_setpoint_q[POLAR_TO_IQ_LATENCY-2]) begin
+      setpoint_iq_q <= convert_next_iq;
     end
   end
 
@@ -360,9 +368,8 @@ module ub_chan_ctrl
 
   // DRIVE OUTPUT
   // A drive whose mode is no longer selected is dropped here as in the
-  // upconverter, so the held drive is the one on the DAC. All modes deliver
-  // in phase 0, so right after a switch the new mode's drive can meet an old
-  // one, and the selected mode picks.
+  // upconverter, so the held drive is the one on the DAC. The I/Q loop
+  // delivers in phase 0 and the conversion in phase 1, so the two never meet.
   drive_t candidate;
   logic   candidate_valid;
   logic   accept;
@@ -371,7 +378,7 @@ module ub_chan_ctrl
   always_comb begin
     candidate       = '0;
     candidate_valid = 1'b0;
-    if (iq_drive_valid && (iq_active || !convert_drive_q[POLAR_TO_IQ_LATENCY-1])) begin
+    if (iq_drive_valid) begin
       candidate.mode  = MODE_IQ;
       candidate.iq    = iq_drive;
       candidate_valid = 1'b1;
@@ -420,8 +427,16 @@ module ub_chan_ctrl
   `UB_ASSERT(a_setpoint_phase, reset_age >= 5'd1 |-> setpoint_request
                                                    == (timing_i.frame_phase == SETPOINT_PHASE))
   `UB_ASSERT(a_conversion_tracked,
-             convert_done == (convert_drive_q[POLAR_TO_IQ_LATENCY-1]
-                              || convert_setpoint_q[POLAR_TO_IQ_LATENCY-1]))
+             reset_age >= 5'd1 |-> convert_done == (convert_drive_q[POLAR_TO_IQ_LATENCY-1]
+                                                    || $past(convert_setpoint_q[POLAR_TO_IQ_LATENCY-2]
+                                                             && !hold)))
+  `UB_ASSERT(a_setpoint_of_conversion, reset_age >= 5'd1 && $past(convert_setpoint_q
+                                       [POLAR_TO_IQ_LATENCY-2] && !hold)
+                                       |-> setpoint_iq_q == convert_iq)
+  `UB_ASSERT(a_iq_drive_phase, iq_drive_valid |-> timing_i.frame_phase == IQ_OUTPUT_PHASE)
+  `UB_ASSERT(a_converted_drive_phase, convert_drive_q[POLAR_TO_IQ_LATENCY-1]
+                                      |-> timing_i.frame_phase == CONVERTED_OUTPUT_PHASE)
+  `UB_ASSERT(a_candidates_apart, !(iq_drive_valid && convert_drive_q[POLAR_TO_IQ_LATENCY-1]))
   `UB_ASSERT(a_one_drive_per_frame, drive_valid_o |-> !$past(drive_valid_o, 1) && !$past
                                     (drive_valid_o, 2) && !$past(drive_valid_o, 3))
   `UB_ASSERT(a_tripped_drive_zero, trip_i && $past(trip_i) |-> drive_o.iq == '0)
@@ -443,8 +458,8 @@ module ub_chan_ctrl
   `UB_ASSERT(a_sel_drives_tagged, drive_valid_o && sel_active |-> drive_o.mode == MODE_SEL)
   `UB_ASSERT(a_sel_drive_from_sel_frame, drive_valid_o && drive_o.mode == MODE_SEL |-> $past
                                          (ap_drive_valid && ap_drive_sel, POLAR_TO_IQ_LATENCY))
-  `UB_ASSERT(a_sel_drive_clock,
-             drive_valid_o && drive_o.mode == MODE_SEL |-> timing_i.frame_phase == 2'd0)
+  `UB_ASSERT(a_drive_clock, drive_valid_o |-> timing_i.frame_phase
+                            == ((drive_o.mode == MODE_IQ) ? IQ_OUTPUT_PHASE : CONVERTED_OUTPUT_PHASE))
   `UB_ASSERT(a_sel_one_drive_per_frame, drive_valid_o && drive_o.mode == MODE_SEL |-> !$past
                                         (drive_valid_o, 1) && !$past(drive_valid_o, 2) && !$past
                                         (drive_valid_o, 3))
@@ -455,7 +470,6 @@ module ub_chan_ctrl
   `UB_COVER(c_sel_exit_to_iq, mode_change_i && iq_active && $past(bank_i.mode) == MODE_SEL)
   `UB_COVER(c_sel_exit_to_ap, mode_change_i && ap_active && $past(bank_i.mode) == MODE_SEL)
   `UB_COVER(c_ff_clamped, ff_clamp_valid_o && ff_clamp_o != '0)
-  `UB_COVER(c_candidates_meet, iq_drive_valid && convert_drive_q[POLAR_TO_IQ_LATENCY-1])
   `UB_COVER(c_ramp_update, ramp_update)
   `UB_COVER(c_follower_entry, $rose(follower_i) && !trip_i)
   `UB_COVER(c_follower_exit, $fell(follower_i) && !trip_i)

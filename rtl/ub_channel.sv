@@ -179,7 +179,10 @@ module ub_channel
   // DETECTOR SCHEDULE
   // One CORDIC serves four streams in consecutive clocks: the own cavity as
   // its DDC output appears, the group sum a clock later, then the forward
-  // sample and the drive. The forward DDC holds its output for the frame.
+  // sample and the drive. The forward DDC holds its output for the frame. The
+  // drive turn is the clock in which a converted drive is presented, so in
+  // amplitude/phase mode and SEL it takes that drive, and in I/Q mode the one
+  // held from the clock before.
   drive_t  drive;
   logic    drive_valid;
   logic    forward_wait_q;
@@ -382,8 +385,9 @@ module ub_channel
   // A trip empties the controller and the upconverter, and a follower's
   // controller is held the same way. From the trip or the follower's first
   // clock to the first drive after it the drive source still offers one word
-  // per frame in the drive clock of the loop frame, and that word is zero.
-  localparam logic [1:0] DRIVE_PHASE = 2'd0;
+  // per frame in the drive clock of the active mode, and that word is zero.
+  localparam logic [1:0] IQ_DRIVE_PHASE = 2'd0;
+  localparam logic [1:0] CONVERTED_DRIVE_PHASE = 2'd1;  // amplitude/phase and SEL
 
   logic                      drive_hold;
   logic                      drive_slot;
@@ -405,7 +409,8 @@ module ub_channel
     end
   end
 
-  assign drive_slot          = loop_timing_i.frame_phase == DRIVE_PHASE;
+  assign drive_slot          = loop_timing_i.frame_phase
+                             == (iq_mode ? IQ_DRIVE_PHASE : CONVERTED_DRIVE_PHASE);
   assign capture_drive_valid = drive_valid || ((drive_hold || drive_gap_q) && drive_slot);
   assign capture_drive_iq    = drive_hold ? '0 : drive.iq;
 
@@ -519,6 +524,14 @@ module ub_channel
   `UB_ASSERT(a_drive_in_slot, drive_valid |-> drive_slot)
   `UB_ASSERT(a_capture_drive_in_slot, capture_drive_valid |-> drive_slot)
   `UB_ASSERT(a_capture_drive_every_frame, (drive_hold || drive_gap_q) && drive_slot |-> capture_drive_valid)
+  `UB_ASSERT(a_drive_turn_phase, drive_turn_q |-> loop_timing_i.frame_phase == CONVERTED_DRIVE_PHASE)
+
+  // Words of one mode come a frame apart. A change from a converted drive to
+  // I/Q brings the drive clock forward, and the capture skips that word.
+  `UB_ASSERT(a_capture_drive_apart, capture_drive_valid |-> !$past(capture_drive_valid, 1)
+                                    && !$past(capture_drive_valid, 2))
+  `UB_ASSERT(a_capture_drive_closer_on_switch, capture_drive_valid && $past(capture_drive_valid, 3)
+                                               |-> $past(bank_mode_change) && iq_mode)
   `UB_ASSERT(a_capture_fill_zero, capture_drive_valid && (drive_hold || (drive_gap_q && !drive_valid))
                                   |-> capture_drive_iq == '0)
   `UB_ASSERT(a_mode_change_one_clock, mode_change |=> !mode_change)
@@ -536,6 +549,7 @@ module ub_channel
   `UB_COVER(c_capture_drive_filled, capture_drive_valid && !drive_valid)
   `UB_COVER(c_drive_after_gap, drive_gap_q && !trip && drive_valid)
   `UB_COVER(c_follower_drive_filled, follower && !trip && capture_drive_valid)
+  `UB_COVER(c_capture_drive_closer_on_switch, capture_drive_valid && $past(capture_drive_valid, 3))
   `UB_COVER(c_role_change, role_change && !commit_i)
 
 endmodule

@@ -8,12 +8,13 @@ module ub_polar_to_iq
   input  logic   valid_i,  // never in two clocks in a row
   input  logic   flush_i,  // drops every conversion in flight
   output iq_t    iq_o,
-  output logic   valid_o
+  output logic   valid_o,
+  output iq_t    iq_next_o  // the word iq_o takes at the next edge
 );
 
 `include "ub_assert.svh"
 
-  localparam int unsigned LATENCY = 7;
+  localparam int unsigned LATENCY = 8;
 
   // 2^37 / (G (2^17 - 1)), so the trigonometric amplitude and the gain fold into one constant
   localparam int unsigned INVERSE_GAIN = 1273511;
@@ -58,8 +59,10 @@ module ub_polar_to_iq
   );
 
   // AMPLITUDE SCALING
-  // Runs beside the lookup and waits one clock for it. The amplitude is taken in three slices,
-  // because the select in front of this unit leaves the first clock short.
+  // Runs beside the lookup and is ready in the clock the lookup is. The
+  // amplitude is registered first, because the select in front of this unit
+  // leaves the first clock short, and then scaled in three slices.
+  logic [AMP_W-1:0] amp_q;
   logic [AMP_PARTIAL_W-1:0] amp_low_q;
   logic [AMP_PARTIAL_W-1:0] amp_mid_q;
   logic [AMP_PARTIAL_W-1:0] amp_high_q;
@@ -73,45 +76,49 @@ module ub_polar_to_iq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      amp_low_q      <= '0;
-      amp_mid_q      <= '0;
-      amp_high_q     <= '0;
-      scaled_q       <= '0;
+      amp_q      <= '0;
+      amp_low_q  <= '0;
+      amp_mid_q  <= '0;
+      amp_high_q <= '0;
+      scaled_q   <= '0;
     end else begin
-      amp_low_q      <= polar_i.amp[AMP_SLICE_W-1:0] * INVERSE_GAIN_W'(INVERSE_GAIN);
-      amp_mid_q      <= polar_i.amp[2*AMP_SLICE_W-1:AMP_SLICE_W] * INVERSE_GAIN_W'(INVERSE_GAIN);
-      amp_high_q     <= polar_i.amp[AMP_W-1:2*AMP_SLICE_W] * INVERSE_GAIN_W'(INVERSE_GAIN);
-      scaled_q       <= $signed({1'b0, scaled_sum[SCALE_DROP_W+:SCALED_W-1]});
+      amp_q      <= polar_i.amp;
+      amp_low_q  <= amp_q[AMP_SLICE_W-1:0] * INVERSE_GAIN_W'(INVERSE_GAIN);
+      amp_mid_q  <= amp_q[2*AMP_SLICE_W-1:AMP_SLICE_W] * INVERSE_GAIN_W'(INVERSE_GAIN);
+      amp_high_q <= amp_q[AMP_W-1:2*AMP_SLICE_W] * INVERSE_GAIN_W'(INVERSE_GAIN);
+      scaled_q   <= $signed({1'b0, scaled_sum[SCALE_DROP_W+:SCALED_W-1]});
     end
   end
 
-  // COMPONENT PRODUCTS
-  // One multiply serves both components: the cosine in the clock the lookup
-  // is ready, the sine from a register in the clock after. Four quarter
-  // products keep the multiply stage as short as the sum after it. The scaled
-  // amplitude reaches the multiply from one register that holds through the
-  // sine clock, and the trigonometric select has a flop of its own, because
-  // the valid bit's fan-out in front of both selects set the slowest path.
+  // OPERANDS
+  // One multiply serves both components, the cosine in the clock after the
+  // lookup and the sine in the clock after that. The trigonometric operand is
+  // chosen into a register of its own and the scaled amplitude holds in one
+  // register through both clocks, so the multiply starts from flops only. The
+  // select has a flop of its own to keep it off the valid bit's fan-out.
   logic signed [TRIG_W-1:0] sine_q;
+  logic signed [TRIG_W-1:0] trig_q;
   logic signed [SCALED_W-1:0] scaled_operand_q;
   logic sine_turn_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sine_q           <= '0;
+      trig_q           <= '0;
       scaled_operand_q <= '0;
       sine_turn_q      <= 1'b0;
     end else begin
       sine_q      <= sincos.sin;
       sine_turn_q <= valid_q[SINCOS_LATENCY-1];
-      if (!valid_q[SINCOS_LATENCY-1]) begin
+      trig_q      <= sine_turn_q ? sine_q : sincos.cos;
+      if (!valid_q[SINCOS_LATENCY]) begin
         scaled_operand_q <= scaled_q;
       end
     end
   end
 
-  logic signed [                SCALED_W-1:0] scaled;
-  logic signed [                  TRIG_W-1:0] trig;
+  // COMPONENT PRODUCTS
+  // Four quarter products keep the multiply stage as short as the sum after it
   logic signed [              SCALED_LOW_W:0] scaled_low;
   logic signed [   SCALED_W-SCALED_LOW_W-1:0] scaled_high;
   logic signed [                TRIG_LOW_W:0] trig_low;
@@ -126,12 +133,10 @@ module ub_polar_to_iq
   logic signed [                    IQ_W-1:0] component;
   logic signed [                    IQ_W-1:0] cosine_part_q;
 
-  assign scaled = scaled_operand_q;
-  assign trig = sine_turn_q ? sine_q : sincos.cos;
-  assign scaled_low = $signed({1'b0, scaled[SCALED_LOW_W-1:0]});
-  assign scaled_high = scaled[SCALED_W-1:SCALED_LOW_W];
-  assign trig_low = $signed({1'b0, trig[TRIG_LOW_W-1:0]});
-  assign trig_high = trig[TRIG_W-1:TRIG_LOW_W];
+  assign scaled_low  = $signed({1'b0, scaled_operand_q[SCALED_LOW_W-1:0]});
+  assign scaled_high = scaled_operand_q[SCALED_W-1:SCALED_LOW_W];
+  assign trig_low    = $signed({1'b0, trig_q[TRIG_LOW_W-1:0]});
+  assign trig_high   = trig_q[TRIG_W-1:TRIG_LOW_W];
 
   assign product_total = (PRODUCT_W'(high_high_q) <<< (SCALED_LOW_W + TRIG_LOW_W))
                        + (PRODUCT_W'(high_low_q) <<< SCALED_LOW_W)
@@ -169,14 +174,16 @@ module ub_polar_to_iq
   end
 
   // The I part waits one clock for the Q part
+  assign iq_next_o.i = cosine_part_q;
+  assign iq_next_o.q = component;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cosine_part_q <= '0;
       iq_o          <= '0;
     end else begin
       cosine_part_q <= component;
-      iq_o.i        <= cosine_part_q;
-      iq_o.q        <= component;
+      iq_o          <= iq_next_o;
     end
   end
 
@@ -205,6 +212,13 @@ module ub_polar_to_iq
   `UB_ASSERT(a_zero_amplitude, (reset_age >= 5'(LATENCY)) && valid_o && $past(polar_i.amp, LATENCY)
                                == '0 |-> iq_o == '0)
   `UB_ASSERT(a_sine_turn, reset_age >= 5'd1 && valid_q[SINCOS_LATENCY] |-> sine_turn_q)
+  `UB_ASSERT(a_next_word, reset_age >= 5'd1 |-> iq_o == $past(iq_next_o))
+  `UB_ASSERT(a_cosine_operand, reset_age >= 5'd1 && valid_q[SINCOS_LATENCY]
+                               |-> trig_q == $past(sincos.cos))
+  `UB_ASSERT(a_sine_operand, reset_age >= 5'd2 && valid_q[SINCOS_LATENCY+1]
+                             |-> trig_q == $past(sincos.sin, 2))
+  `UB_ASSERT(a_amplitude_operand, reset_age >= 5'd1 && valid_q[SINCOS_LATENCY+1]
+                                  |-> scaled_operand_q == $past(scaled_operand_q))
   `UB_COVER(c_flush_drops, flush_i && valid_q != '0)
 
 endmodule
