@@ -34,9 +34,10 @@ module ub_ctrl_ap
 `include "ub_assert.svh"
 
   // The error of a frame is registered at the end of phase 2 and multiplied
-  // in phases 0 (Kp) and 1 (Ki) of the next frame, so that both products use
-  // one bank. Lane A carries the amplitude, lane B the phase.
+  // in phases 0 (Kp) and 1 (Ki) of the next frame. Lane A carries the
+  // amplitude, lane B the phase.
   localparam logic [1:0] CAV_PHASE = 2'd2;
+  localparam logic [1:0] SAMPLE_PHASE = 2'd2;  // bank of the frame, four clocks earlier
   localparam int unsigned LATENCY = 7;
   localparam int unsigned PHASE_WRITE = 5;  // run flag of the phase integrator write
   localparam int unsigned AMP_WRITE = 7;
@@ -74,6 +75,53 @@ module ub_ctrl_ap
     end
   end
 
+  // BANK OF A FRAME
+  // A frame takes every field in the phase 2 before its detector output
+  // (clock 4m + 31), where SEL samples its own, and a landing in the twelve
+  // clocks after that reaches only later frames. Three frames are in flight at
+  // once, so the fields move on in every phase 2: the gains are read from the
+  // second copy and the limits from the third.
+  typedef struct packed {
+    logic signed [GAIN_W-1:0] kp_amp;
+    logic signed [GAIN_W-1:0] kp_phase;
+    logic signed [GAIN_W-1:0] ki_amp;
+    logic signed [GAIN_W-1:0] ki_phase;
+    logic [IQ_W-2:0]          int_limit;
+    logic [IQ_W-2:0]          out_limit;
+  } frame_bank_t;
+
+  typedef struct packed {
+    logic [IQ_W-2:0] int_limit;
+    logic [IQ_W-2:0] out_limit;
+  } frame_limits_t;
+
+  frame_bank_t   bank_in;
+  frame_bank_t   sampled_q;   // clocks 4m + 32 to 4m + 35
+  frame_bank_t   gains_q;     // clocks 4m + 36 to 4m + 39
+  frame_limits_t limits_q;    // clocks 4m + 40 to 4m + 43
+
+  assign bank_in = '{
+      kp_amp: kp_amp_i,
+      kp_phase: kp_phase_i,
+      ki_amp: ki_amp_i,
+      ki_phase: ki_phase_i,
+      int_limit: int_limit_i,
+      out_limit: out_limit_i
+  };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sampled_q <= '0;
+      gains_q   <= '0;
+      limits_q  <= '0;
+    end else if (phase_i == SAMPLE_PHASE) begin
+      sampled_q          <= bank_in;
+      gains_q            <= sampled_q;
+      limits_q.int_limit <= gains_q.int_limit;
+      limits_q.out_limit <= gains_q.out_limit;
+    end
+  end
+
   // ERROR
   // The phase error is the wrapped difference, read as signed
   logic signed [ERROR_W-1:0] amp_error_q;
@@ -91,8 +139,8 @@ module ub_ctrl_ap
 
   // MULTIPLY OPERANDS
   // Only phases 0 and 1 count, the others repeat them
-  assign gain_a_o  = phase_i[0] ? ki_amp_i : kp_amp_i;
-  assign gain_b_o  = phase_i[0] ? ki_phase_i : kp_phase_i;
+  assign gain_a_o  = phase_i[0] ? gains_q.ki_amp : gains_q.kp_amp;
+  assign gain_b_o  = phase_i[0] ? gains_q.ki_phase : gains_q.kp_phase;
   assign value_a_o = amp_error_q;
   assign value_b_o = phase_error_q;
 
@@ -120,13 +168,13 @@ module ub_ctrl_ap
   logic             below;
   logic [RAW_W-1:0] out_bound;
 
-  assign out_bound = RAW_W'({out_limit_i, HALF});
+  assign out_bound = RAW_W'({limits_q.out_limit, HALF});
   assign above     = amp_raw_q > $signed(out_bound);
   assign below     = amp_raw_q < $signed(RAW_W'(HALF));
 
   always_comb begin
     if (above) begin
-      amp_drive = AMP_W'(out_limit_i);
+      amp_drive = AMP_W'(limits_q.out_limit);
     end else if (below) begin
       amp_drive = '0;
     end else begin
@@ -176,7 +224,7 @@ module ub_ctrl_ap
   logic signed [    INT_W-1:0] amp_next;
   logic signed [    INT_W-1:0] int_bound;
 
-  assign int_bound = $signed(INT_W'({int_limit_i, HALF}));
+  assign int_bound = $signed(INT_W'({limits_q.int_limit, HALF}));
 
   always_comb begin
     amp_gated = product_a_i;
@@ -259,12 +307,28 @@ module ub_ctrl_ap
   end
 
   // ASSERTIONS
+  `UB_RESET_AGE(reset_age)
+
   `UB_ASSERT_KNOWN(a_valid_known, cav_polar_valid_i)
   `UB_ASSERT(a_input_known, cav_polar_valid_i |-> !$isunknown(cav_polar_i))
   `UB_ASSERT(a_cav_phase, cav_polar_valid_i |-> phase_i == CAV_PHASE)
   `UB_ASSERT(a_one_frame_apart, cav_polar_valid_i |-> !$past(cav_polar_valid_i, 1) && !$past
                                 (cav_polar_valid_i, 2) && !$past(cav_polar_valid_i, 3))
-  `UB_ASSERT(a_amp_clamped, valid_o |-> drive_o.amp <= AMP_W'($past(out_limit_i)))
+  `UB_ASSERT(a_amp_clamped, valid_o |-> drive_o.amp <= AMP_W'($past(limits_q.out_limit)))
+
+  // Each copy holds the fields of the phase 2 that began its frame: the gains
+  // where the multiplies take them, the limits where the clamps do
+  `UB_ASSERT(a_proportional_bank, reset_age >= 5'd7 && phase_i == 2'd0
+                                  |-> gains_q.kp_amp == $past(kp_amp_i, 6)
+                                  && gains_q.kp_phase == $past(kp_phase_i, 6))
+  `UB_ASSERT(a_integral_bank, reset_age >= 5'd8 && phase_i == 2'd1
+                              |-> gains_q.ki_amp == $past(ki_amp_i, 7)
+                              && gains_q.ki_phase == $past(ki_phase_i, 7))
+  `UB_ASSERT(a_limit_bank, reset_age >= 5'd11 && phase_i == 2'd0
+                           |-> limits_q.out_limit == $past(out_limit_i, 10)
+                           && limits_q.int_limit == $past(int_limit_i, 10))
+  `UB_ASSERT(a_limits_held_to_write, reset_age >= 5'd1 && phase_i != 2'd3 |-> $stable(limits_q))
+  `UB_ASSERT(a_sample_with_frame, cav_polar_valid_i |-> phase_i == SAMPLE_PHASE)
   `UB_ASSERT(a_amp_integrator_positive, amp_integrator_q >= 0)
   `UB_ASSERT(a_trip_clears_integrator,
              $past(trip_i)

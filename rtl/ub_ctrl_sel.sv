@@ -23,10 +23,10 @@ module ub_ctrl_sel
 
 `include "ub_assert.svh"
 
-  // Frame m is read in phase 2 (clock 4m + 35). Its bank values and
-  // frequency are sampled in the phase 2 before, the delay term and the offset
-  // ramp fill the three clocks between, and the drive phase is selected in
-  // phase 3 (clock 4m + 36).
+  // Frame m is read in phase 2 (clock 4m + 35). Its bank values, the live
+  // threshold among them, and the frequency are sampled in the phase 2
+  // before, the delay term and the offset ramp fill the three clocks between,
+  // and the drive phase is selected in phase 3 (clock 4m + 36).
   localparam logic [1:0] SAMPLE_PHASE = 2'd2;
   localparam int unsigned DELAY_LOW_W = SEL_DELAY_W / 2;
   localparam int unsigned PARTIAL_W = SEL_FREQ_W + DELAY_LOW_W + 1;
@@ -43,18 +43,21 @@ module ub_ctrl_sel
   logic        [SEL_DELAY_W-1:0] delay_q;
   logic        [    PHASE_W-1:0] target_q;
   logic        [    PHASE_W-1:0] step_q;
+  logic        [      AMP_W-1:0] min_amp_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      freq_q   <= '0;
-      delay_q  <= '0;
-      target_q <= '0;
-      step_q   <= '0;
+      freq_q    <= '0;
+      delay_q   <= '0;
+      target_q  <= '0;
+      step_q    <= '0;
+      min_amp_q <= '0;
     end else if (phase_i == SAMPLE_PHASE) begin
-      freq_q   <= freq_i;
-      delay_q  <= delay_i;
-      target_q <= target_i;
-      step_q   <= step_i;
+      freq_q    <= freq_i;
+      delay_q   <= delay_i;
+      target_q  <= target_i;
+      step_q    <= step_i;
+      min_amp_q <= min_amp_i;
     end
   end
 
@@ -198,7 +201,7 @@ module ub_ctrl_sel
   logic [PHASE_W-1:0] live_sum_q;  // phi + o + d
   logic [PHASE_W-1:0] entry_offset_q;  // p_drive - phi
 
-  assign live        = cav_polar_i.amp > min_amp_i;
+  assign live        = cav_polar_i.amp > min_amp_q;
   assign ramp_load_o = cav_polar_valid_i && active_i && live;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -288,6 +291,9 @@ module ub_ctrl_sel
   `UB_ASSERT_KNOWN(a_frame_known, frame_q)
   `UB_ASSERT(a_frame_phase, cav_polar_valid_i |-> phase_i == SAMPLE_PHASE)
   `UB_ASSERT(a_select_phase, frame_q |-> phase_i == SAMPLE_PHASE + 2'd1)
+  `UB_ASSERT(a_frame_bank, reset_age >= 5'd4 && cav_polar_valid_i
+                           |-> min_amp_q == $past(min_amp_i, 4) && target_q == $past(target_i, 4)
+                           && step_q == $past(step_i, 4) && delay_q == $past(delay_i, 4))
   `UB_ASSERT(a_delay_term, reset_age >= 5'd3 |-> delay_term_q == PHASE_W'((PRODUCT_W'($past
                            (freq_q, 2)) * $signed({1'b0, $past(delay_q, 2)})) >>> DELAY_SHIFT))
   `UB_ASSERT_KNOWN(a_delay_fraction_known, unused_delay_fraction)
