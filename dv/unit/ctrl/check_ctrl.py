@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import copy
 import sys
 from bisect import bisect_right
 from collections import defaultdict
@@ -16,7 +17,9 @@ FRAC = 1 << 16
 FULL_SCALE = (1 << 17) - 1
 IQ_LATENCY = 9
 AP_LATENCY = 7
-POLAR_TO_IQ_LATENCY = 7
+# A/P and SEL drive of frame m in clock 4m + 50, its detector output in 4m + 35
+# and the loop's output in 4m + 42
+POLAR_TO_IQ_LATENCY = 8
 UPCONV_DEPTH = 4  # clocks from a drive to the DAC record that shows it
 # Clocks after the input in which a frame's own integrators I(m) can be read
 IQ_INTEGRATOR_OFFSET = 7
@@ -24,21 +27,31 @@ AP_INTEGRATOR_OFFSET = 6
 ROUND_BOUND = 0.5 + 1e-6  # drive against the unrounded model
 CONVERT_BOUND = 3.0  # polar to I/Q against the float model, per component
 BUMPLESS_MARGIN = 0.001 * FULL_SCALE
-# The specification's 32 clocks in I/Q mode, and our budget of 50 in
+# The specification's 32 clocks in I/Q mode, and our budget of 51 in
 # amplitude/phase mode and SEL, less the clocks before the controller's input
 # and the upconverter's 4. The input is the sum y in I/Q mode (17 clocks), its
 # detector output in amplitude/phase mode (32) and the own cavity's detector
 # output in SEL (31).
 IQ_LATENCY_LIMIT = 11
-AP_LATENCY_LIMIT = 14
-SEL_LATENCY_LIMIT = 15
+AP_LATENCY_LIMIT = 15
+SEL_LATENCY_LIMIT = 16
 OWN_LEAD = 1  # the own cavity's detector output comes one clock before the sum's
 
 BANK_NAMES = ["mode", "sp_amp", "sp_phase", "ramp_amp_step", "ramp_phase_step", "kp_re",
               "kp_im", "ki_re", "ki_im", "ap_kp_amp", "ap_kp_phase", "ap_ki_amp",
               "ap_ki_phase", "int_limit", "out_limit", "sel_phase", "sel_delay", "sel_min_amp"]
 MODE_NAMES = {0: "I/Q", 1: "A/P", 2: "SEL"}
-SEL_SAMPLE_OFFSET = 4  # SEL_FREQ and the bank are taken four clocks before the detector output
+# SEL_FREQ and every bank field of an A/P or SEL frame are taken in clock 4m + 31,
+# four clocks before its detector output
+SAMPLE_OFFSET = 4
+SAMPLE_CLOCK = 31
+# Bank fields of an A/P or SEL frame and the model attributes that hold them
+AP_FIELDS = {"ap_kp_amp": "kp_amp", "ap_kp_phase": "kp_phase", "ap_ki_amp": "ki_amp",
+             "ap_ki_phase": "ki_phase", "int_limit": "int_limit", "out_limit": "out_limit"}
+AP_SCALES = {"ap_kp_amp": 1024, "ap_kp_phase": 1024, "ap_ki_amp": 65536, "ap_ki_phase": 65536,
+             "int_limit": 1, "out_limit": 1}
+SEL_AMP_FIELDS = ("ap_kp_amp", "ap_ki_amp", "int_limit", "out_limit")
+SEL_PHASE_FIELDS = ("sel_phase", "ramp_phase_step", "sel_delay", "sel_min_amp")
 SEL_DELAY_SHIFT = 22
 TABLE_UNIT = 1 << 14  # feedforward table LSB is 2^-14 drive LSB
 ERROR_OFFSET = 1  # loop error of a frame in the clock after its cavity sample
@@ -226,8 +239,8 @@ class Checker:
                 # cavity makes live, and holds otherwise
                 frame = self.dump.records["P"].get(clock - 1)
                 own = self.dump.own(clock - 1)
-                live = (frame is not None and own is not None
-                        and own[0] > apply_bank["sel_min_amp"])
+                min_amp = self.dump.bank(clock - 1 - SAMPLE_OFFSET)["sel_min_amp"]
+                live = frame is not None and own is not None and own[0] > min_amp
                 ramp.phase = frame[1] if live else held
                 expected = (expected[0], ramp.phase)
                 self.counts["SEL ramp loads" if live else "SEL ramp holds"] += 1
@@ -386,6 +399,8 @@ class Checker:
                 self.fail(f"clamp flags at clock {clock} without an I/Q frame")
 
     # AMPLITUDE/PHASE LOOP
+    # Every field of a frame's bank, gains and both limits, comes from the bank
+    # active in the frame's clock 4m + 31, whatever lands while it is in flight
     def check_ap(self):
         model = None
         previous = None
@@ -394,9 +409,9 @@ class Checker:
             if mode not in (1, 2):
                 previous = None
                 continue
-            bank = self.dump.bank(clock + 2)
-            out_limit = self.dump.bank(clock + 6)["out_limit"]
-            int_limit = self.dump.bank(clock + 8)["int_limit"]
+            bank = self.dump.bank(clock - SAMPLE_OFFSET)
+            out_limit = bank["out_limit"]
+            int_limit = bank["int_limit"]
             hardware = self.dump.records["I"].get(clock + AP_INTEGRATOR_OFFSET)
             if hardware is None:
                 continue
@@ -423,7 +438,10 @@ class Checker:
             own = self.dump.own(clock)
             if own is not None and own[0] != amp:
                 self.counts[f"{MODE_NAMES[mode]} frames with the own amplitude apart"] += 1
-            ua, up = model.step(ramp_amp - amp, ctrl.wrap_phase(ramp_phase - phase))
+            before = copy.copy(model)
+            errors = (ramp_amp - amp, ctrl.wrap_phase(ramp_phase - phase))
+            ua, up = model.step(*errors)
+            self.count_ap_landings(clock, mode, bank, before, errors, (ua, up, model))
             out = self.dump.records["A"].get(clock + AP_LATENCY)
             if self.dump.trip_between(clock, clock + AP_LATENCY + POLAR_TO_IQ_LATENCY):
                 continue
@@ -469,6 +487,36 @@ class Checker:
             if error > CONVERT_BOUND:
                 self.fail(f"{name} drive at clock {drive_clock}: {drive[1:]}, model {expected:.2f}")
 
+    # Landings between a frame's clock 4m + 31 and its drive, by the clock of the
+    # frame they fall in. A field counts as decisive for a frame when the landing
+    # bank's value in its place moves the frame's drive or its integrators by more
+    # than the rounding, so a loop that read it late would be caught.
+    def landings_in_flight(self, clock):
+        sample = clock - SAMPLE_OFFSET
+        last = clock + AP_LATENCY + POLAR_TO_IQ_LATENCY
+        return [(landing, landing - sample + SAMPLE_CLOCK, self.dump.bank(landing))
+                for landing in self.dump.bank_clocks if sample < landing <= last]
+
+    def count_ap_landings(self, clock, mode, bank, before, errors, result):
+        name = MODE_NAMES[mode]
+        fields = AP_FIELDS if mode == 1 else SEL_AMP_FIELDS
+        for landing, offset, other in self.landings_in_flight(clock):
+            self.counts[f"{name} frames with a landing in clock 4m + {offset}"] += 1
+            for field in fields:
+                if other[field] == bank[field]:
+                    continue
+                mixed = copy.copy(before)
+                setattr(mixed, AP_FIELDS[field], float(other[field]) / AP_SCALES[field])
+                ua, up = mixed.step(*errors)
+                moved = (abs(ua - result[0]) > 2 * ROUND_BOUND
+                         or abs(mixed.int_amp - result[2].int_amp) > 1e-6)
+                if mode == 1:
+                    moved = (moved or abs(ctrl.wrap_phase(up - result[1])) > 2 * ROUND_BOUND
+                             or abs(ctrl.wrap_phase(mixed.int_phase - result[2].int_phase)) > 1e-6)
+                if moved:
+                    self.counts[f"{name} frames with a landing in clock 4m + {offset}, "
+                                f"{field.upper()} decisive"] += 1
+
     # Every drive presented carries the mode that is active in its clock
     def check_drive_tags(self):
         for clock, drive in sorted(self.dump.records["D"].items()):
@@ -507,7 +555,7 @@ class Checker:
                 out = self.dump.records["A"][sample + AP_LATENCY]
                 loaded = ctrl.polar_to_iq((hardware[2] - HALF) / FRAC, out[1])
                 entry = self.dump.own(sample)
-                if entry[0] <= self.dump.bank(sample)["sel_min_amp"] and first:
+                if entry[0] <= self.dump.bank(sample - SAMPLE_OFFSET)["sel_min_amp"] and first:
                     # An entry without field turns to SEL_PHASE, so only the amplitude carries over
                     last = abs(last) * first / abs(first)
                     self.counts["bumpless switches into SEL without field"] += 1
@@ -636,13 +684,13 @@ class Checker:
     # A ramp step that applies in SEL loads the phase of a live frame and holds
     # the phase otherwise, from zero after a re-arm
     def sel_ramp_phase(self, update, stepped):
-        bank = self.dump.bank(update - 1)
-        if bank["mode"] != 2:
+        if self.dump.bank(update - 1)["mode"] != 2:
             return stepped
         frame = self.dump.records["P"].get(update - 1)
         own = self.dump.own(update - 1)
+        min_amp = self.dump.bank(update - 1 - SAMPLE_OFFSET)["sel_min_amp"]
         if (frame is None or own is None or self.dump.tripped(update - 1)
-                or own[0] <= bank["sel_min_amp"]):
+                or own[0] <= min_amp):
             return 0
         return frame[1]
 
@@ -798,7 +846,28 @@ class Checker:
         return tuple(self.dump.records["Q"][latest])
 
     # The phase and the live test come from the own cavity, held one clock to the
-    # clock of the sum's detector output.
+    # clock of the sum's detector output. SEL_PHASE, RAMP_PHASE_STEP, SEL_DELAY and
+    # SEL_MIN_AMP come from the bank of clock 4m + 31, as SEL_FREQ does.
+    def sel_frame(self, kind, fields, freq, own, state):
+        # Offset and drive phase of one frame from the fields it reads and the
+        # offset and drive phase of the frame before
+        amp, phase = own
+        offset, previous_up, drive_phase = state
+        target, step = fields["sel_phase"], fields["ramp_phase_step"]
+        delay = ((freq * fields["sel_delay"]) >> SEL_DELAY_SHIFT) % TURN
+        live = amp > fields["sel_min_amp"]
+        if kind == "fresh" or (kind == "entry" and not live):
+            offset, held = target, target
+        elif kind == "entry":
+            offset, held = (drive_phase - phase) % TURN, drive_phase
+        else:
+            move = ctrl.wrap_phase(target - offset)
+            if step:
+                move = max(-step, min(step, move))
+            offset, held = (offset + move) % TURN, previous_up
+        up = (phase + offset + delay) % TURN if live else held
+        return offset, up, live, delay
+
     def check_sel(self):
         formed = self.formed_frames()
         switches = self.dump.mode_switches()
@@ -814,7 +883,9 @@ class Checker:
                 self.fail(f"SEL frame in clock {clock} has no own cavity output")
                 continue
             amp, phase = own
-            min_amp = self.dump.bank(clock)["sel_min_amp"]
+            sample = clock - SAMPLE_OFFSET
+            bank = self.dump.bank(sample)
+            min_amp = bank["sel_min_amp"]
             if (amp, phase) != (sum_amp, sum_phase):
                 self.counts["SEL frames with the own cavity apart"] += 1
             if (amp > min_amp) != (sum_amp > min_amp):
@@ -824,35 +895,21 @@ class Checker:
             last_sel_frame = clock
             if self.dump.tripped(clock):
                 continue
-            sample = clock - SEL_SAMPLE_OFFSET
-            bank = self.dump.bank(sample)
-            target, step = bank["sel_phase"], bank["ramp_phase_step"]
             # The bench ties the valid bit high, so the delay term is never gated off here
-            delay = ((self.dump.freq(sample) * bank["sel_delay"]) >> SEL_DELAY_SHIFT) % TURN
+            freq = self.dump.freq(sample)
             last_trip = self.dump.last_tripped(clock)
             fresh = bisect_right(formed, last_trip) == bisect_right(formed, clock - 1)
             switch = max(c for c, _, new in switches if c <= clock)
             first_sel = sel_frame_before < switch
             entry = not fresh and first_sel and not self.dump.tripped_between(switch, clock - 1)
-            live = amp > min_amp
-            if fresh:
-                offset, held, kind = target, target, "fresh"
-            elif entry and live:
-                drive_phase = self.drive_detected(switch)[1]
-                offset, held, kind = (drive_phase - phase) % TURN, drive_phase, "entry"
-            elif entry:
-                offset, held, kind = target, target, "entry"
-            else:
-                if offset is None or previous_up is None:
-                    self.fail(f"SEL frame in clock {clock} has no frame before it")
-                    continue
-                move = ctrl.wrap_phase(target - offset)
-                if step:
-                    move = max(-step, min(step, move))
-                offset, held, kind = (offset + move) % TURN, previous_up, "running"
-                if move:
-                    self.counts["SEL frames with a moving offset"] += 1
-            up = (phase + offset + delay) % TURN if live else held
+            kind = "fresh" if fresh else "entry" if entry else "running"
+            if kind == "running" and (offset is None or previous_up is None):
+                self.fail(f"SEL frame in clock {clock} has no frame before it")
+                continue
+            state = (offset, previous_up, self.drive_detected(switch)[1] if entry else None)
+            offset, up, live, delay = self.sel_frame(kind, bank, freq, own, state)
+            if kind == "running" and offset != state[0]:
+                self.counts["SEL frames with a moving offset"] += 1
             previous_up = up
             self.counts[f"SEL {kind} frames"] += 1
             if kind == "entry":
@@ -860,6 +917,16 @@ class Checker:
             self.counts["SEL live frames" if live else "SEL frames not live"] += 1
             if live and delay:
                 self.counts["SEL frames with a nonzero delay term"] += 1
+            for landing, landing_offset, other in self.landings_in_flight(clock):
+                for field in SEL_PHASE_FIELDS:
+                    if other[field] == bank[field]:
+                        continue
+                    mixed = dict(bank)
+                    mixed[field] = other[field]
+                    moved_offset, moved_up, _, _ = self.sel_frame(kind, mixed, freq, own, state)
+                    if (moved_offset, moved_up) != (offset, up):
+                        self.counts[f"SEL {kind} frames with a landing in clock 4m + "
+                                     f"{landing_offset}, {field.upper()} decisive"] += 1
             out = self.dump.records["A"].get(clock + AP_LATENCY)
             if (self.dump.tripped_between(clock, clock + AP_LATENCY)
                     or self.dump.mode_change_between(clock + 1, clock + AP_LATENCY)):
@@ -929,6 +996,17 @@ class Checker:
                    "role changes without a commit": 8, "follower clocks held": 400,
                    "I/Q frames caught by a switch": 6, "drive tags compared": 5000,
                    "I/Q frames before a landing that changes KI": 8}
+        # A bank lands in each clock of an A/P or SEL frame that can split it, and
+        # every field it changes decides some frames' drive or integrators
+        for offset in (32, 36, 40):
+            for name, fields in (("A/P", AP_FIELDS), ("SEL", SEL_AMP_FIELDS),
+                                 ("SEL running", SEL_PHASE_FIELDS)):
+                for field in fields:
+                    minimum[f"{name} frames with a landing in clock 4m + {offset}, "
+                            f"{field.upper()} decisive"] = 2
+        for field in ("sel_phase", "sel_min_amp"):
+            minimum[f"SEL fresh frames with a landing in clock 4m + 32, {field.upper()} "
+                    "decisive"] = 1
         for part in "IQ":
             for side in ("high", "low"):
                 minimum[f"I/Q frames before a landing, {part} {side} over a changed "

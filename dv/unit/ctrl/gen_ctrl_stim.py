@@ -115,6 +115,7 @@ def sel_segments():
                                 "sel_delay": 0, "sel_phase": still}),
         ("sel_jump", 20, {"ramp_phase_step": 0, "sel_phase": (still - 5000) % TURN}),
         ("sel_back", 30, {"ramp_phase_step": 800, "sel_phase": still}),
+        *sel_landing_segments(still),
         ("sel_to_iq", 60, {"mode": 0}),
         ("iq_to_sel", 30, {"mode": 2}),
         # The plant turns by 0.15 rad per frame, so the locked cavity sits about 27
@@ -128,9 +129,11 @@ def sel_segments():
         ("sel_rearm", 1, {"trip_clear": 9}),
         ("sel_after_rearm", 40, {}),
         *sel_blip_segments(),
-        ("sel_to_iq_before_end", 60, {"mode": 0, "sel_phase": still, "sel_min_amp": 2000}),
-        # An entry frame that is not live takes the drive's phase and holds it
-        ("iq_to_sel_not_live", 10, {"mode": 2, "sel_min_amp": 250000}),
+        ("sel_to_iq_before_end", 59, {"mode": 0, "sel_phase": still, "sel_min_amp": 2000}),
+        # An entry frame that is not live takes SEL_PHASE and holds it. The entry
+        # frame reads the bank before the commit, so the threshold lands a slot ahead.
+        ("iq_not_live_threshold", 1, {"sel_min_amp": 250000}),
+        ("iq_to_sel_not_live", 10, {"mode": 2}),
         ("sel_live_end", 20, {"sel_min_amp": 2000}),
         ("sel_to_iq_end", 25, {"mode": 0}),
     ]
@@ -191,6 +194,69 @@ def landing_segments():
     return segments
 
 
+def frame_landing_segments(mode, name, sel_fields=None):
+    # Open loop in amplitude/phase mode or SEL, so the errors hold steady, and a
+    # bank lands in every slot. A slot is four frames, so each landing falls in
+    # clock 4m + 32, 4m + 36 and 4m + 40 of three frames in flight. The gains
+    # alternate first with the limits out of reach, then OUT_LIMIT with the
+    # amplitude above both values, then INT_LIMIT with the integrator at its
+    # clamp. The phase gains alternate throughout, and in SEL so do the fields
+    # of the drive phase, with SEL_MIN_AMP on either side of the cavity.
+    gains = ({"ap_kp_amp": 400, "ap_kp_phase": 300, "ap_ki_amp": 2500, "ap_ki_phase": 2000},
+             {"ap_kp_amp": 900, "ap_kp_phase": -700, "ap_ki_amp": 1000, "ap_ki_phase": -2500})
+    sel_fields = sel_fields or ({}, {})
+    segments = [(f"{name}_windup", 6,
+                 {"mode": mode, "open_loop": 1, "value_re": 40000, "value_im": 0,
+                  "sp_amp": 60000, "sp_phase": 20000, "ramp_amp_step": 0,
+                  "ramp_phase_step": 0, "out_limit": FULL, "int_limit": 56000,
+                  **gains[0], **sel_fields[0]})]
+    parts = (("gains", 6, lambda k: {**gains[k % 2], "out_limit": FULL, "int_limit": FULL}),
+             ("out", 8, lambda k: {**gains[0], "ap_kp_phase": gains[k % 2]["ap_kp_phase"],
+                                   "ap_ki_phase": gains[k % 2]["ap_ki_phase"],
+                                   "out_limit": (60000, 70000)[k % 2], "int_limit": 65000}),
+             ("int", 8, lambda k: {"ap_kp_phase": gains[k % 2]["ap_kp_phase"],
+                                   "ap_ki_phase": gains[k % 2]["ap_ki_phase"],
+                                   "out_limit": FULL, "int_limit": (50000, 56000)[k % 2]}))
+    for part, count, fields in parts:
+        for index in range(count):
+            changes = {**fields(index + 1), **sel_fields[(index + 1) % 2]}
+            segments.append((f"{name}_{part}_{index}", 1, changes))
+    return segments
+
+
+def ap_landing_segments():
+    return [*frame_landing_segments(1, "ap_landing"),
+            ("ap_landing_end", 30, {"open_loop": 0, "value_re": 0, "value_im": 0,
+                                    "sp_amp": 70000, "sp_phase": 200000, "ramp_amp_step": 1500,
+                                    "ramp_phase_step": 800, "out_limit": FULL,
+                                    "int_limit": FULL, "ap_kp_amp": 400, "ap_kp_phase": 300,
+                                    "ap_ki_amp": 2500, "ap_ki_phase": 2000})]
+
+
+def sel_landing_segments(still):
+    # The cavity's detector amplitude is G 40000, about 32,935. A random SEL_FREQ
+    # gives every frame its own delay term, so a live frame and a held one differ.
+    # A trip ends with a re-arm in clock 1 of a slot, so the fresh frame after it
+    # reads its bank in the clock before the landing.
+    sel_fields = ({"sel_min_amp": 20000, "sel_phase": (still + 40000) % TURN,
+                   "ramp_phase_step": 700, "sel_delay": 40000, "freq_random": 1},
+                  {"sel_min_amp": 45000, "sel_phase": (still - 40000) % TURN,
+                   "ramp_phase_step": 2000, "sel_delay": 15000, "freq_random": 1})
+    return [*frame_landing_segments(2, "sel_landing", sel_fields),
+            ("sel_landing_trip", 1, {"trip_set": 6, **sel_fields[1]}),
+            ("sel_landing_tripped", 2, {**sel_fields[0]}),
+            ("sel_landing_rearm", 1, {"trip_clear": 1, **sel_fields[1]}),
+            ("sel_landing_after_rearm", 1, {**sel_fields[0]}),
+            ("sel_landing_after_rearm_1", 1, {**sel_fields[1]}),
+            ("sel_landing_end", 40, {"open_loop": 0, "value_re": 0, "value_im": 0,
+                                     "sp_amp": 60000, "sp_phase": 20000, "ramp_amp_step": 1500,
+                                     "ramp_phase_step": 800, "out_limit": FULL,
+                                     "int_limit": FULL, "ap_kp_amp": 400, "ap_kp_phase": 300,
+                                     "ap_ki_amp": 2500, "ap_ki_phase": 2000, "sel_min_amp": 2000,
+                                     "freq_random": 0, "sel_freq": 0, "sel_delay": 0,
+                                     "sel_phase": still})]
+
+
 def group_segments():
     # The own cavity apart from the sum, in amplitude and phase, so that a loop
     # reading the wrong one is caught. The gains straddle SEL_MIN_AMP in turn, so
@@ -244,6 +310,7 @@ def scenario():
         ("to_ap", 30, {"mode": 1}),
         ("ap_step", 25, {"sp_amp": 70000, "sp_phase": 90000}),
         ("ap_wrap", 25, {"sp_phase": 200000}),
+        *ap_landing_segments(),
         ("to_iq", 25, {"mode": 0}),
         ("windup", 25, {"gain_re": 0.15, "gain_im": 0.0, "out_limit": 40000, "int_limit": 40000,
                         "sp_amp": 90000}),
