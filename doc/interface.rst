@@ -1610,32 +1610,32 @@ the trigger and on D. It is the same in every channel, pulse and build:
      - s + 4
      - s + 9 + 4 D
      - edge s + 11 + 4 D
-     - edge s + 37 + 4 D
+     - edge s + 33 + 4 D
      - edge s + 34 + 4 D
    * - 1
      - s + 3
      - s + 8 + 4 D
      - edge s + 10 + 4 D
-     - edge s + 36 + 4 D
+     - edge s + 32 + 4 D
      - edge s + 33 + 4 D
    * - 2
      - s + 6
      - s + 11 + 4 D
      - edge s + 13 + 4 D
-     - edge s + 39 + 4 D
+     - edge s + 35 + 4 D
      - edge s + 36 + 4 D
    * - 3
      - s + 5
      - s + 10 + 4 D
      - edge s + 12 + 4 D
-     - edge s + 38 + 4 D
+     - edge s + 34 + 4 D
      - edge s + 35 + 4 D
 
 For a software trigger s is ``w - 1``. The DAC columns give the edge that
 loads the first DAC word depending on segment 0 in an open loop (no cavity
 input). The two loop modes differ because the I/Q loop takes the setpoint
 through the polar-to-I/Q conversion, ready for the frame whose vector-sum
-output comes in clock ``S0 + 15``, and the amplitude/phase loop takes it
+output comes in clock ``S0 + 11``, and the amplitude/phase loop takes it
 directly, in the frame whose detector output comes in clock ``S0 + 6``.
 
 Segment k starts in clock ``Sk = S0 + 4 (d0 + ... + d(k-1))``, where di is
@@ -1720,7 +1720,10 @@ the active bank:
    * - ``PULSE_CTRL.enable`` cleared while a segment plays
      - runs on. The ramp moves from its value towards the bank's setpoint at
        the bank's steps, and the integrators take the load of a mode switch,
-       so the drive step stays within the mode switch bound
+       so the drive step stays within the mode switch bound. The mode is
+       unchanged, so the drives in flight reach the DAC. In amplitude/phase
+       mode the frames still in the loop stop at the load, as at a mode
+       switch
    * - ``CH_CTRL.mode`` changed, ``PULSE_CTRL.enable`` still set
      - held
    * - the channel becomes a follower
@@ -3248,11 +3251,13 @@ controller. Frame n below is clocks ``4n + 1`` to ``4n + 4``.
      - controller
      - ``pulse_setpoint_t`` (targets and steps) of the playing segment, zero
        when none plays. It changes only at edges ending a clock of frame
-       phase 0 (loop frame phase 3)
+       phase 0 (loop frame phase 3), so after a stop it keeps its value to
+       the end of that frame
    * - ``flags_o``
      - ``ub_vsum``
-     - ``pulse_flags_t`` of the channel's own pulses: in pulsed operation,
-       a segment playing, its ``collapse`` and ``tuner`` flags, and the
+     - ``pulse_flags_t`` of the channel's own pulses: in pulsed operation
+       (zero on a follower), a segment playing, its ``collapse`` and
+       ``tuner`` flags, which fall with ``playing`` at a stop, and the
        capture trigger (high in clock S0 of a pulse that took the capture
        option)
    * - ``access_i``
@@ -3265,7 +3270,9 @@ controller. Frame n below is clocks ``4n + 1`` to ``4n + 4``.
        the next request
    * - ``status_o``, ``events_o``
      - register file
-     - ``pulse_status_t`` and ``pulse_events_t``, events one clock each
+     - ``pulse_status_t`` and ``pulse_events_t``, events one clock each, in
+       the deciding clock (t, E or the stop clock) like ``accept_o`` and
+       ``end_o``. ``refused_o`` is low after a read
 
 The RAM is one ``ub_ram_sp`` of 256 x 64 bits with one clock of read latency
 (``RM_IHPSG13_1P_256x64_c2_bm_bist`` for synthesis, the wrapper's own model in
@@ -3284,8 +3291,12 @@ up with the forward detector output of clock ``4n + 36``. ``ub_capture``
 takes the capture trigger as a pulse trigger and reports
 ``capture_replaced``. ``ub_chan_ctrl`` holds its loop on ``hold_o`` as on
 ``follower_i`` and takes the ramp's target and steps from ``segment_o`` in
-frames that start with ``playing_o`` high. The mode-change strobe of
-``ub_channel`` gains the change of pulsed operation.
+frames that start with ``playing_o`` high. The channel's pulsed operation is
+the ``pulsed`` flag that ``ub_vsum`` returns for it, so a follower's follows
+its leader's. Its change joins the mode-change strobe of ``ub_channel``, and
+the level goes to the feedforward table as ``pulsed_i``. The upconverter's
+trip gate and the capture drive source take ``hold_o`` as they take the
+follower role.
 
 Vector sum
 ~~~~~~~~~~

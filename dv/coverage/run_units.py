@@ -54,6 +54,10 @@ UNITS = [
          prepare=[[PYTHON, "dv/unit/ff_table/gen_ff_table.py", "--seed", str(SEED), "-o",
                    "{run}/vectors.txt"]],
          args=["+vectors={run}/vectors.txt"]),
+    dict(name="pulse-seq", top="tb_ub_pulse_seq", files="dv/unit/pulse_seq/files.f",
+         prepare=[[PYTHON, "dv/unit/pulse_seq/gen_pulse_seq.py", "--seed", str(SEED), "-o",
+                   "{run}/vectors.txt"]],
+         args=["+vectors={run}/vectors.txt"]),
 ]
 
 

@@ -1,0 +1,5 @@
++incdir+../../../rtl/include
+../../../rtl/ub_pkg.sv
+../../../rtl/ub_ram_sp.sv
+../../../rtl/ub_pulse_seq.sv
+tb_ub_pulse_seq.sv
