@@ -1060,6 +1060,174 @@ tuner cases of the earlier tables, so they take those bounds.
      - 3,000
      -
 
+Pulsed operation tests
+----------------------
+
+``pulse.py`` runs pulses through the loop of one channel, or of a group with
+``vsum.py``'s plant, sample by sample. The setpoint of every clock comes from
+the integer model of the sequencer (``pulse_seq.py``), the loop runs from S0
+to E and is held in every other clock with its DAC words zero, and the cavity
+is filled and emptied every pulse. With a feedforward bank the I/Q loop plays
+and learns with ``ff.py``'s law. ``gen_top_expect.py`` writes the trigger
+timing, the setpoints the DAC carries in an open loop, and the flat-top
+figures of every pulse at every latency of a range into
+``build/model/pulse_expect.svh``, from ``dv/tests/cases/top_pulse.json``.
+
+The pulse tests run on the detuned cavity (30 kHz) with noise. Their I/Q gains
+are the hold test's with an 80 kHz integrator corner, so the flat top settles
+within the pulse, and the amplitude/phase gains (1, 0.5 and an integral of
+1,647 on both, limits 100,000) are lower than the hold test's, because a loop
+that starts from zero every pulse with the hold gains locks the phase at a
+different time in every run. The flat top is 400 frames long after a 48-frame
+fill, with a beam step from clock S0 + 1,400 to S0 + 1,720. The error is taken
+from S0 + 1,150 to S0 + 1,790 against the mean field of S0 + 1,150 to
+S0 + 1,396. The beam takes its phase from that mean field, 30 degrees past the
+opposite phase, in the bench as in the model, because the field's phase against
+the bench carrier depends on the NCO's phase origin.
+
+In an open loop the drive shows the setpoint: with no cavity input, unity
+proportional gain and no integral gain the I/Q drive of a frame is its
+converted setpoint, and with unity amplitude gain the amplitude/phase drive
+has the setpoint's amplitude. The bench averages each frame's four DAC words,
+fits one rotation for the carrier's phase origin, and compares every frame
+within 8 LSB plus 0.1%, far less than any step of the tables.
+
+.. list-table::
+   :header-rows: 1
+
+   * - name
+     - checks
+     - budget
+     - cover points
+   * - ``pulse-latency``
+     - open-loop steps in a 200-frame segment give the I/Q and A/P latencies
+       of the latency test of the same build. Triggers from the input and by
+       software at every frame phase with ``PULSE_DELAY`` 0 and 1,000 (I/Q),
+       0 and one long pulse per source (A/P): ``PULSE_STATE`` delay and
+       segment in clocks S0 - 1 and S0 + 1 or S0 - 2 and S0, ``irq_o`` from
+       ``pulse_ended`` at the edge ending E, the first DAC word of segment 0
+       at the edge of the pulse timing table in every channel and every word
+       from t to E + 8 against the model, 26 pulses
+     - 75,200
+     -
+   * - ``pulse-loop-iq``, ``pulse-loop-ap``
+     - three pulses with fill, flat top, beam step and decay on every channel.
+       Flat-top RMS and peak error within 10% and the field within 1% of the
+       model's row at the measured latency, the free decay over 256 clocks
+       after E within 2%, the DAC zero from E + 1 until the next pulse's first
+       drive, ``established`` reading 0. Then three open-loop pulses of a table
+       ending on its ``last`` flag and of one ending on a cleared segment,
+       with a half-turn move, a one-frame segment and targets not reached,
+       against the integer model
+     - 17,603
+     -
+   * - ``pulse-period``
+     - 100 input triggers at N = ``PULSE_DELAY`` + sum(d) + 2 frames all
+       accepted, then one a frame early refused with ``pulse_refused`` and
+       the count unchanged. Every pulse's drive against the model, with the
+       fitted rotation of all pulses within 0.2 degree
+     - 12,584
+     -
+   * - ``pulse-swap``
+     - five tables of 1 to 4 segments and 46 to 60 frames, each written and
+       swapped in on channel 0 during the running pulse at that pulse's
+       shortest period. Every pulse plays one table whole on channel 0, the
+       other channels keep table 0, writes to the active half and to the
+       shadow while a swap is pending are refused with 5 wait states and
+       leave the word, and a pulse without a swap plays the same half again
+     - 5,648
+     -
+   * - ``pulse-mode``
+     - ``CH_CTRL`` SEL and ``PULSE_CTRL.enable`` refused in both orders.
+       Pulsed operation on in idle from a CW field (DAC zero from the first
+       clock showing the bank, no collapse trip), the enable cleared on a
+       flat top (``pulse_stopped``, drive step within the mode switch bound,
+       CW after), a mode change in a pulse (held), the enable cleared in idle
+       (DAC zero through the copy clock + 13, then the CW field). A reset in a
+       pulse: state, count and bank at reset values, busy until clock 510,
+       both halves zero, the DAC zero, and a window write and a read as the
+       first transfer after a release, each refused or zero after 5 wait
+       states. A reference dropout in a pulse: hold, and the pulse drives to
+       E with ``pulse_ended``
+     - 70,000
+     -
+   * - ``pulse-trip``
+     - every channel pulsed from one table (a flagged fill, settle, flat top and
+       decay to half the field, then an unflagged decay to zero). Interlock and
+       forward trips in the fill, the flat top, both decays, a 40-frame delay
+       and idle, collapse trips completing in the flat top and in the flagged
+       decay: ``TRIP_TIME`` from the start edge or the polled detector, the DAC
+       zero from start edge + 3 through the re-arm to the next pulse's S0 + 15,
+       ``pulse_stopped`` with the index of the segment playing in the first
+       tripped clock, idle after the re-arm, then a whole pulse. A pulse that
+       never fills trips with the output of its 32nd flagged frame (clock S0 +
+       157), a collapse late in the flagged decay trips in the unflagged one,
+       an empty cavity in idle and in the delay never trips. Triggers in the
+       trip clock (accepted with its swap and count, stopped), while tripped
+       (refused, swap kept), in the copy clock of a commit clearing the enable
+       or changing ``PULSE_DELAY``, in the command clock of a swap with and
+       without one pending, in the first access clock of a landing write, in
+       clocks 510 and 511 and in clocks E and E + 1, and trips first seen in
+       the last clock of a segment, the first of the next and E. Leaving pulsed
+       operation in idle, in the fill and in either decay runs CW to the
+       setpoint without a trip, and ``established`` reads 0 in every pulse
+     - 99,640
+     -
+   * - ``pulse-ff``
+     - 20 pulses on every channel with a beam on the flat top and the table on
+       the settle and the flat top, each feedforward pulse taking its RF
+       pulse's trigger: RMS error of every pulse within 10% of the model (or
+       its beam-free floor), peak amplitude and phase error of the last pulse
+       at most 20% of the first's, 20 pulses learned. A trigger while the RF
+       pulse runs after its feedforward pulse refused with ``pulse_refused``
+       and ``ff_refused``. A 48-frame RF pulse drops its feedforward pulse at
+       E: ``FF_STATE`` running at E - 3 and idle at E + 2 with nothing
+       pending, ``FF_CAUSE`` bit 7 alone and ``ff_dropped``
+     - 32,339
+     -
+   * - ``pulse-tuner``
+     - every cavity detuned by 21 to 30 kHz and coupled to its motor, 20
+       pulses whose 90 flat-top frames carry the ``tuner`` flag, windows of
+       128 frames. No step or direction change until the output of flagged
+       frame 128 in the second pulse, and one within 8 clocks of it. Each step
+       goes the way the plant phase of its window says, steps continue between
+       pulses, and the cavity ends inside the 3 degree deadband with the last
+       window asking for none. ``TUNER_STEPS`` and the pulse rules of the CW
+       tests hold
+     - 28,880
+     -
+   * - ``pulse-capture``
+     - channel 0 with the capture option and a post count of 240: the buffer
+       freezes at the edge writing the 240th frame after the last frame
+       written by S0, the pointer at that frame, and every frame's amplitude
+       within 1% of the model pulse. A second pulse leaves the freeze, and a
+       trip in its flat top re-arms the buffer and freezes its own record with
+       the pointer at 239 and ``capture_replaced``. A trip during a pulse count
+       restarts the count from its trip frame, with ``capture_replaced``
+     - 10,960
+     -
+   * - ``pulse-vs``
+     - the groups of ``vs-loop`` (two on the large build), each leader
+       pulsed from the table at its own flat-top setpoint with the beam of
+       each member: the sum's flat-top RMS and peak error of six pulses within
+       10% of the model. Collapse thresholds from each member's flat top, and
+       no member trips while its field decays between pulses. A follower's
+       collapse in the flat top trips it, the leader one clock later with the
+       group cause, and stops the pulse in segment 2, the other group untouched
+     - 15,059
+     -
+
+The trip, feedforward, tuner, capture and group tests on pulses take their
+figures from ``pulse_ops.py``, which runs ``pulse.py`` on its own table and
+writes ``build/model/pulse_ops_expect.svh``. The flagged fill is below the
+collapse threshold (15% of the flat top) for 19 frames in the model, against a
+run of 32 frames. The trip tests take the CW trip tests' ways of timing the
+start edge, and the collapse case that never fills is timed by the flags alone.
+The NCO's phase origin against the bench carrier depends on when the
+synthesizer word lands, so the beam is placed at 30 degrees from the half turn
+of the field the bench measures in the first pulse's reference window, summed
+over a group, as the model places it against its own field.
+
 Unit tests
 ----------
 
@@ -1176,6 +1344,22 @@ Unit tests
        halves, the window's latch across swaps, writes to both halves, reset
        mid-pulse and a random soak. The generator fails unless each kind of
        case was reached
+   * - ``test-pulse-seq``
+     - pulse sequencer
+     - every output in every clock against ``pulse_seq.py``: triggers in each
+       frame phase at delays 0, 1, 2, 7 and 65,535, at the shortest period and one
+       frame before it, in clocks E and E + 1 and in clocks 510 and 511. Random
+       tables of one-frame segments, all 64 segments without a ``last`` flag,
+       zero-duration ends after the clear, targets and steps of 0 and 2^18 - 1,
+       phase targets by the wrap, a segment of 2^14 + 3 frames and the largest
+       duration cut by a trip. Swaps during pulses and in accepting clocks with
+       and without a swap pending, trips and mode changes in every part of the
+       delay and of a segment, enable shown or cleared in the clock of a trigger
+       and a trigger in the copy clock, a follower, window reads in every loop
+       frame phase, every write refusal and the held words, resets mid-pulse
+       with an access in clock 0 or 1 after them, and a random soak. The
+       generator fails unless each kind of case was reached. It runs 440,000
+       clocks in about 9 s in the simulator and in Verilator
    * - ``test-ram``, ``test-ram-macro``
      - RAM wrapper
      - the behavioral model and the SRAM macros' models against one bench, for

@@ -14,7 +14,7 @@ test-model:
 	$(PYTHON) $(MODEL_DIR)/test_model.py
 
 $(MODEL_BUILD)/top_expect.svh: $(MODEL_DIR)/gen_top_expect.py $(MODEL_SOURCES) dv/tests/cases/top_loop.json \
-  dv/tests/cases/top_sel.json dv/tests/cases/top_ff.json dv/tests/cases/top_vsum.json
+  dv/tests/cases/top_sel.json dv/tests/cases/top_ff.json dv/tests/cases/top_vsum.json dv/tests/cases/top_pulse.json
 	@mkdir -p $(MODEL_BUILD)
 	$(PYTHON) $(MODEL_DIR)/gen_top_expect.py dv/tests/cases/top_loop.json $(MODEL_BUILD)
 

@@ -9,6 +9,8 @@ from scipy import signal
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 from ub_model import ctrl, ddc, ff, loop, pll, sel, synth, vsum  # noqa: E402
+from ub_model import pulse_seq  # noqa: E402
+from ub_model import pulse  # noqa: E402
 
 
 class FrontendTest(unittest.TestCase):
@@ -728,6 +730,329 @@ class VsumFfTest(unittest.TestCase):
             self.assertLess(stats[-1][key], case["peak_ratio"] * stats[0][key])
         self.assertEqual(len(result["played"]), len(case["triggers"]))
         self.assertFalse(np.abs(result["played"][0]).any())
+
+
+class PulseSeqTest(unittest.TestCase):
+    Seg = pulse_seq.Segment
+
+    def run_seq(self, seq, clocks, **levels):
+        """Step clocks with fixed levels, strobes given as {clock: {name: value}}."""
+        strobes = levels.pop("strobes", {})
+        outputs = {}
+        for _ in range(clocks):
+            clock = seq.clock
+            fields = dict(levels)
+            fields.update(strobes.get(clock, {}))
+            outputs[clock] = seq.step(pulse_seq.Inputs(**fields))
+        return outputs
+
+    def ready(self, table, half=1):
+        seq = pulse_seq.PulseSeq()
+        self.run_seq(seq, 600, enable=1)
+        seq.load(half, table)
+        seq.pending = 1
+        return seq
+
+    def test_trigger_to_segment_zero(self):
+        # Pulse timing table: S0 and the first ramp step for each s mod 4
+        table = [self.Seg(amp=1000, duration=2, last=1)]
+        first_clock = {0: 9, 1: 8, 2: 11, 3: 10}
+        first_step = {0: 11, 1: 10, 2: 13, 3: 12}
+        for delay in (0, 3):
+            for s in range(700, 704):
+                t = s + 3
+                run = pulse_seq.setpoint_sequence(table, [t], pulse_seq.PulseBank(delay=delay),
+                                                  first=640, keep_outputs=True)
+                s0 = s + first_clock[s % 4] + 4 * delay
+                states = {c: out.status.state for c, out in run.outputs.items()}
+                self.assertEqual(states[t + 1], pulse_seq.DELAY)
+                self.assertEqual(states[s0 - 1], pulse_seq.DELAY)
+                self.assertEqual(states[s0], pulse_seq.SEGMENT)
+                self.assertEqual(states[s0 + 7], pulse_seq.SEGMENT)
+                self.assertEqual(states[s0 + 8], pulse_seq.IDLE)
+                self.assertEqual(run.outputs[s0 + 7].events, (0, 0, 1))
+                self.assertEqual(run.outputs[t].accept, 1)
+                steps = [f for f in run.frames if f.stepped and f.segment == 0]
+                self.assertEqual(steps[0].edge, s + first_step[s % 4] + 4 * delay)
+                self.assertEqual(len(steps), 2)
+                self.assertTrue(run.outputs[s0 - 1].hold and not run.outputs[s0].hold)
+                self.assertTrue(run.outputs[s0 + 8].hold)
+
+    def test_segments_and_ends(self):
+        seq = self.ready([self.Seg(duration=1), self.Seg(duration=2, collapse=1),
+                          self.Seg(duration=1, last=1, tuner=1), self.Seg(duration=5)])
+        out = self.run_seq(seq, 40, enable=1, strobes={601: {"trigger": 1}})
+        s0 = 604 + 5
+        self.assertEqual([out[c].status.segment for c in (s0, s0 + 4, s0 + 11, s0 + 12, s0 + 16)],
+                         [0, 1, 1, 2, 2])
+        self.assertEqual(out[s0 + 15].events, (0, 0, 1))
+        self.assertEqual(out[s0 + 16].status.state, pulse_seq.IDLE)
+        self.assertEqual(out[s0 + 4].flags, (1, 1, 1, 0, 0))
+        self.assertEqual(out[s0 + 12].flags, (1, 1, 0, 1, 0))
+        # segment_o changes only at edges ending a clock of frame phase 0
+        self.assertEqual(out[s0 - 1].segment, (0, 0, 0, 0))
+        self.assertEqual(out[s0 + 16].segment, (0, 0, 0, 0))
+
+        # a zero duration ends the pulse before it, segment 63 ends it anyway
+        seq = self.ready([self.Seg(duration=2), self.Seg(duration=1)])
+        out = self.run_seq(seq, 40, enable=1, strobes={601: {"trigger": 1}})
+        self.assertEqual(out[s0 + 11].events, (0, 0, 1))
+        self.assertEqual(out[s0 + 20].status.segment, 1)
+        seq = self.ready([self.Seg(duration=1)] * 64)
+        out = self.run_seq(seq, 300, enable=1, strobes={601: {"trigger": 1}})
+        self.assertEqual(out[s0 + 255].events, (0, 0, 1))
+        self.assertEqual(out[s0 + 260].status.segment, 63)
+
+        # segment 0 of zero duration: ended at S0 - 1, the loop never released
+        seq = self.ready([])
+        out = self.run_seq(seq, 30, enable=1, strobes={601: {"trigger": 1}})
+        self.assertEqual(out[s0 - 1].events, (0, 0, 1))
+        self.assertTrue(all(out[c].hold and not out[c].playing for c in out))
+
+    def test_shortest_period(self):
+        table = [self.Seg(duration=3, last=1)]
+        for t in range(700, 704):
+            period = 4 * (2 + 3 + 2)
+            run = pulse_seq.setpoint_sequence(table, [t, t + period - 4, t + period],
+                                              pulse_seq.PulseBank(delay=2), first=640)
+            self.assertEqual(run.refused, [t + period - 4])
+            self.assertEqual([how for _, how, _ in run.pulses], ["ended", "ended"])
+            self.assertLessEqual(run.pulses[0][2] + 1, t + period)
+
+    def test_stops(self):
+        seq = self.ready([self.Seg(amp=9, duration=2), self.Seg(duration=2, last=1)])
+        s0 = 609
+        out = self.run_seq(seq, 40, enable=1, strobes={601: {"trigger": 1}, s0 + 5: {"trip": 1}})
+        self.assertEqual(out[s0 + 5].events, (0, 1, 0))
+        self.assertEqual((out[s0 + 5].end, out[s0 + 5].hold, out[s0 + 5].playing), (1, 1, 1))
+        self.assertEqual(out[s0 + 6].status.fields()[:2], (pulse_seq.IDLE, 0))
+        self.assertEqual((out[s0 + 6].playing, out[s0 + 6].flags), (0, (1, 0, 0, 0, 0)))
+        # segment_o keeps segment 0 until the frame ends
+        self.assertEqual(out[s0 + 7].segment, (9, 0, 0, 0))
+        self.assertEqual(out[s0 + 8].segment, (0, 0, 0, 0))
+
+        # a trigger while tripped is refused, in the clock before the trip accepted
+        seq = self.ready([self.Seg(duration=2, last=1)])
+        out = self.run_seq(seq, 20, enable=1,
+                           strobes={601: {"trigger": 1, "trip": 1}, 602: {"trigger": 1},
+                                    603: {"trip": 1}})
+        self.assertEqual(out[601].events, (1, 0, 0))
+        self.assertEqual(out[602].accept, 1)
+        self.assertEqual(out[603].events, (0, 1, 0))
+        self.assertEqual(seq.count, 1)
+
+        # a mode change clearing enable while a segment plays releases the hold
+        seq = self.ready([self.Seg(duration=2, last=1)])
+        out = self.run_seq(seq, 16, enable=1, strobes={601: {"trigger": 1}})
+        out = self.run_seq(seq, 2, enable=0, strobes={616: {"mode_change": 1}})
+        self.assertEqual(out[616].events, (0, 1, 0))
+        self.assertEqual((out[616].hold, out[617].hold, out[617].flags[0]), (0, 0, 0))
+
+    def test_swap_rules(self):
+        seq = self.ready([self.Seg(duration=1, last=1)])
+        seq.pending = 0
+        out = self.run_seq(seq, 30, enable=1, strobes={601: {"trigger": 1, "swap": 1},
+                                                       602: {"trigger": 1}})
+        self.assertEqual(out[601].events, (1, 0, 0))  # no valid half, no swap pending
+        self.assertEqual(out[602].accept, 1)
+        self.assertEqual((seq.active, seq.valid, seq.pending), (1, 1, 0))
+        out = self.run_seq(seq, 40, enable=1, strobes={640: {"trigger": 1, "swap": 1}})
+        self.assertEqual(out[640].accept, 1)
+        self.assertEqual((seq.active, seq.pending), (1, 1))
+        out = self.run_seq(seq, 40, enable=1, strobes={680: {"trigger": 1, "swap": 1}})
+        self.assertEqual((seq.active, seq.pending, seq.count), (0, 0, 3))
+        # a follower ignores triggers and still takes swaps
+        out = self.run_seq(seq, 10, enable=1, follower=1, strobes={712: {"trigger": 1, "swap": 1}})
+        self.assertEqual((out[712].events, out[712].accept), ((0, 0, 0), 0))
+        self.assertEqual((seq.count, seq.pending), (3, 1))
+
+    def test_clear_and_window(self):
+        seq = pulse_seq.PulseSeq()
+        out = self.run_seq(seq, 600, enable=1,
+                           strobes={0: {"access": (0, 0, 0, 0, 0)}, 7: {"access": (1, 1, 0, 0, 5)},
+                                    100: {"swap": 1}, 510: {"trigger": 1}, 511: {"trigger": 1}})
+        self.assertEqual(out[5].result, ("read", 0))
+        self.assertEqual(out[12].result, ("write", 1))
+        self.assertEqual((out[510].status.busy, out[511].status.busy), (1, 0))
+        self.assertEqual(out[510].events, (1, 0, 0))
+        self.assertEqual(out[511].accept, 1)
+        self.assertEqual(out[516].events, (0, 0, 1))  # table cleared, segment 0 reads zero
+
+        seq = pulse_seq.PulseSeq()
+        self.run_seq(seq, 520)
+        words = self.Seg(amp=0x3FFFF, phase=0x20000, amp_step=7, phase_step=9, duration=0xABCDE,
+                         collapse=1, last=1).host_words()
+        accesses = [(1, 1, 5, 3, 1), (1, 0, 5, 0, words[0]), (1, 1, 5, 0, words[0]),
+                    (1, 1, 9, 1, words[1] | 0xF8000000), (1, 1, 0, 2, words[2] | 0xFFFC0000),
+                    (1, 1, 5, 3, words[3]), (0, 1, 5, 0, 0), (0, 1, 5, 1, 0), (0, 1, 5, 2, 0),
+                    (0, 1, 5, 3, 0), (1, 1, 6, 3, 77), (0, 1, 6, 3, 0)]
+        results = []
+        for access in accesses:
+            out = self.run_seq(seq, 7, strobes={seq.clock: {"access": access}})
+            results += [o.result for o in out.values() if o.result]
+        self.assertEqual(results, [("write", 1), ("write", 1)] + [("write", 0)] * 4
+                         + [("read", w) for w in words] + [("write", 0), ("read", 77)])
+        self.assertEqual(pulse_seq.segment_of(*pulse_seq.ram_words(words)).duration, 0xABCDE)
+        self.run_seq(seq, 2, strobes={seq.clock: {"swap": 1}})
+        out = self.run_seq(seq, 7, strobes={seq.clock: {"access": (1, 0, 0, 0, 1)}})
+        self.assertIn(("write", 1), [o.result for o in out.values()])
+
+    def test_ramp(self):
+        step = pulse_seq.ramp_step
+        value = (0, 0)
+        amps = []
+        for _ in range(4):
+            value = step(value, (1000, 0, 300, 0))
+            amps.append(value[0])
+        self.assertEqual(amps, [300, 600, 900, 1000])
+        self.assertEqual(step((0, 10), (0, (1 << 18) - 100, 0, 30)), (0, (1 << 18) - 20))
+        self.assertEqual(step((0, 0), (0, 1 << 17, 0, 10)), (0, (1 << 18) - 10))
+        self.assertEqual(step((0, 5), (0, 5 + (1 << 17), 0, 0)), (0, 5 + (1 << 17)))
+        self.assertEqual(step((500, 3), (20, 7, 0, 0)), (20, 7))
+        self.assertEqual(step((0, 0), (0x3FFFF, 0x3FFFF, 0x3FFFF, 0x3FFFF)), (0x3FFFF, 0x3FFFF))
+
+        # frame by frame through two segments, then zero after the pulse
+        table = [self.Seg(amp=100, phase=1000, amp_step=40, phase_step=0, duration=2),
+                 self.Seg(amp=0, phase=(1 << 18) - 5, amp_step=0, phase_step=3, duration=2, last=1)]
+        run = pulse_seq.setpoint_sequence(table, [701], first=640, last=760)
+        played = [(f.edge, f.amp, f.phase) for f in run.frames if f.segment >= 0]
+        self.assertEqual(played, [(711, 40, 1000), (715, 80, 1000), (719, 0, 997),
+                                  (723, 0, 994)])
+        self.assertEqual([(f.amp, f.phase) for f in run.frames if f.edge > 723], [(0, 0)] * 9)
+
+
+class PulseLoopTest(unittest.TestCase):
+    Seg = pulse_seq.Segment
+
+    @classmethod
+    def setUpClass(cls):
+        cls.spec = pulse.load_spec()
+
+    def test_timing_table(self):
+        # Pulse timing table of the specification: b, S0, first ramp step and first DAC words
+        table = [self.Seg(amp=40000, phase=30000, duration=3, last=1)]
+        rows = {0: (4, 9, 11, 33, 34), 1: (3, 8, 10, 32, 33), 2: (6, 11, 13, 35, 36), 3: (5, 10, 12, 34, 35)}
+        for delay in (0, 5):
+            for s in range(2000, 2004):
+                row = pulse.timing_row(s, delay, table)
+                b, s0, step, iq, ap = rows[s % 4]
+                self.assertEqual((row["b"], row["s0"], row["step"], row["iq"], row["ap"]),
+                                 (b, s0 + 4 * delay, step + 4 * delay, iq + 4 * delay, ap + 4 * delay))
+                self.assertEqual(row["end"], row["s0"] + 4 * 3 - 1)
+
+    def test_dac_columns_follow_the_latencies(self):
+        # The first DAC words of a pulse lie a CW latency after the frame that takes the first
+        # ramp step, the vector-sum output of clock S0 + 11 and the detector output of S0 + 6.
+        table = [self.Seg(amp=1000, duration=4, last=1)]
+        row = pulse.timing_row(3001, 0, table)
+        self.assertEqual(row["iq"] - row["s0"], 11 - 17 + pulse.LATENCY["iq"])
+        self.assertEqual(row["ap"] - row["s0"], 6 - 32 + pulse.LATENCY["ap"])
+        self.assertEqual(pulse.timing_row(3001, 0, table, {"iq": 30, "ap": 50})["ap"], row["ap"] - 1)
+
+    def test_open_loop_setpoints(self):
+        table = [self.Seg(amp=1000, phase=100, amp_step=300, phase_step=40, duration=3),
+                 self.Seg(amp=0, phase=(1 << 18) - 20, duration=2, last=1)]
+        first, end, rows = pulse.open_loop_frames("iq", table, 2)
+        self.assertEqual((first, end), (16, 19))
+        self.assertEqual(rows, [(0, 0)])
+        table = [segment.but(duration=segment.duration + 10) for segment in table]
+        first, end, rows = pulse.open_loop_frames("iq", table, 2)
+        value = (0, 0)
+        expected = [(0, 0), (0, 0)]
+        for k in range(len(rows) - 2):
+            value = pulse_seq.ramp_step(value, table[0 if k < 13 else 1].setpoint)
+            expected.append(value)
+        self.assertEqual(rows, expected)
+        ap_first, ap_end, ap_rows = pulse.open_loop_frames("ap", table, 2)
+        self.assertEqual((ap_first, ap_end), (21, end))
+        self.assertEqual(ap_rows[1:], expected[2:2 + len(ap_rows) - 1])
+
+    def short_case(self, mode, pulses=2, beam=False):
+        case = pulse.loop_case(self.spec, mode)
+        case["triggers"] = case["triggers"][:pulses]
+        case["clocks"] = case["triggers"][-1] + 4 * self.spec["loop"]["period"]
+        case["beam_on"] = [beam] * pulses
+        return case
+
+    def test_held_loop_gives_zero_drive(self):
+        for mode in ("iq", "ap"):
+            case = self.short_case(mode)
+            result = pulse.simulate(case, pulse.LATENCY[mode], seed=3)
+            held = result["running"] < 0
+            dac = result["dac"].reshape(-1, 2)
+            self.assertFalse(dac[held].any())
+            self.assertTrue(dac[~held].any())
+            for s0, end in result["pulses"]:
+                first = pulse.dac_edge(pulse.first_frame(mode, s0), pulse.LATENCY[mode])
+                self.assertFalse(dac[s0:first].any())
+                self.assertTrue(dac[first:end + 1].any())
+            # Frames read by the loop outside the pulses form no drive
+            frames = np.arange(len(result["formed"]))
+            inside = np.zeros(len(frames), dtype=bool)
+            for s0, end in result["pulses"]:
+                inside |= (4 * frames + pulse.INPUT_CLOCK[mode] >= s0) & (4 * frames + pulse.INPUT_CLOCK[mode] <= end)
+            self.assertTrue(np.array_equal(result["formed"], inside))
+
+    def test_pulse_without_beam_reaches_the_flat_top(self):
+        group = self.spec["loop"]
+        amp = group["table"][1]["amp"]
+        radius = np.exp(-2 * np.pi * self.spec["plant"]["half_bw_hz"] / loop.FS)
+        for mode in ("iq", "ap"):
+            result = pulse.simulate(self.short_case(mode, pulses=1), pulse.LATENCY[mode], seed=3)
+            s0, end = result["pulses"][0]
+            frames = pulse.window_frames(s0, group["ref_window"], len(result["y"]))
+            detected = ddc.cordic_gain() * abs(result["y"][frames].mean())
+            self.assertLess(abs(detected - amp), 0.005 * amp, mode)
+            stats = pulse.pulse_stats(result, group)[0]
+            self.assertLess(stats["rms"], 0.01 * stats["field"])
+            # The cavity decays freely after the pulse
+            frames_after = (pulse.field_frame(end + group["decay_clocks"]) - pulse.field_frame(end))
+            free = radius ** (8 * frames_after)
+            self.assertLess(abs(stats["decay_field"] / stats["end_field"] - free), 0.03 * free)
+
+    def test_beam_step_on_the_flat_top(self):
+        group = self.spec["loop"]
+        case = self.short_case("iq", pulses=1, beam=True)
+        quiet = pulse.pulse_stats(pulse.simulate(self.short_case("iq", pulses=1), 30, seed=3), group)[0]
+        loaded = pulse.pulse_stats(pulse.simulate(case, 30, seed=3), group)[0]
+        self.assertGreater(loaded["peak"], 5 * quiet["peak"])
+        self.assertLess(loaded["peak"], 0.1 * loaded["field"])
+        # The beam takes its phase from a reference window that ends before it starts.
+        case["beam"]["ref_window"] = [group["ref_window"][0], group["beam"]["offset"] + 4]
+        with self.assertRaises(ValueError):
+            pulse.simulate(case, 30, seed=3)
+
+    def test_feedforward_learns_over_pulses(self):
+        spec = dict(self.spec, ff=dict(self.spec["ff"], pulses=4))
+        rows = {}
+        for learn in (True, False):
+            case = pulse.ff_case(spec, learn)
+            result = pulse.simulate(case, pulse.LATENCY["iq"], seed=5)
+            rows[learn] = [row["rms"] for row in pulse.pulse_stats(result, pulse.ff_window(spec))]
+            if learn:
+                self.assertEqual(len(result["played"]), 4)
+                self.assertFalse(np.abs(result["played"][0]).any())
+        self.assertTrue(all(b < 0.9 * a for a, b in zip(rows[True], rows[True][1:])))
+        self.assertLess(max(rows[False]) - min(rows[False]), 0.02 * rows[False][0])
+        case = pulse.ff_case(spec)
+        case["ff"] = dict(case["ff"], delay=case["delay"] + pulse.frames_of(case["table"]))
+        with self.assertRaises(ValueError):
+            pulse.simulate(case, pulse.LATENCY["iq"])
+
+    def test_group_holds_its_sum_and_followers_decay(self):
+        case = pulse.group_case(self.spec)
+        case["triggers"] = case["triggers"][:1]
+        case["clocks"] = case["triggers"][0] + 4 * self.spec["loop"]["period"]
+        case["beam_on"] = [False]
+        result = pulse.simulate(case, pulse.LATENCY["iq"], seed=11)
+        s0, end = result["pulses"][0]
+        frames = pulse.window_frames(s0, self.spec["loop"]["ref_window"], len(result["y"]))
+        detected = ddc.cordic_gain() * abs(result["y"][frames].mean())
+        self.assertLess(abs(detected - case["table"][1].amp), 0.005 * case["table"][1].amp)
+        after = pulse.field_frame(result["running"].shape[0] - 8)
+        for k in range(len(case["members"])):
+            peak = np.abs(result["envelope"][k]).max()
+            self.assertLess(abs(result["envelope"][k, after]), 0.01 * peak)
 
 
 if __name__ == "__main__":
