@@ -1744,8 +1744,11 @@ The collapse source works differently in pulsed operation:
 - The established flag is not used. It is held clear in every clock of pulsed
   operation, and it is cleared in the first clock after the channel leaves
   pulsed operation or stops being a follower, overriding a set in that clock.
-  So a CW start from zero field does not trip. ``CH_STATE.established`` reads
-  0 in pulsed operation.
+  Until the flag is next set, only a frame above the threshold that follows a
+  frame not above it sets it, so neither a CW start from zero field nor a CW loop
+  that takes over a field still decaying through the threshold trips while its
+  ramp brings the field up. ``CH_STATE.established`` reads 0 in pulsed
+  operation.
 - The cavity detector output of clock ``4n + 34`` (frame n) goes with the
   ``collapse`` flag of the segment that plays in clock ``4n + 1``, and with
   zero when none plays, so each flag is judged on the detector sample of the
