@@ -7,9 +7,14 @@ module ub_chan_ctrl
   input  timing_t                      timing_i,          // loop timing
   input  chan_bank_t                   bank_i,
   input  logic                         commit_i,
-  input  logic                         mode_change_i,     // first clock of a new mode or role
+  input  logic                         mode_change_i,     // new mode, role or pulsed operation
   input  logic                         trip_i,
   input  logic                         follower_i,
+  // PULSE SEQUENCER
+  input  logic                         pulsed_i,          // in pulsed operation, level
+  input  logic                         pulse_hold_i,      // the sequencer holds the loop
+  input  logic                         playing_i,
+  input  pulse_setpoint_t              segment_i,
   input  iq_t                          cav_iq_i,          // vector-sum output y
   input  logic                         cav_iq_valid_i,
   input  polar_t                       cav_polar_i,       // detector output of y
@@ -57,10 +62,11 @@ module ub_chan_ctrl
   assign sel_active = (bank_i.mode == MODE_SEL);
 
   // HOLD
-  // A follower's loop is held exactly as a tripped one, without tripping the channel
+  // A follower's loop, and a pulsed one outside its segments, is held exactly
+  // as a tripped one, without tripping the channel
   logic hold;
 
-  assign hold = trip_i || follower_i;
+  assign hold = trip_i || follower_i || pulse_hold_i;
 
   // OWN CAVITY
   // Held one clock, so SEL reads it together with the detector output of the sum
@@ -95,7 +101,9 @@ module ub_chan_ctrl
   end
 
   // SETPOINT RAMP
-  // In SEL the phase takes the phase of the sum in live frames and holds otherwise
+  // In SEL the phase takes the phase of the sum in live frames and holds
+  // otherwise. In pulsed operation the playing segment replaces the bank's
+  // target and steps.
   polar_t target;
   polar_t ramp;
   logic   ramp_update;
@@ -115,6 +123,8 @@ module ub_chan_ctrl
     .phase_hold_i      (sel_active),
     .phase_load_i      (ramp_load),
     .phase_load_value_i(cav_polar_i.phase),
+    .playing_i         (playing_i),
+    .segment_i         (segment_i),
     .ramp_o            (ramp),
     .update_o          (ramp_update)
   );
@@ -445,12 +455,26 @@ module ub_chan_ctrl
   `UB_ASSERT(a_follower_drive_zero, $past(follower_i) |-> !drive_valid_o && drive_o.iq == '0)
   `UB_ASSERT(a_follower_ramp_zero, $past(follower_i) |-> ramp == '0)
 
-  // A change of the follower role strobes a mode change without a commit of this channel
-  `UB_ASSERT(a_switch_on_commit, mode_change_i |-> commit_i || $changed(follower_i))
+  // Held by the sequencer, between pulses or on a stopping cause
+  `UB_ASSERT_KNOWN(a_pulse_known, {pulsed_i, pulse_hold_i, playing_i})
+  `UB_ASSERT(a_pulse_hold_pulsed, pulse_hold_i |-> pulsed_i)
+  `UB_ASSERT(a_pulse_hold_drive_zero, $past(pulse_hold_i) |-> !drive_valid_o && drive_o.iq == '0)
+  `UB_ASSERT(a_pulse_hold_ramp_zero, $past(pulse_hold_i) |-> ramp == '0)
+  `UB_ASSERT(a_pulse_hold_setpoint_zero, $past(pulse_hold_i) |-> setpoint_iq_q == '0)
+  `UB_ASSERT(a_pulse_hold_no_conversion, $past(pulse_hold_i) |-> convert_drive_q == '0
+                                         && convert_setpoint_q == '0)
+  `UB_ASSERT(a_segment_at_frame_end, reset_age >= 5'd1 && $changed(segment_i)
+                                     |-> $past(timing_i.frame_phase) == 2'd3)
+
+  // A change of the follower role, or of a leader's pulsed operation, strobes
+  // a mode change without a commit of this channel
+  `UB_ASSERT(a_switch_on_commit, mode_change_i |-> commit_i || $changed(follower_i)
+                                 || $changed(pulsed_i))
   `UB_ASSERT_KNOWN(a_mode_change_known, mode_change_i)
   `UB_ASSERT(a_mode_change_with_bank, reset_age >= 5'd1
                                       |-> mode_change_i == ($changed(bank_i.mode)
-                                                            || $changed(follower_i)))
+                                                            || $changed(follower_i)
+                                                            || $changed(pulsed_i)))
   `UB_ASSERT(a_ff_error_phase, ff_error_valid_o |-> timing_i.frame_phase == 2'd0)
   `UB_ASSERT(a_ff_clamp_of_frame, ff_clamp_valid_o |-> $past(ff_error_valid_o, 8))
   `UB_ASSERT(a_ff_clamp_with_iq_drive, ff_clamp_valid_o |-> timing_i.frame_phase == 2'd0)
@@ -475,5 +499,13 @@ module ub_chan_ctrl
   `UB_COVER(c_follower_exit, $fell(follower_i) && !trip_i)
   `UB_COVER(c_follower_exit_same_mode, $fell(follower_i) && !trip_i && $stable(bank_i.mode))
   `UB_COVER(c_mode_change_at_iq_input, mode_change_i && $changed(bank_i.mode) && cav_iq_valid_i)
+  `UB_COVER(c_pulse_hold_entry, $rose(pulse_hold_i) && !trip_i && !follower_i)
+  `UB_COVER(c_pulse_release, $fell(pulse_hold_i) && !trip_i && !follower_i)
+  `UB_COVER(c_pulse_release_iq, $fell(pulse_hold_i) && !trip_i && iq_active)
+  `UB_COVER(c_pulse_release_ap, $fell(pulse_hold_i) && !trip_i && ap_active)
+  `UB_COVER(c_pulsed_entry, mode_change_i && $rose(pulsed_i))
+  `UB_COVER(c_pulsed_exit_held, mode_change_i && $fell(pulsed_i) && $past(pulse_hold_i) && !hold)
+  `UB_COVER(c_pulsed_exit_running, mode_change_i && $fell(pulsed_i) && !$past(hold) && !hold)
+  `UB_COVER(c_pulse_stop_by_mode, mode_change_i && pulsed_i && playing_i && pulse_hold_i)
 
 endmodule
