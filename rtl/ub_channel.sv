@@ -45,6 +45,13 @@ module ub_channel
     output logic          [31:0] ff_rdata_o,
     output logic                 ff_refused_o,
     output ff_events_t           ff_events_o,
+    // PULSED OPERATION
+    input  logic                 pulse_swap_i,            // command clock
+    input  pulse_access_t        pulse_access_i,
+    output logic          [31:0] pulse_rdata_o,
+    output logic                 pulse_refused_o,
+    output pulse_events_t        pulse_events_o,
+    output logic                 capture_replaced_o,
     // VECTOR SUM
     output iq_t                  cav_iq_o,                // own cavity, clock 4m + 19
     output logic                 cav_valid_o,
@@ -57,7 +64,9 @@ module ub_channel
     input  logic                 rearm_block_i,
     input  logic                 gate_i,                  // upconverter trip gate
     output logic                 group_trip_event_o,
-    output logic                 rearm_group_o
+    output logic                 rearm_group_o,
+    output pulse_flags_t         pulse_o,                 // own pulses
+    input  pulse_flags_t         pulse_i                  // own pulses, or the leader's
 );
 
   `include "ub_assert.svh"
@@ -65,8 +74,10 @@ module ub_channel
   // ACTIVE BANK CHANGES
   // Each strobe is high in the first clock that shows the new value. The
   // ratio register resets to the register file's reset ratio, so reset
-  // itself raises no strobe. Becoming or ceasing to be a follower counts as a
-  // mode change, and it can come from another channel's commit.
+  // itself raises no strobe. Becoming or ceasing to be a follower, and
+  // entering or leaving pulsed operation, count as a mode change, and both
+  // can come from another channel's commit. A follower is in pulsed operation
+  // while its leader is, and ub_vsum hands it the leader's level.
   localparam ratio_t RESET_RATIO = '{
       align: ub_reg_pkg::RATIO_RESET[ub_reg_pkg::RATIO_ALIGN_LSB+:RATIO_W],
       q: ub_reg_pkg::RATIO_RESET[ub_reg_pkg::RATIO_Q_LSB+:RATIO_W],
@@ -77,30 +88,39 @@ module ub_channel
   ratio_t     ratio_q;
   logic       follower;
   logic       follower_q;
+  logic       pulsed;
+  logic       pulsed_q;
   logic       iq_mode;
   logic       bank_mode_change;
   logic       role_change;
+  logic       pulsed_change;
   logic       mode_change;
   logic       ratio_change;
+  logic       leave_group;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mode_q     <= MODE_IQ;
       ratio_q    <= RESET_RATIO;
       follower_q <= 1'b0;
+      pulsed_q   <= 1'b0;
     end else begin
       mode_q     <= bank_i.mode;
       ratio_q    <= bank_i.ratio;
       follower_q <= follower;
+      pulsed_q   <= pulsed;
     end
   end
 
   assign follower         = role_i == VS_FOLLOWER;
+  assign pulsed           = pulse_i.pulsed;
   assign iq_mode          = bank_i.mode == MODE_IQ;
   assign bank_mode_change = bank_i.mode != mode_q;
   assign role_change      = follower != follower_q;
-  assign mode_change      = bank_mode_change || role_change;
+  assign pulsed_change    = pulsed != pulsed_q;
+  assign mode_change      = bank_mode_change || role_change || pulsed_change;
   assign ratio_change     = bank_i.ratio != ratio_q;
+  assign leave_group      = follower_q && !follower;
 
   // FRONT ENDS
   sample_pair_t cav_data;
@@ -270,6 +290,8 @@ module ub_channel
       .rearm_i             (rearm_i),
       .group_i             (group_trip_i),
       .rearm_block_i       (rearm_block_i),
+      .pulse_i             (pulse_i),
+      .leave_group_i       (leave_group),
       .trip_o              (trip),
       .established_o       (established),
       .first_cause_o       (first_cause),
@@ -305,6 +327,39 @@ module ub_channel
       .in_window_event_o(sel_in_window_event_o)
   );
 
+  // PULSE SEQUENCER
+  // It takes the trigger of the feedforward table, and holds the loop of a
+  // pulsed channel outside the segments of its pulses
+  logic            pulse_accept;
+  logic            pulse_end;
+  logic            pulse_hold;
+  logic            pulse_playing;
+  pulse_setpoint_t pulse_segment;
+  pulse_status_t   pulse_status;
+
+  ub_pulse_seq u_pulse_seq (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .timing_i     (loop_timing_i),
+      .bank_i       (bank_i.pulse),
+      .follower_i   (follower),
+      .mode_change_i(mode_change),
+      .trip_i       (trip),
+      .trigger_i    (ff_trigger_i),
+      .swap_i       (pulse_swap_i),
+      .accept_o     (pulse_accept),
+      .end_o        (pulse_end),
+      .hold_o       (pulse_hold),
+      .playing_o    (pulse_playing),
+      .segment_o    (pulse_segment),
+      .flags_o      (pulse_o),
+      .access_i     (pulse_access_i),
+      .rdata_o      (pulse_rdata_o),
+      .refused_o    (pulse_refused_o),
+      .status_o     (pulse_status),
+      .events_o     (pulse_events_o)
+  );
+
   // CONTROLLER
   ff_value_t ff_value;
   ff_error_t ff_error;
@@ -321,6 +376,10 @@ module ub_channel
       .mode_change_i      (mode_change),
       .trip_i             (trip),
       .follower_i         (follower),
+      .pulsed_i           (pulsed),
+      .pulse_hold_i       (pulse_hold),
+      .playing_i          (pulse_playing),
+      .segment_i          (pulse_segment),
       .cav_iq_i           (sum_iq_i),
       .cav_iq_valid_i     (sum_valid_i),
       .cav_polar_i        (polar),
@@ -352,6 +411,9 @@ module ub_channel
       .iq_mode_i     (iq_mode && !follower),
       .mode_change_i (mode_change),
       .ratio_change_i(ratio_change),
+      .pulsed_i      (pulsed),
+      .pulse_accept_i(pulse_accept),
+      .pulse_end_i   (pulse_end),
       .trip_i        (trip),
       .hold_i        (hold_i),
       .trigger_i     (ff_trigger_i),
@@ -369,7 +431,8 @@ module ub_channel
   );
 
   // UPCONVERTER
-  // The vector sum gates a follower, and a leader while a follower is tripped
+  // The vector sum gates a follower, and a leader while a follower is
+  // tripped. The sequencer's hold gates it in every held clock.
   ub_upconv u_upconv (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -377,27 +440,28 @@ module ub_channel
       .drive_valid_i(drive_valid),
       .mode_i       (bank_i.mode),
       .carrier_i    (carrier),
-      .trip_i       (trip || gate_i),
+      .trip_i       (trip || gate_i || pulse_hold),
       .dac_o        (dac_o)
   );
 
   // CAPTURE
   // A trip empties the controller and the upconverter, and a follower's
-  // controller is held the same way. From the trip or the follower's first
-  // clock to the first drive after it the drive source still offers one word
-  // per frame in the drive clock of the active mode, and that word is zero.
+  // controller, or a pulsed one outside its segments, is held the same way.
+  // From the first held clock to the first drive after it the drive source
+  // still offers one word per frame in the drive clock of the active mode,
+  // and that word is zero.
   localparam logic [1:0] IQ_DRIVE_PHASE = 2'd0;
   localparam logic [1:0] CONVERTED_DRIVE_PHASE = 2'd1;  // amplitude/phase and SEL
 
   logic                      drive_hold;
   logic                      drive_slot;
-  logic                      drive_gap_q;  // no drive since the last trip or follower clock
+  logic                      drive_gap_q;  // no drive since the last held clock
   iq_t                       capture_drive_iq;
   logic                      capture_drive_valid;
   logic                      capture_frozen;
   logic [CAPTURE_ADDR_W-1:0] capture_pointer;
 
-  assign drive_hold = trip || follower;
+  assign drive_hold = trip || follower || pulse_hold;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -415,28 +479,30 @@ module ub_channel
   assign capture_drive_iq    = drive_hold ? '0 : drive.iq;
 
   ub_capture u_capture (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .source_i      (bank_i.capture_source),
-      .decim_log2_i  (bank_i.capture_decim_log2),
-      .post_count_i  (bank_i.capture_post_count),
-      .cav_iq_i      (cav_iq),
-      .cav_valid_i   (cav_valid),
-      .fwd_iq_i      (fwd_iq),
-      .fwd_valid_i   (fwd_valid),
-      .drive_iq_i    (capture_drive_iq),
-      .drive_valid_i (capture_drive_valid),
-      .sum_iq_i      (sum_iq_i),
-      .sum_valid_i   (sum_valid_i),
-      .trip_event_i  (trip_event),
-      .trigger_i     (capture_trigger_i),
-      .rearm_i       (capture_rearm_i),
-      .read_req_i    (capture_read_i.req),
-      .read_addr_i   (capture_read_i.addr),
-      .read_data_o   (capture_rdata_o),
-      .frozen_o      (capture_frozen),
-      .frozen_event_o(capture_frozen_event_o),
-      .pointer_o     (capture_pointer)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .source_i       (bank_i.capture_source),
+      .decim_log2_i   (bank_i.capture_decim_log2),
+      .post_count_i   (bank_i.capture_post_count),
+      .cav_iq_i       (cav_iq),
+      .cav_valid_i    (cav_valid),
+      .fwd_iq_i       (fwd_iq),
+      .fwd_valid_i    (fwd_valid),
+      .drive_iq_i     (capture_drive_iq),
+      .drive_valid_i  (capture_drive_valid),
+      .sum_iq_i       (sum_iq_i),
+      .sum_valid_i    (sum_valid_i),
+      .trip_event_i   (trip_event),
+      .trigger_i      (capture_trigger_i),
+      .pulse_trigger_i(pulse_i.capture),
+      .rearm_i        (capture_rearm_i),
+      .read_req_i     (capture_read_i.req),
+      .read_addr_i    (capture_read_i.addr),
+      .read_data_o    (capture_rdata_o),
+      .frozen_o       (capture_frozen),
+      .frozen_event_o (capture_frozen_event_o),
+      .replaced_o     (capture_replaced_o),
+      .pointer_o      (capture_pointer)
   );
 
   // TUNER
@@ -446,7 +512,9 @@ module ub_channel
   ub_tuner u_tuner (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .timing_i     (timing_i),
       .bank_i       (bank_i),
+      .pulse_i      (pulse_i),
       .mode_change_i(mode_change),
       .follower_i   (follower),
       .cav_polar_i  (polar),
@@ -509,6 +577,7 @@ module ub_channel
     status_o.ff              = ff_status;
     status_o.vsum            = sum_polar_q;
     status_o.vs_role         = role_i;
+    status_o.pulse           = pulse_status;
   end
 
   // ASSERTIONS
@@ -540,6 +609,12 @@ module ub_channel
   `UB_ASSERT(a_role_change_at_boundary, role_change |-> loop_timing_i.slot_last)
   `UB_ASSERT(a_ratio_change_on_commit, ratio_change |-> commit_i)
   `UB_ASSERT(a_follower_gated, follower |-> gate_i)
+  `UB_ASSERT(a_pulsed_change_at_boundary, pulsed_change |-> loop_timing_i.slot_last)
+  `UB_ASSERT(a_pulsed_own_or_leader, !follower |-> pulsed == pulse_o.pulsed)
+  `UB_ASSERT(a_leave_group_one_clock, leave_group |=> !leave_group)
+  `UB_ASSERT(a_pulse_hold_dac_zero, reset_age >= 5'd1 && $past(pulse_hold) |-> dac_o == '0)
+  `UB_ASSERT(a_pulse_hold_capture_zero, capture_drive_valid && pulse_hold
+                                       |-> capture_drive_iq == '0)
 
   // A channel that was not a follower in the clock before looks up its own phase
   `UB_ASSERT(a_own_carrier, reset_age >= 5'd1 && $past(!follower) |->
@@ -551,5 +626,8 @@ module ub_channel
   `UB_COVER(c_follower_drive_filled, follower && !trip && capture_drive_valid)
   `UB_COVER(c_capture_drive_closer_on_switch, capture_drive_valid && $past(capture_drive_valid, 3))
   `UB_COVER(c_role_change, role_change && !commit_i)
+  `UB_COVER(c_pulsed_change_in_follower, pulsed_change && follower && !role_change)
+  `UB_COVER(c_pulse_hold_drive_filled, pulse_hold && !trip && !follower && capture_drive_valid)
+  `UB_COVER(c_leave_group_pulsed, leave_group && pulsed)
 
 endmodule

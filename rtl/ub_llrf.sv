@@ -79,6 +79,9 @@ module ub_llrf
   ff_access_t    [NUM_CHANNELS-1:0]       ff_access;
   logic          [NUM_CHANNELS-1:0][31:0] ff_rdata;
   logic          [NUM_CHANNELS-1:0]       ff_refused;
+  pulse_access_t [NUM_CHANNELS-1:0]       pulse_access;
+  logic          [NUM_CHANNELS-1:0][31:0] pulse_rdata;
+  logic          [NUM_CHANNELS-1:0]       pulse_refused;
 
   ub_regfile #(
       .NUM_CHANNELS(NUM_CHANNELS)
@@ -126,7 +129,10 @@ module ub_llrf
       .ff_trigger_o      (ff_soft_trigger),
       .ff_access_o       (ff_access),
       .ff_rdata_i        (ff_rdata),
-      .ff_refused_i      (ff_refused)
+      .ff_refused_i      (ff_refused),
+      .pulse_access_o    (pulse_access),
+      .pulse_rdata_i     (pulse_rdata),
+      .pulse_refused_i   (pulse_refused)
   );
 
   // REFERENCE PATH
@@ -307,6 +313,8 @@ module ub_llrf
   logic           [NUM_CHANNELS-1:0]                   group_trip;
   logic           [NUM_CHANNELS-1:0]                   rearm_block;
   logic           [NUM_CHANNELS-1:0]                   vs_gate;
+  pulse_flags_t   [NUM_CHANNELS-1:0]                   pulse_own;
+  pulse_flags_t   [NUM_CHANNELS-1:0]                   pulse_group;
 
   always_comb begin
     for (int k = 0; k < NUM_CHANNELS; k++) begin
@@ -335,7 +343,9 @@ module ub_llrf
       .trip_event_i   (chan_trip_event),
       .group_trip_o   (group_trip),
       .rearm_block_o  (rearm_block),
-      .gate_o         (vs_gate)
+      .gate_o         (vs_gate),
+      .pulse_i        (pulse_own),
+      .pulse_o        (pulse_group)
   );
 
   // CHANNELS
@@ -347,6 +357,8 @@ module ub_llrf
     logic             chan_group_trip;
     logic             chan_rearm_group;
     ff_events_t       chan_ff_events;
+    pulse_events_t    chan_pulse_events;
+    logic             chan_capture_replaced;
     logic       [1:0] limit_n;
 
     ub_channel #(
@@ -391,6 +403,12 @@ module ub_llrf
         .ff_rdata_o            (ff_rdata[k]),
         .ff_refused_o          (ff_refused[k]),
         .ff_events_o           (chan_ff_events),
+        .pulse_swap_i          (chan_cmd[k].pulse_swap),
+        .pulse_access_i        (pulse_access[k]),
+        .pulse_rdata_o         (pulse_rdata[k]),
+        .pulse_refused_o       (pulse_refused[k]),
+        .pulse_events_o        (chan_pulse_events),
+        .capture_replaced_o    (chan_capture_replaced),
         .cav_iq_o              (cav_iq[k]),
         .cav_valid_o           (cav_valid[k]),
         .sum_iq_i              (sum_iq[k]),
@@ -402,7 +420,9 @@ module ub_llrf
         .rearm_block_i         (rearm_block[k]),
         .gate_i                (vs_gate[k]),
         .group_trip_event_o    (chan_group_trip),
-        .rearm_group_o         (chan_rearm_group)
+        .rearm_group_o         (chan_rearm_group),
+        .pulse_o               (pulse_own[k]),
+        .pulse_i               (pulse_group[k])
     );
 
     assign overrange[1+2*k] = chan_overrange[0];
@@ -420,16 +440,18 @@ module ub_llrf
     );
 
     always_comb begin
-      chan_events[k]                = '0;
-      chan_events[k].tuner_limit    = !(&limit_n);
-      chan_events[k].trip           = chan_trip_event[k];
-      chan_events[k].rearm_refused  = chan_rearm_refused;
-      chan_events[k].capture_frozen = chan_capture_frozen;
-      chan_events[k].sel_in_window  = chan_sel_in_window;
-      chan_events[k].ff             = chan_ff_events;
-      chan_events[k].vs_overflow    = vs_overflow[k];
-      chan_events[k].group_trip     = chan_group_trip;
-      chan_events[k].rearm_group    = chan_rearm_group;
+      chan_events[k]                  = '0;
+      chan_events[k].tuner_limit      = !(&limit_n);
+      chan_events[k].trip             = chan_trip_event[k];
+      chan_events[k].rearm_refused    = chan_rearm_refused;
+      chan_events[k].capture_frozen   = chan_capture_frozen;
+      chan_events[k].sel_in_window    = chan_sel_in_window;
+      chan_events[k].ff               = chan_ff_events;
+      chan_events[k].vs_overflow      = vs_overflow[k];
+      chan_events[k].group_trip       = chan_group_trip;
+      chan_events[k].rearm_group      = chan_rearm_group;
+      chan_events[k].pulse            = chan_pulse_events;
+      chan_events[k].capture_replaced = chan_capture_replaced;
     end
   end
 

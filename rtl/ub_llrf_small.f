@@ -27,6 +27,7 @@ ub_phase_rotator.sv
 ub_pll_filter.sv
 ub_pll_mult.sv
 ub_polar_to_iq.sv
+ub_pulse_seq.sv
 ub_ram_sp.sv
 ub_ratio_nco.sv
 ub_rational_synth.sv
