@@ -91,13 +91,16 @@ class TableIqController(ctrl.IqController):
 
 
 class Dump:
-    # A follower's loop is held exactly as a tripped one, so trips and the
-    # follower role join in one hold, which self.trips lists by its edges
+    # A follower's loop, and a pulsed one that the sequencer holds, is held
+    # exactly as a tripped one, so trips, the follower role and the pulse hold
+    # join in one hold, which self.trips lists by its edges
     def __init__(self, path):
         self.records = defaultdict(dict)
         self.banks = []
         self.trip_inputs = []
         self.followers = []
+        self.pulse_holds = []
+        self.pulsed_levels = []
         for line in Path(path).read_text().splitlines():
             fields = line.split()
             kind, clock, values = fields[0], int(fields[1]), [int(v) for v in fields[2:]]
@@ -107,6 +110,10 @@ class Dump:
                 self.trip_inputs.append((clock, values[0]))
             elif kind == "W":
                 self.followers.append((clock, values[0]))
+            elif kind == "H":
+                self.pulse_holds.append((clock, values[0]))
+            elif kind == "N":
+                self.pulsed_levels.append((clock, values[0]))
             else:
                 self.records[kind][clock] = values
         self.bank_clocks = [clock for clock, _ in self.banks]
@@ -118,23 +125,47 @@ class Dump:
             changes[clock]["trip"] = level
         for clock, level in self.followers:
             changes[clock]["follower"] = level
-        levels = {"trip": 0, "follower": 0}
+        for clock, level in self.pulse_holds:
+            changes[clock]["pulse"] = level
+        levels = {"trip": 0, "follower": 0, "pulse": 0}
         hold = 0
         edges = []
         for clock in sorted(changes):
             levels.update(changes[clock])
-            level = int(levels["trip"] or levels["follower"])
+            level = int(levels["trip"] or levels["follower"] or levels["pulse"])
             if level != hold:
                 edges.append((clock, level))
                 hold = level
         return edges
 
-    def follower(self, clock):
+    @staticmethod
+    def level_at(changes, clock):
         level = 0
-        for edge, value in self.followers:
+        for edge, value in changes:
             if edge <= clock:
                 level = value
         return level
+
+    def follower(self, clock):
+        return self.level_at(self.followers, clock)
+
+    def pulse_held(self, clock):
+        return self.level_at(self.pulse_holds, clock)
+
+    def pulsed(self, clock):
+        return self.level_at(self.pulsed_levels, clock)
+
+    def pulsed_change_between(self, first, last):
+        return any(first <= clock <= last for clock, _ in self.pulsed_levels)
+
+    def setpoint(self, clock):
+        # The targets and steps that the ramp step of the frame starting in this
+        # clock takes: the playing segment's, and the bank's when none plays
+        frame = self.records["U"].get(clock)
+        if frame is not None and frame[0]:
+            return {"sp_amp": frame[1], "sp_phase": frame[2], "ramp_amp_step": frame[3],
+                    "ramp_phase_step": frame[4], "segment": True}
+        return {**self.bank(clock), "segment": False}
 
     def own(self, clock):
         # The own cavity's detector output of the frame whose sum output is in this clock
@@ -218,7 +249,7 @@ class Checker:
         for clock in sorted(self.dump.records["R"]):
             amp, phase = self.dump.records["R"][clock]
             if ramp is None or self.dump.trip_between(previous + 1, clock):
-                bank = self.dump.bank(clock - 3)
+                bank = self.dump.setpoint(clock - 3)
                 ramp = ctrl.Ramp(bank["ramp_amp_step"], bank["ramp_phase_step"])
                 if self.dump.trip_between(clock - 3, clock):
                     previous = clock
@@ -227,10 +258,12 @@ class Checker:
                 if previous is not None:
                     prior = self.dump.records["R"][previous]
                     ramp.amp, ramp.phase = (0, 0) if self.dump.trip_between(previous, clock) else prior
-            bank = self.dump.bank(clock - 3)
+            bank = self.dump.setpoint(clock - 3)
             ramp.step_amp = bank["ramp_amp_step"]
             ramp.step_phase = bank["ramp_phase_step"]
             ramp.target(bank["sp_amp"], bank["sp_phase"])
+            if bank["segment"]:
+                self.counts["ramp steps from a segment"] += 1
             held = ramp.phase
             expected = ramp.step()
             apply_bank = self.dump.bank(clock - 1)
@@ -299,7 +332,8 @@ class Checker:
             integrator = complex((hardware[0] - HALF) / FRAC, (hardware[1] - HALF) / FRAC)
             resync = (model is None or previous is None
                       or self.dump.trip_between(previous, clock + IQ_LATENCY + 2)
-                      or self.dump.mode_change_between(previous, clock + IQ_LATENCY + 2))
+                      or self.dump.mode_change_between(previous, clock + IQ_LATENCY + 2)
+                      or self.dump.pulsed_change_between(previous, clock + IQ_LATENCY + 2))
             if resync:
                 model = TableIqController(kp, ki, int_limit, out_limit)
                 model.load(integrator)
@@ -419,7 +453,8 @@ class Checker:
             int_phase = ((hardware[3] - HALF) % (TURN * FRAC)) / FRAC
             resync = (model is None or previous is None
                       or self.dump.trip_between(previous, clock + AP_LATENCY + 2)
-                      or self.dump.mode_change_between(previous, clock + AP_LATENCY + 2))
+                      or self.dump.mode_change_between(previous, clock + AP_LATENCY + 2)
+                      or self.dump.pulsed_change_between(previous, clock + AP_LATENCY + 2))
             gains = (bank["ap_kp_amp"] / 1024, bank["ap_kp_phase"] / 1024,
                      bank["ap_ki_amp"] / 65536, bank["ap_ki_phase"] / 65536)
             if resync:
@@ -446,6 +481,14 @@ class Checker:
             if self.dump.trip_between(clock, clock + AP_LATENCY + POLAR_TO_IQ_LATENCY):
                 continue
             name = MODE_NAMES[mode]
+            if self.dump.pulsed_change_between(clock + 1, clock + AP_LATENCY):
+                # The strobe of leaving pulsed operation stops the frames still in the
+                # loop, as a mode switch does, and the integrators take the load
+                self.counts[f"{name} frames stopped by a change of pulsed operation"] += 1
+                if self.dump.pulsed_change_between(clock + 1, clock + AP_LATENCY - 2) and out:
+                    self.fail(f"{name} output in clock {clock + AP_LATENCY} after a change of "
+                              "pulsed operation")
+                continue
             if self.dump.mode_change_between(clock + 1, clock + AP_LATENCY + POLAR_TO_IQ_LATENCY):
                 # Caught by a switch away from this mode, so its drive must be dropped. A
                 # switch stops the frame unless its output is already on the way.
@@ -582,7 +625,8 @@ class Checker:
         for edge in trip_edges:
             bank = self.dump.bank(edge)
             commit = any(c == edge for c, _ in self.dump.banks)
-            cause = "follower" if self.dump.follower(edge) else "trip"
+            cause = ("follower" if self.dump.follower(edge)
+                     else "pulse" if self.dump.pulse_held(edge) else "trip")
             print(f"hold ({cause}) from clock {edge}, commit in the same clock: {commit}, "
                   f"mode {bank['mode']}")
         for edge in clear_edges:
@@ -645,7 +689,7 @@ class Checker:
             self.fail(f"no ramp step after the re-arm in clock {edge}")
             return
         first = full[0]
-        step_bank = self.dump.bank(first - 3)
+        step_bank = self.dump.setpoint(first - 3)
         ramp = ctrl.Ramp(step_bank["ramp_amp_step"], step_bank["ramp_phase_step"])
         ramp.target(step_bank["sp_amp"], step_bank["sp_phase"])
         expected = ramp.step()
@@ -653,6 +697,8 @@ class Checker:
         measured = tuple(self.dump.records["R"][first])
         if step_bank["ramp_amp_step"] == 0:
             self.counts["re-arms with a zero ramp step"] += 1
+        if step_bank["segment"]:
+            self.counts[f"pulse releases, mode {bank['mode']}, first step from a segment"] += 1
         if measured != expected:
             self.fail(f"first ramp step after the re-arm in clock {edge} "
                       f"(loop phase {loop_phase(edge)}) reached {measured}, a step from zero "
@@ -729,6 +775,130 @@ class Checker:
             for clock in range(rise, min(fall, self.last_clock + 1)):
                 if records["V"].get(clock) != [0, 0]:
                     self.fail(f"DAC {records['V'].get(clock)} after clock {clock} of a follower")
+
+    # PULSED OPERATION
+    # Outside its segments the sequencer holds a pulsed loop as a follower's:
+    # no drive is presented, the integrators, the ramped setpoint and its I/Q
+    # form stay at zero and the DAC is zero. Each release starts the loop as a
+    # re-arm does, which check_trip judges on the joined hold.
+    def pulse_hold_spans(self):
+        spans = []
+        rise = None
+        for clock, level in self.dump.pulse_holds:
+            if level and rise is None:
+                rise = clock
+            elif not level and rise is not None:
+                spans.append((rise, clock))
+                rise = None
+        if rise is not None:
+            spans.append((rise, self.last_clock + 1))
+        return spans
+
+    def check_pulse_hold(self):
+        records = self.dump.records
+        for rise, fall in self.pulse_hold_spans():
+            mode = self.dump.bank(rise)["mode"]
+            self.counts[f"pulse holds, mode {mode}"] += 1
+            if any(clock == rise for clock, level in self.dump.pulsed_levels if level):
+                self.counts["pulse holds from the first clock of pulsed operation"] += 1
+            for clock in range(rise + 1, min(fall, self.last_clock) + 1):
+                self.counts["pulse hold clocks checked"] += 1
+                if clock in records["D"]:
+                    self.fail(f"drive {records['D'][clock]} in clock {clock} of a pulse hold")
+                if records["I"].get(clock) != [HALF] * 4:
+                    self.fail(f"integrators {records['I'].get(clock)} in clock {clock} "
+                              "of a pulse hold")
+                if clock in records["R"] and records["R"][clock] != [0, 0]:
+                    self.fail(f"ramp {records['R'][clock]} in clock {clock} of a pulse hold")
+                if clock in records["P"] and records["P"][clock][2:4] != [0, 0]:
+                    self.fail(f"ramp {records['P'][clock][2:4]} in clock {clock} of a pulse hold")
+                if clock in records["Z"] and records["Z"][clock][2:4] != [0, 0]:
+                    self.fail(f"setpoint {records['Z'][clock][2:4]} in clock {clock} "
+                              "of a pulse hold")
+            for clock in range(rise, min(fall, self.last_clock + 1)):
+                if records["V"].get(clock) != [0, 0]:
+                    self.fail(f"DAC {records['V'].get(clock)} after clock {clock} of a pulse hold")
+        # A stopping cause holds the loop in its own clock while pulsed operation
+        # stays on, and leaving pulsed operation lets the loop run on
+        for clock, by_trip in sorted(self.dump.records["S"].items()):
+            held = self.dump.pulse_held(clock)
+            if by_trip[0]:
+                self.counts["pulse stops by a trip"] += 1
+            elif self.dump.pulsed(clock):
+                self.counts["pulse stops by a mode change"] += 1
+                if not held:
+                    self.fail(f"loop not held in clock {clock}, where a mode change stops the pulse")
+            elif held:
+                self.fail(f"loop held in clock {clock}, where pulsed operation ends during a segment")
+        # Segments start and pulses end in every loop frame of a slot
+        frames = self.dump.records["U"]
+        for clock in sorted(frames):
+            before = frames.get(clock - FRAME_CLOCKS)
+            if before is None:
+                continue
+            mode = self.dump.bank(clock)["mode"]
+            position = (clock % 16) // FRAME_CLOCKS
+            if frames[clock][0] and not before[0]:
+                self.counts[f"pulse starts in loop frame {position} of a slot, mode {mode}"] += 1
+            elif before[0] and not frames[clock][0]:
+                self.counts[f"pulse ends in loop frame {(position - 1) % 4} of a slot, "
+                            f"mode {mode}"] += 1
+
+    # Leaving pulsed operation while a segment plays loads the integrators as a
+    # mode switch does, and the first drive formed after it steps by no more
+    # than its proportional term plus 0.1% of full scale from the loaded drive
+    def check_pulsed_exits(self):
+        drives = sorted(self.dump.records["D"].items())
+        for clock, level in self.dump.pulsed_levels:
+            if level:
+                continue
+            if self.dump.tripped(clock - 1):
+                self.counts["pulsed exits from a held loop"] += 1
+                continue
+            mode = self.dump.bank(clock)["mode"]
+            name = MODE_NAMES[mode]
+            self.counts[f"pulsed exits while a segment plays, mode {mode}"] += 1
+            if self.dump.trip_between(clock - 64, clock + 64):
+                self.fail(f"loop held around the exit from pulsed operation in clock {clock}")
+                continue
+            before = [d for c, d in drives if c <= clock]
+            last = complex(before[-1][1], before[-1][2])
+            values = self.dump.records["I"].get(clock + 1)
+            if mode == 0:
+                expected = [before[-1][1] * FRAC + HALF, before[-1][2] * FRAC + HALF]
+                loaded = values[:2] if values else None
+                kind, delay = "Z", IQ_LATENCY
+            else:
+                amp, phase = self.drive_detected(clock)
+                expected = [amp * FRAC + HALF, phase * FRAC + HALF]
+                loaded = values[2:] if values else None
+                kind, delay = "P", AP_LATENCY + POLAR_TO_IQ_LATENCY
+            if loaded != expected:
+                self.fail(f"exit from pulsed operation in clock {clock}: {name} integrators "
+                          f"{loaded}, expected the load {expected}")
+            inputs = [c for c in sorted(self.dump.records[kind]) if c > clock]
+            first_clock = inputs[0] + delay
+            first_drive = self.dump.records["D"].get(first_clock)
+            if first_drive is None or first_drive[0] != mode:
+                self.fail(f"no {name} drive in clock {first_clock} after the exit from pulsed "
+                          f"operation in clock {clock}")
+                continue
+            first = complex(first_drive[1], first_drive[2])
+            if mode == 0:
+                hardware = self.dump.records["I"][inputs[0] + IQ_INTEGRATOR_OFFSET]
+                integrator = complex((hardware[0] - HALF) / FRAC, (hardware[1] - HALF) / FRAC)
+            else:
+                hardware = self.dump.records["I"][inputs[0] + AP_INTEGRATOR_OFFSET]
+                integrator = ctrl.polar_to_iq((hardware[2] - HALF) / FRAC,
+                                              (hardware[3] - HALF) / FRAC)
+            proportional = abs(first - integrator)
+            step = abs(first - last)
+            bound = proportional + BUMPLESS_MARGIN
+            print(f"exit from pulsed operation in {name} mode at clock {clock}: drive step "
+                  f"{step:.1f}, proportional term {proportional:.1f}, bound {bound:.1f}")
+            if step > bound:
+                self.fail(f"exit from pulsed operation at clock {clock}: step {step:.1f} over "
+                          f"{bound:.1f}")
 
     # HALF TURN
     def check_half_turn(self):
@@ -957,7 +1127,7 @@ class Checker:
                       self.check_bumpless, self.check_trip, self.check_half_turn,
                       self.check_windup, self.check_latency, self.check_sel,
                       self.check_switch_loads, self.check_loop_error, self.check_follower,
-                      self.check_drive_tags):
+                      self.check_drive_tags, self.check_pulse_hold, self.check_pulsed_exits):
             try:
                 check()
             except Exception as error:  # a crash in a check is a failure
@@ -995,7 +1165,17 @@ class Checker:
                    "follower exits, mode 1": 1, "follower exits, mode 2": 3,
                    "role changes without a commit": 8, "follower clocks held": 400,
                    "I/Q frames caught by a switch": 6, "drive tags compared": 5000,
-                   "I/Q frames before a landing that changes KI": 8}
+                   "I/Q frames before a landing that changes KI": 8,
+                   "ramp steps from a segment": 300,
+                   "pulse holds, mode 0": 8, "pulse holds, mode 1": 8,
+                   "pulse holds from the first clock of pulsed operation": 4,
+                   "pulse hold clocks checked": 1000,
+                   "pulse releases, mode 0, first step from a segment": 6,
+                   "pulse releases, mode 1, first step from a segment": 6,
+                   "pulse stops by a trip": 2, "pulse stops by a mode change": 1,
+                   "pulsed exits while a segment plays, mode 0": 1,
+                   "pulsed exits while a segment plays, mode 1": 1,
+                   "pulsed exits from a held loop": 3}
         # A bank lands in each clock of an A/P or SEL frame that can split it, and
         # every field it changes decides some frames' drive or integrators
         for offset in (32, 36, 40):
@@ -1004,6 +1184,10 @@ class Checker:
                 for field in fields:
                     minimum[f"{name} frames with a landing in clock 4m + {offset}, "
                             f"{field.upper()} decisive"] = 2
+        for mode in (0, 1):
+            for position in range(4):
+                minimum[f"pulse starts in loop frame {position} of a slot, mode {mode}"] = 1
+                minimum[f"pulse ends in loop frame {position} of a slot, mode {mode}"] = 1
         for field in ("sel_phase", "sel_min_amp"):
             minimum[f"SEL fresh frames with a landing in clock 4m + 32, {field.upper()} "
                     "decisive"] = 1

@@ -5,8 +5,8 @@ import sys
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
-from gen_ctrl_stim import (BANK_FIELDS, GROUP_DEFAULTS, PLANT_FIELDS, SEL_DEFAULTS,  # noqa: E402
-                           TABLE_DEFAULTS)
+from gen_ctrl_stim import (BANK_FIELDS, GROUP_DEFAULTS, PLANT_FIELDS, PULSE_DEFAULTS,  # noqa: E402
+                           SEL_DEFAULTS, TABLE_DEFAULTS)
 
 TURN = 1 << 18
 HALF_SCALE = 1 << 16
@@ -34,6 +34,7 @@ def base_slot():
         **SEL_DEFAULTS,
         **TABLE_DEFAULTS,
         **GROUP_DEFAULTS,
+        **PULSE_DEFAULTS,
     }
 
 

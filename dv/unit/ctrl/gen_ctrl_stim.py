@@ -14,7 +14,8 @@ BANK_FIELDS = ["mode", "sp_amp", "sp_phase", "ramp_amp_step", "ramp_phase_step",
                "sel_phase", "sel_delay", "sel_min_amp"]
 PLANT_FIELDS = ["trip_set", "trip_clear", "gain_re", "gain_im", "rate", "open_loop",
                 "value_re", "value_im", "detune", "sel_freq", "freq_random",
-                "table_i", "table_q", "table_spread", "follower", "own_gain", "own_turn"]
+                "table_i", "table_q", "table_spread", "follower", "own_gain", "own_turn",
+                "pulsed", "play_mask", "seg_amp", "seg_phase", "seg_amp_step", "seg_phase_step"]
 # Defaults of the fields that only SEL reads, shared with the other stimulus generators
 SEL_DEFAULTS = {"sel_phase": 0, "sel_delay": 0, "sel_min_amp": 2000, "detune": 0.0,
                 "sel_freq": 0, "freq_random": 0}
@@ -26,6 +27,11 @@ TABLE_DEFAULTS = {"table_i": 0, "table_q": 0, "table_spread": 0}
 TABLE_OFF = dict(TABLE_DEFAULTS)
 # A standalone channel: not a follower, and its own cavity is the sum (gain 1, no turn)
 GROUP_DEFAULTS = {"follower": 0, "own_gain": 1.0, "own_turn": 0.0}
+# CW: not in pulsed operation and no segment playing. Bit f of the mask plays the
+# segment in the loop frame of clocks 16j + 4f + 1 to 16j + 4f + 4 of the slot.
+PULSE_DEFAULTS = {"pulsed": 0, "play_mask": 0, "seg_amp": 0, "seg_phase": 0, "seg_amp_step": 0,
+                  "seg_phase_step": 0}
+ALL_FRAMES = 0b1111
 
 
 def default_slot():
@@ -40,6 +46,7 @@ def default_slot():
         **SEL_DEFAULTS,
         **TABLE_DEFAULTS,
         **GROUP_DEFAULTS,
+        **PULSE_DEFAULTS,
     }
 
 
@@ -301,6 +308,68 @@ def group_segments():
     ]
 
 
+def pulse_segments():
+    # Pulses seen by the controller: the loop held between them, each segment
+    # starting and each pulse ending in every loop frame of a slot, a segment
+    # whose steps follow the target at once and one half a turn from zero, a
+    # trip and a mode change stopping a pulse, pulsed operation ending while a
+    # segment plays and while idle, and a follower of a pulsed leader.
+    first = {"seg_amp": 50000, "seg_phase": 100000, "seg_amp_step": 4000, "seg_phase_step": 3000}
+    flat = {"seg_amp": 70000, "seg_phase": 90000, "seg_amp_step": 0, "seg_phase_step": 0}
+    across = {"seg_amp": 30000, "seg_phase": 240000, "seg_amp_step": 2500, "seg_phase_step": 5000}
+    half = {"seg_amp": 40000, "seg_phase": 1 << 17, "seg_amp_step": 0, "seg_phase_step": 2000}
+    leader = {"value_re": 30000, "value_im": 10000}
+    alone = {"value_re": 0, "value_im": 0}
+    segments = [("pulse_iq_enable", 3, {"mode": 0, "pulsed": 1, "play_mask": 0, **first})]
+    for mode, name in ((0, "iq"), (1, "ap")):
+        if mode == 1:
+            # A new mode with pulsed operation on stops the pulse and holds the loop
+            segments += [(f"pulse_{name}_before_mode", 6, {"play_mask": ALL_FRAMES, **first}),
+                         (f"pulse_{name}_mode_change", 3, {"mode": mode}),
+                         (f"pulse_{name}_after_mode", 2, {"play_mask": 0})]
+        segments += [
+            (f"pulse_{name}_start_frame_2", 1, {"play_mask": 0b1100, **first}),
+            (f"pulse_{name}_fill", 8, {"play_mask": ALL_FRAMES}),
+            (f"pulse_{name}_flat", 12, flat),
+            (f"pulse_{name}_end_frame_1", 1, {"play_mask": 0b0011, **across}),
+            (f"pulse_{name}_idle_1", 4, {"play_mask": 0}),
+            (f"pulse_{name}_start_frame_0", 6, {"play_mask": ALL_FRAMES, **half}),
+            (f"pulse_{name}_end_frame_2", 1, {"play_mask": 0b0111}),
+            (f"pulse_{name}_idle_2", 3, {"play_mask": 0}),
+            (f"pulse_{name}_start_frame_1", 1, {"play_mask": 0b1110, **first}),
+            (f"pulse_{name}_run_1", 6, {"play_mask": ALL_FRAMES}),
+            (f"pulse_{name}_end_frame_0", 1, {"play_mask": 0b0001}),
+            (f"pulse_{name}_idle_3", 3, {"play_mask": 0}),
+            (f"pulse_{name}_start_frame_3", 1, {"play_mask": 0b1000, **across}),
+            (f"pulse_{name}_run_3", 6, {"play_mask": ALL_FRAMES}),
+            (f"pulse_{name}_end_frame_3", 3, {"play_mask": 0}),
+            # A trip stops the pulse, and the re-arm leaves the loop held until a segment plays
+            (f"pulse_{name}_before_trip", 6, {"play_mask": ALL_FRAMES, **first}),
+            (f"pulse_{name}_trip", 1, {"trip_set": 6}),
+            (f"pulse_{name}_tripped", 3, {"play_mask": 0}),
+            (f"pulse_{name}_rearm", 1, {"trip_clear": 3}),
+            (f"pulse_{name}_after_rearm", 3, {}),
+            # A settled flat top, then pulsed operation ends while the segment plays
+            (f"pulse_{name}_settle", 30, {"play_mask": ALL_FRAMES, **flat}),
+            (f"pulse_{name}_exit_running", 40, {"pulsed": 0, "play_mask": 0}),
+            # Held at once from CW, then started from zero as after a re-arm
+            (f"pulse_{name}_enable_again", 4, {"pulsed": 1}),
+            (f"pulse_{name}_exit_idle", 30, {"pulsed": 0}),
+            (f"pulse_{name}_enable_last", 2, {"pulsed": 1}),
+        ]
+    segments += [
+        # A follower of a pulsed leader is held as a follower, and once it leaves
+        # the group its own pulsed operation holds it until a segment plays
+        ("pulse_follower", 4, {"follower": 1, "play_mask": ALL_FRAMES, **first, **leader}),
+        ("pulse_leave_group", 3, {"follower": 0, "play_mask": 0, **alone}),
+        ("pulse_after_group", 8, {"play_mask": ALL_FRAMES}),
+        ("pulse_after_group_idle", 2, {"play_mask": 0}),
+        ("pulse_end", 20, {"pulsed": 0, "play_mask": 0}),
+        ("pulse_end_iq", 25, {"mode": 0}),
+    ]
+    return segments
+
+
 def scenario():
     # Each segment is (label, number of slots, changes from the previous slot)
     segments = [
@@ -335,6 +404,7 @@ def scenario():
         ("latency_ap_step", 6, {"value_re": 40000}),
         *sel_segments(),
         *group_segments(),
+        *pulse_segments(),
     ]
     slot = default_slot()
     rows = []

@@ -21,6 +21,10 @@ module tb_ub_chan_ctrl;
   logic         trip;
   logic         follower;
   logic         gate;
+  logic         pulsed;
+  logic         pulse_hold;
+  logic         playing;
+  pulse_setpoint_t segment;
   iq_t          cav_iq;
   logic         cav_iq_valid;
   polar_t       cav_polar;
@@ -66,25 +70,34 @@ module tb_ub_chan_ctrl;
     timing.slot_last   = &timing.slot_phase;
   end
 
-  // The mode-change strobe as the channel forms it, also for a change of the follower role
+  // The mode-change strobe as the channel forms it, also for a change of the
+  // follower role or of pulsed operation
   loop_mode_e mode_q;
   logic       follower_q;
+  logic       pulsed_q;
   logic       mode_change;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mode_q     <= MODE_IQ;
       follower_q <= 1'b0;
+      pulsed_q   <= 1'b0;
     end else begin
       mode_q     <= bank.mode;
       follower_q <= follower;
+      pulsed_q   <= pulsed;
     end
   end
 
-  assign mode_change = (bank.mode != mode_q) || (follower != follower_q);
+  assign mode_change = (bank.mode != mode_q) || (follower != follower_q) || (pulsed != pulsed_q);
+
+  // The sequencer holds the loop of its own pulsed operation outside the
+  // segments and in the clock of a stopping cause. A follower is in pulsed
+  // operation with its leader, and its own sequencer is idle.
+  assign pulse_hold = pulsed && !follower && (!playing || trip || mode_change);
 
   // The upconverter's gate, as the channel forms it with the group's gate
-  assign gate = trip || follower;
+  assign gate = trip || follower || pulse_hold;
 
   ub_chan_ctrl u_dut (
     .clk_i              (clk),
@@ -95,6 +108,10 @@ module tb_ub_chan_ctrl;
     .mode_change_i      (mode_change),
     .trip_i             (trip),
     .follower_i         (follower),
+    .pulsed_i           (pulsed),
+    .pulse_hold_i       (pulse_hold),
+    .playing_i          (playing),
+    .segment_i          (segment),
     .cav_iq_i           (cav_iq),
     .cav_iq_valid_i     (cav_iq_valid),
     .cav_polar_i        (cav_polar),
@@ -134,7 +151,9 @@ module tb_ub_chan_ctrl;
   // plant gain, plant rate, open loop flag, the open loop or disturbance value,
   // the plant's turn per frame (radians), SEL_FREQ, constant or new in every clock,
   // the feedforward table value with its random spread per frame (-1 for any value),
-  // the follower role, and the own cavity as a gain and turn (radians) of the sum
+  // the follower role, the own cavity as a gain and turn (radians) of the sum, pulsed
+  // operation, the loop frames of the slot in which a segment plays (bit f for the
+  // frame of clocks 16j + 4f + 1 to 16j + 4f + 4) and the segment's targets and steps
   typedef struct {
     int  mode;
     int  sp_amp;
@@ -171,6 +190,12 @@ module tb_ub_chan_ctrl;
     int  follower;
     real own_gain;
     real own_turn;
+    int  pulsed;
+    int  play_mask;
+    int  seg_amp;
+    int  seg_phase;
+    int  seg_amp_step;
+    int  seg_phase_step;
   } slot_t;
 
   slot_t       slots     [MAX_SLOTS];
@@ -203,7 +228,7 @@ module tb_ub_chan_ctrl;
       slot_t s;
       fields = $fscanf(
         stim_fd,
-        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %f %f %f %d %d %d %f %d %d %d %d %d %d %f %f\n",
+        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %f %f %f %d %d %d %f %d %d %d %d %d %d %f %f %d %d %d %d %d %d\n",
         s.mode,
         s.sp_amp,
         s.sp_phase,
@@ -238,9 +263,15 @@ module tb_ub_chan_ctrl;
         s.table_spread,
         s.follower,
         s.own_gain,
-        s.own_turn
+        s.own_turn,
+        s.pulsed,
+        s.play_mask,
+        s.seg_amp,
+        s.seg_phase,
+        s.seg_amp_step,
+        s.seg_phase_step
       );
-      if (fields == 35) begin
+      if (fields == 41) begin
         slots[num_slots] = s;
         num_slots++;
       end else if (fields > 0) begin
@@ -287,6 +318,15 @@ module tb_ub_chan_ctrl;
   longint clock;
   int     slot_index;
   slot_t  current;
+
+  // PULSE SEQUENCER
+  // A segment plays for whole loop frames and its setpoint changes only where
+  // a frame starts. A stopping cause (a trip or a mode-change strobe) ends the
+  // pulse at the edge of its clock, and the pulse stays stopped until a frame
+  // of its slots plays no segment.
+  logic   stop_pending;
+  logic   stopped;
+  logic   hold_logged;
 
   // CAVITY MODEL
   // The plant gives the sum y, and the own cavity is a gain and turn of it. With a
@@ -373,6 +413,12 @@ module tb_ub_chan_ctrl;
     commit            = 1'b0;
     trip              = 1'b0;
     follower          = 1'b0;
+    pulsed            = 1'b0;
+    playing           = 1'b0;
+    segment           = '0;
+    stop_pending      = 1'b0;
+    stopped           = 1'b0;
+    hold_logged       = 1'b0;
     cav_iq            = '0;
     cav_iq_valid      = 1'b0;
     cav_polar         = '0;
@@ -454,6 +500,33 @@ module tb_ub_chan_ctrl;
         follower = current.follower != 0;
         $fdisplay(dump_fd, "W %0d %0d", clock, follower);
       end
+      // So does pulsed operation, and a segment plays in whole loop frames
+      if (clock % SLOT_CLOCKS == 0 && pulsed != (current.pulsed != 0)) begin
+        pulsed = current.pulsed != 0;
+        $fdisplay(dump_fd, "N %0d %0d", clock, pulsed);
+      end
+      if (stop_pending) begin
+        playing      = 1'b0;
+        stopped      = 1'b1;
+        stop_pending = 1'b0;
+      end
+      if (clock % FRAME_CLOCKS == 1) begin
+        logic plays;
+        plays = pulsed && !follower && current.play_mask[(clock%SLOT_CLOCKS)/FRAME_CLOCKS];
+        if (!plays) begin
+          stopped = 1'b0;
+        end
+        playing = plays && !stopped;
+        segment = '0;
+        if (playing) begin
+          segment.target.amp   = AMP_W'(current.seg_amp);
+          segment.target.phase = PHASE_W'(current.seg_phase);
+          segment.amp_step     = AMP_W'(current.seg_amp_step);
+          segment.phase_step   = PHASE_W'(current.seg_phase_step);
+        end
+        $fdisplay(dump_fd, "U %0d %0d %0d %0d %0d %0d", clock, playing, segment.target.amp,
+                  segment.target.phase, segment.amp_step, segment.phase_step);
+      end
 
       // Sum of frame m in clock 4m + 20, from the drive held in that clock
       frame_offset = int'(clock % FRAME_CLOCKS);
@@ -523,6 +596,14 @@ module tb_ub_chan_ctrl;
       // Signed struct fields are cast to int for display. Verilator 5.052 hands such a field
       // to $display with the fields above it still attached, and prints a wrong number.
       #1;
+      if (pulse_hold != hold_logged || clock == 0) begin
+        $fdisplay(dump_fd, "H %0d %0d", clock, pulse_hold);
+        hold_logged = pulse_hold;
+      end
+      if (playing && (trip || mode_change)) begin
+        stop_pending = 1'b1;
+        $fdisplay(dump_fd, "S %0d %0d", clock, trip);
+      end
       if (cav_iq_valid) begin
         $fdisplay(dump_fd, "Z %0d %0d %0d %0d %0d %0d", clock, int'(cav_iq.i), int'(cav_iq.q),
                   int'(u_dut.setpoint_iq_q.i), int'(u_dut.setpoint_iq_q.q), bank.mode);
