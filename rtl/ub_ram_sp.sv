@@ -66,6 +66,26 @@ module ub_ram_sp #(
         .A_BIST_DIN ('0),
         .A_BIST_BM  ('0)
     );
+  end else if (DEPTH == 256 && DATA_W == 64) begin : g_256x64
+    RM_IHPSG13_1P_256x64_c2_bm_bist u_macro (
+        .A_CLK      (clk_i),
+        .A_MEN      (req_i),
+        .A_WEN      (req_i && write_i),
+        .A_REN      (req_i && !write_i),
+        .A_ADDR     (addr_i),
+        .A_DIN      (wdata_i),
+        .A_DLY      (1'b1),
+        .A_DOUT     (rdata_o),
+        .A_BM       ({DATA_W{1'b1}}),
+        .A_BIST_CLK (1'b0),
+        .A_BIST_EN  (1'b0),
+        .A_BIST_MEN (1'b0),
+        .A_BIST_WEN (1'b0),
+        .A_BIST_REN (1'b0),
+        .A_BIST_ADDR('0),
+        .A_BIST_DIN ('0),
+        .A_BIST_BM  ('0)
+    );
   end else begin : g_no_macro
     $error("%m: no SRAM macro for %0d x %0d", DEPTH, DATA_W);
   end
