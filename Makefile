@@ -14,7 +14,8 @@ KIT := $(PDK_ROOT)/ihp-sg13g2/libs.ref
 STD_LIB_SLOW := $(KIT)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
 TECH_LEF := $(KIT)/sg13g2_stdcell/lef/sg13g2_tech.lef
 STD_LEF := $(KIT)/sg13g2_stdcell/lef/sg13g2_stdcell.lef
-SRAM_MACROS := RM_IHPSG13_1P_4096x16_c3_bm_bist RM_IHPSG13_1P_2048x64_c2_bm_bist
+SRAM_MACROS := RM_IHPSG13_1P_4096x16_c3_bm_bist RM_IHPSG13_1P_2048x64_c2_bm_bist \
+  RM_IHPSG13_1P_256x64_c2_bm_bist
 SRAM_MODEL_DIR := $(KIT)/sg13g2_sram/verilog
 SRAM_MODELS := $(foreach macro,$(SRAM_MACROS),$(SRAM_MODEL_DIR)/$(macro).v) \
   $(SRAM_MODEL_DIR)/RM_IHPSG13_1P_core_behavioral_bm_bist.v
@@ -167,8 +168,9 @@ synth: $(SYNTH)
 
 include $(wildcard syn/units/units.mk)
 
-# The builds, the channel, the capture unit and the feedforward table hold SRAM.
-SYNTH_SRAM_UNITS := ub_llrf_small ub_channel ub_capture ub_ff_table
+# The builds, the channel, the capture unit, the feedforward table and the
+# pulse sequencer hold SRAM.
+SYNTH_SRAM_UNITS := ub_llrf_small ub_channel ub_capture ub_ff_table ub_pulse_seq
 $(SYNTH) $(addprefix synth-unit-,$(SYNTH_SRAM_UNITS)): UB_ELAB_SRAM := 1
 
 $(SYNTH): synth-%: $(LIST_DIR)/%.f $(SDC)

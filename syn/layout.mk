@@ -5,7 +5,7 @@
 # and one channel bank are laid out instead.
 LAYOUT_UNITS := ub_frontend ub_ddc ub_cordic_vec ub_ref_pll ub_ref_monitor \
   ub_rational_synth ub_rational_synth_large ub_ratio_nco ub_chan_ctrl ub_upconv ub_tuner ub_fault_mgr \
-  ub_freq_track ub_regfile_bank_chan ub_regfile_core_large ub_capture ub_ff_table ub_vsum
+  ub_freq_track ub_regfile_bank_chan ub_regfile_core_large ub_capture ub_ff_table ub_pulse_seq ub_vsum
 
 LAYOUT_DIR := $(BUILD)/pnr
 LAYOUT_TARGETS := $(addprefix pnr-,$(LAYOUT_UNITS))

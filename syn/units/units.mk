@@ -7,7 +7,7 @@ SYNTH_UNITS += ub_regfile_core_large ub_regfile_bank_chan
 
 # Parts of the channel, so each one's worst path shows
 SYNTH_UNITS += ub_frontend ub_ratio_nco ub_ddc ub_cordic_vec ub_chan_ctrl ub_upconv ub_sincos \
-  ub_freq_track ub_ff_table
+  ub_freq_track ub_ff_table ub_pulse_seq
 
 # The vector sum sits between the channels, at its six-channel default
 SYNTH_UNITS += ub_vsum
