@@ -182,6 +182,26 @@ groups and the large-build capture tests, take up to 14 s in the simulator.
        from the copy edge plus 32 clocks on is within the new limit
      - 4,000
      -
+   * - ``bank-split``
+     - every cavity input holds a constant word, so the detector output is
+       read back and the setpoints, ``SEL_PHASE`` and ``SEL_MIN_AMP`` are
+       written against it. Banks land in every channel at 19 slot boundaries,
+       first under an open A/P loop (gains, ``OUT_LIMIT`` and ``INT_LIMIT``,
+       two of them one slot apart), then in SEL with ``SEL_FREQ`` kept valid
+       from a window on a turning carrier (amplitude gains and limits,
+       ``SEL_PHASE``, ``RAMP_PHASE_STEP``, ``SEL_DELAY`` and ``SEL_MIN_AMP``),
+       and last at the fresh first frame after a trip, which the re-arms place
+       at clock L - 1, L + 3 and later against the landing L. The drive of
+       every frame in the capture buffer must match the model
+       (``bank_split.py``) run with the bank active in clock 4m + 31, within
+       3 LSB for polar to I/Q plus one LSB of drive amplitude and of phase.
+       The model also runs each frame from 4m + 31 = L - 13 to L + 3 with the
+       gains, limits or SEL fields of the other bank, and every such frame
+       that falls outside the tolerance must fail the word check, at both
+       neighbours of every landing. The drive clock is the bench's A/P figure
+       unless ``BANK_SPLIT_DRIVE_CLOCK`` sets it
+     - 12,000 + 2,500 per channel
+     -
    * - ``ramp``
      - amplitude ramp of 100 per frame from zero (no dip, no overshoot, phase
        steady, 90% reached when the model reaches it within 10 frames), then a

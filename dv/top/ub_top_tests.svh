@@ -37,6 +37,7 @@
         if (vs_loop_budget(name, group_budget)) return group_budget;
         if (vs_mode_budget(name, group_budget)) return group_budget;
         if (vs_trip_budget(name, group_budget)) return group_budget;
+        if (bank_split_budget(name, group_budget)) return group_budget;
         return 1000;
       end
     endcase
@@ -78,6 +79,7 @@
         if (!known) run_vs_loop_test(name, known);
         if (!known) run_vs_mode_test(name, known);
         if (!known) run_vs_trip_test(name, known);
+        if (!known) run_bank_split_test(name, known);
         if (!known) check(1'b0, $sformatf("unknown test %s", name));
       end
     endcase
@@ -131,3 +133,4 @@
   `include "ub_top_tests_vs_loop.svh"
   `include "ub_top_tests_vs_mode.svh"
   `include "ub_top_tests_vs_trip.svh"
+  `include "ub_top_tests_bank_split.svh"
