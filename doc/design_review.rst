@@ -15,7 +15,8 @@ DR-29 from a failing top-level tuner test. The self-excited mode was reviewed
 before its design by one reviewer who had the requirements, the plan and the
 released specification (SEL-1 to SEL-3). DR-30 came from failing top-level
 SEL tests and DR-31 from a case that a SEL test avoided by its settings.
-DR-32 came from a mutant that survived the controller bench.
+DR-32 came from a mutant that survived the controller bench, and DR-33 from
+the known-issues list of release 1.3.
 Adaptive feedforward was reviewed in the same way before its design, by one
 reviewer who had the requirements and the plan (AFF-1 to AFF-8). The same
 review worked through the span of 1,024 entries from one to 128 frames, four
@@ -607,6 +608,26 @@ Findings
        commits limits and gains in loop phase 3 while the drive is clamped
        and the integrators wind. The case came from mutant M78, which
        survived the earlier bench.
+   * - DR-33
+     - medium
+     - The amplitude/phase loop took its gains two clocks after the detector
+       output and its limits six and eight clocks after it, and SEL read
+       ``SEL_MIN_AMP`` four clocks after its other fields, so a bank landing
+       between those clocks ran one frame on two banks. With an amplitude
+       error of 20,000 and a phase error of 24,000, a landing that raised
+       ``AP_KI_PHASE`` from 0 to 2,048 reached the phase integrator of the
+       frame before it, and the phase error carried into every later frame.
+       In SEL a landing that lowered ``OUT_LIMIT`` from 90,000 to 50,000
+       clamped the three frames before it to the new limit.
+     - Every field that an amplitude/phase or SEL frame uses comes from the
+       bank active in clock ``4m + 31``, where SEL already read its offset
+       fields. The loop samples the fields there and carries copies to the
+       multiplies and the clamps. The first frame of a new mode runs on the
+       bank before the commit, and the specification says so.
+     - ``test-ctrl`` lands a bank at every slot across amplitude/phase and
+       SEL frames in flight, and ``test-top-bank-split-small`` and
+       ``-large`` check every captured drive against the model run with one
+       bank per frame, with mixed-bank expectations shown to fail.
    * - AFF-1
      - high
      - One-frame entries, length 1,000, advance 4 and smoothing, triggered
