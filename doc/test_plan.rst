@@ -467,6 +467,15 @@ failed. So did ``capture-drive-trip`` with the first new drive expected one
 frame early or late, the first zero word one clock early or one frame late, or
 the post count one word long.
 
+The zero words take the drive clock of the loop mode active in their clock,
+``4k + 1`` in I/Q mode and ``4k + 2`` in A/P mode. The mode-change cases of
+``capture-drive-trip`` build the expected record clock by clock from that rule,
+so the first I/Q word after a change from A/P mode, 3 clocks after the last
+A/P word, is skipped and its window writes nothing. We ran the test with the
+skip left out of the expectations and with the words kept in the old mode's
+drive clock, in a copy outside the repository, and both runs failed on the
+freeze edge and on the words.
+
 ``capture-window`` runs back-to-back reads of a window from shortly after a
 re-arm until past the freeze, at each of the four phases against the capture
 writes, while a trip acts one clock before, on or after the write edge of the
@@ -527,7 +536,11 @@ pulses. The motor model fails the test on a step into a closed switch.
        presentations in each loop mode, at decimations 2^0 and 2^2. Counts
        of up to 24 zero words that end with the channel still tripped, counts
        that run through a re-arm placed on a cavity output clock or one clock
-       before it into the first new drives, and post counts of 0
+       before it into the first new drives, and post counts of 0. Three counts
+       run across a loop-mode change that lands while the channel is tripped
+       (A/P to I/Q, I/Q to A/P with a re-arm at decimation 2^2, and A/P to I/Q
+       with a re-arm), with the zero words in the new mode's drive clocks and
+       the skipped first I/Q word
      - 7,000
    * - ``capture-window``
      - trips one clock before, on and after a write edge under back-to-back
@@ -760,7 +773,7 @@ it in I/Q mode with zero gains.
      -
    * - ``sel-capture``
      - the drive source in SEL with ``CAPTURE_DECIM_LOG2`` of 0 and 2, from host triggers and
-       trips, with a re-arm during a count. The write latency is 47 clocks,
+       trips, with a re-arm during a count. The write latency is 48 clocks,
        shown by frame identity, the words follow the drive at the DAC and the
        ramp from zero after a re-arm, and the post count and pointer follow
        the counted-words rules
@@ -966,7 +979,7 @@ tuner cases of the earlier tables, so they take those bounds.
      - open-loop steps in I/Q, A/P and SEL from a follower's input (amplitude
        step) and from the leader's and a standalone channel's own input (phase
        step), with shift 1 (small) and 2 (large). Every figure within 32, 64
-       and 64 clocks, equal in every configuration, 30, 50 and 50 from the
+       and 64 clocks, equal in every configuration, 30, 51 and 51 from the
        trigger and capture timing, and the large build equal to the small
      - 8,330
      -

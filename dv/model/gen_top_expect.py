@@ -15,9 +15,11 @@ TURN = 1 << 48
 # Latencies the bounds are taken over, from the budget of each mode to its limit
 LATENCY_PAIRS = [(24, 44), (28, 54), (32, 64)]
 # The hold cases are run at every latency the limits allow, so the bench can
-# take the row of the latency it measured. The other mode stays at its budget.
+# take the row of the latency it measured. The other mode stays at its nominal
+# latency, the budget in I/Q mode and the specification's figure in
+# amplitude/phase mode.
 LATENCY_TABLE = {"iq": range(16, 33), "ap": range(36, 65)}
-NOMINAL = {"iq": 27, "ap": 50}
+NOMINAL = {"iq": 27, "ap": vsum.LATENCY_AP}
 
 
 def run_one(job):

@@ -635,7 +635,7 @@ class VsumTimingTest(unittest.TestCase):
     def test_trigger_table_fixes_the_latencies(self):
         # Every row of the trigger table puts the DAC word of loop frame m at edge 4m + 33.
         self.assertEqual(vsum.dac_clock(), 33)
-        self.assertEqual((vsum.LATENCY_IQ, vsum.LATENCY_AP), (30, 50))
+        self.assertEqual((vsum.LATENCY_IQ, vsum.LATENCY_AP), (30, 51))
         for s in range(4000, 4016):
             t = ff.input_accept(s)
             self.assertEqual(4 * vsum.loop_frame0(t) + vsum.dac_clock() - s, vsum.TRIGGER_TO_DAC[s % 4])

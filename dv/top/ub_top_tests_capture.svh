@@ -1214,11 +1214,11 @@
 
   // DRIVE RECORD AT A TRIP
   // From the trip, and after the re-arm until the first new drive, the drive
-  // source presents a zero word in every clock 4k + 1, so the record keeps one
-  // word per frame. Each case places the latch at one phase against the drive
-  // presentations and, where the count runs past it, the re-arm on a clock of
-  // the vector-sum output (I/Q) or of its detector output (A/P), or one clock
-  // before it.
+  // source presents a zero word in every drive clock of the loop mode (4k + 1
+  // in I/Q mode, 4k + 2 in A/P mode), so the record keeps one word per frame.
+  // Each case places the latch at one phase against the drive presentations
+  // and, where the count runs past it, the re-arm on a clock of the vector-sum
+  // output (I/Q) or of its detector output (A/P), or one clock before it.
   localparam int CAPTURE_DRIVE_CASES = 10;
 
   // A negative rearm_phase leaves the channel tripped until the freeze.
@@ -1301,6 +1301,165 @@
     if (value[CH_STATE_TRIPPED]) capture_trip_release(ch);
   endtask
 
+  // LOOP-MODE CHANGE WHILE TRIPPED
+  // A commit lands a new loop mode in clock `landing` while the channel is
+  // tripped under the drive source, and a rearm_phase of 0 or more re-arms the
+  // channel after the landing. The zero words move to the drive clock of the
+  // new mode. After a change from A/P to I/Q mode the first I/Q word comes 3
+  // clocks after the last A/P word, so the buffer skips it and that window
+  // writes no word.
+  function automatic int capture_drive_clock(input bit ap_mode);
+    return ap_mode ? DRIVE_CLOCK_AP : DRIVE_CLOCK_IQ;
+  endfunction
+
+  task automatic capture_mode_change_case(input int ch, input int decim_log2, input int post, input int phase,
+                                          input int rearm_phase, input longint latch_offset);
+    bit old_ap;
+    bit new_ap;
+    bit ap;
+    int latency;
+    int sum_out;
+    longint step;
+    longint rearm_clock;
+    longint first;
+    longint planned;
+    longint trigger;
+    longint landing;
+    longint channel_rearm;
+    longint resume;
+    longint last_offered;
+    longint offered;
+    longint frame;
+    longint freeze_edge;
+    longint done;
+    longint seen;
+    bit exact;
+    longint frames[$];
+    bit frame_ap[$];
+    int counted;
+    int skipped;
+    int zero_words;
+    int new_drives;
+    int pointer;
+    int trigger_address;
+    int bad;
+    bit ok;
+    logic [31:0] value;
+    string what;
+
+    old_ap = capture_drive_ap[ch];
+    new_ap = !old_ap;
+    latency = capture_latency(ch, CAPTURE_DRIVE);
+    sum_out = new_ap ? SUM_DETECTOR_CLOCK : SUM_OUT_CLOCK;
+    step = longint'(1) << decim_log2;
+    what = $sformatf("channel %0d, drive from %s to %s while tripped, decimation 2^%0d, post %0d, trip %0d clocks after a presentation, %s",
+                     ch, old_ap ? "A/P" : "I/Q", new_ap ? "A/P" : "I/Q", decim_log2, post, phase,
+                     (rearm_phase < 0) ? "no re-arm" : $sformatf("re-arm %0d clocks before a sum output", rearm_phase));
+    write_chan(ch, REG_CAPTURE_CTRL, capture_ctrl(CAPTURE_DRIVE, decim_log2, post));
+    capture_commit(32'h1 << (COMMIT_CHAN_BIT + ch));
+    capture_rearm_clear(ch, latency, rearm_clock);
+    first = capture_first_frame(latency, rearm_clock);
+    planned = capture_write_edge(latency, first + CAPTURE_LEAD_WORDS * step) - 1 + phase;
+    check(clock_count < planned - latch_offset - 1, $sformatf("%s: trip planned for clock %0d too late", what, planned));
+    capture_trip_at(ch, planned, latch_offset, trigger);
+    check(trigger == planned, $sformatf("%s: trip latched in clock %0d, planned %0d", what, trigger, planned));
+
+    // New mode while tripped
+    write_chan(ch, REG_CH_CTRL, new_ap ? 32'(MODE_AP) : 32'(MODE_IQ));
+    landing = (clock_count / SLOT_CLOCKS + 2) * SLOT_CLOCKS;
+    commit_at(32'h1 << (COMMIT_CHAN_BIT + ch), landing);
+    wait_clock(landing + 2);
+    read_chan(ch, REG_CH_STATE, value);
+    check(value[CH_STATE_MODE] == new_ap && value[CH_STATE_TRIPPED],
+          $sformatf("%s: CH_STATE %h after the landing in clock %0d", what, value, landing));
+
+    // Channel re-arm while the count runs
+    resume = longint'(1) << 40;
+    if (rearm_phase >= 0) begin
+      interlocks.close_chain(ch, 0);
+      wait_clocks(8);
+      channel_rearm = clock_count + 8;
+      while ((channel_rearm - sum_out + rearm_phase) % 4 != 0) channel_rearm++;
+      check(channel_rearm + 4 * step + 40 < trigger + 4 * post * step,
+            $sformatf("%s: re-arm planned for clock %0d, trip in clock %0d", what, channel_rearm, trigger));
+      wait_clock(channel_rearm - 3);
+      rearm(ch, done);
+      check(done + 1 == channel_rearm, $sformatf("%s: REARM completed in clock %0d, planned %0d", what, done,
+                                                 channel_rearm - 1));
+      channel_rearm = done + 1;
+      expect_tripped(ch, 1'b0, $sformatf("%s: re-armed", what));
+      resume = (channel_rearm - sum_out) / 4 + 1;
+    end
+
+    // One word per drive clock of the mode active in that clock, less a word
+    // within 4 clocks of the one before, then decimated from the buffer re-arm.
+    // Drives presented up to the latch clock and from the first new drive on
+    // keep their values, and every word between is zero.
+    last_offered = rearm_clock - 8;
+    offered = 0;
+    counted = 0;
+    skipped = 0;
+    zero_words = 0;
+    new_drives = 0;
+    freeze_edge = -1;
+    for (longint c = rearm_clock + 1; freeze_edge < 0 && c < trigger + 8 * (post + 2) * step; c++) begin
+      ap = (c >= landing) ? new_ap : old_ap;
+      if (c % 4 != capture_drive_clock(ap) % 4) continue;
+      if (c - last_offered < 4) begin
+        skipped++;
+        continue;
+      end
+      last_offered = c;
+      offered++;
+      if ((offered - 1) % step != 0) continue;
+      frame = (c - capture_drive_clock(ap)) / 4;
+      if (c > trigger && !(c >= landing && frame >= resume)) begin
+        frame = -1;
+        zero_words++;
+      end else if (c > trigger) begin
+        new_drives++;
+      end
+      frames.push_back(frame);
+      frame_ap.push_back(ap);
+      if (c + 1 > trigger) begin
+        counted++;
+        if (counted == post) freeze_edge = c + 1;
+      end
+    end
+    note($sformatf("%s: landing in clock %0d, %0d word skipped, %0d zero words and %0d new drives counted", what,
+                   landing, skipped, zero_words, new_drives));
+    check(freeze_edge > landing + 8 && skipped == (old_ap ? 1 : 0) && (rearm_phase < 0 || new_drives > 0),
+          $sformatf("%s: the count ends at edge %0d with %0d new drives, the landing in clock %0d", what, freeze_edge,
+                    new_drives, landing));
+    if (freeze_edge < 0) return;
+    capture_wait_frozen(ch, freeze_edge + 200, seen, exact);
+    if (seen < 0) return;
+    capture_check_freeze(freeze_edge, seen, exact, what);
+
+    // Record from address 0, each word against the model of its loop mode
+    trigger_address = frames.size() - 1 - post;
+    capture_read_pointer(ch, pointer);
+    check(pointer == frames.size() - 1,
+          $sformatf("%s: CAPTURE_POINTER %0d, expected %0d (trigger frame %0d at address %0d and %0d counted words)",
+                    what, pointer, frames.size() - 1, frames[trigger_address], trigger_address, post));
+    bad = 0;
+    for (int a = 0; a < frames.size(); a++) begin
+      capture_window_read(ch, a, value);
+      capture_drive_ap[ch] = frame_ap[a];
+      ok = (frames[a] < 0) ? (value === 32'h0) : capture_word_ok(ch, CAPTURE_DRIVE, frames[a], value);
+      if (!ok && bad < 4) begin
+        note($sformatf("%s: address %0d (%s): %s", what, a, frame_ap[a] ? "A/P" : "I/Q", (frames[a] < 0)
+                       ? $sformatf("%h, expected the zero word", value)
+                       : capture_word_text(ch, CAPTURE_DRIVE, frames[a], value)));
+      end
+      if (!ok) bad++;
+    end
+    capture_drive_ap[ch] = new_ap;
+    check(bad == 0, $sformatf("%s: %0d of %0d words from address 0 differ from the model", what, bad, frames.size()));
+    read_chan(ch, REG_CH_STATE, value);
+    if (value[CH_STATE_TRIPPED]) capture_trip_release(ch);
+  endtask
+
   task automatic test_capture_drive_trip();
     bit drive_ap[CAPTURE_DRIVE_CASES] = '{0, 0, 0, 0, 0, 0, 1, 1, 1, 1};
     int drive_decim[CAPTURE_DRIVE_CASES] = '{0, 0, 0, 0, 2, 2, 0, 0, 2, 0};
@@ -1316,6 +1475,9 @@
       capture_drive_trip_case(drive_ap[i] ? ap_channel : i % (NUM_CHANNELS - 1), drive_decim[i], drive_post[i],
                               drive_phase[i], drive_rearm[i], latch_offset);
     end
+    capture_mode_change_case(ap_channel, 0, 24, 1, -1, latch_offset);
+    capture_mode_change_case(ap_channel, 2, 10, 3, 0, latch_offset);
+    capture_mode_change_case(ap_channel, 0, 36, 2, 1, latch_offset);
     capture_check_window_reads("every window read");
   endtask
 

@@ -8,7 +8,7 @@
   localparam int SUM_OUT_CLOCK = CAVITY_OUT_CLOCK + LOOP_LAG;  // vector-sum output y(m)
   localparam int SUM_DETECTOR_CLOCK = 35;  // detector output of y(m)
   localparam int DRIVE_CLOCK_IQ = 29;  // drive presented, I/Q mode
-  localparam int DRIVE_CLOCK_AP = 49;  // amplitude/phase mode and SEL
+  localparam int DRIVE_CLOCK_AP = 50;  // amplitude/phase mode and SEL
 
   // First clock after clock r in which the loop frame phase is 0
   function automatic longint loop_phase0_after(input longint r);

@@ -33,9 +33,11 @@
   localparam real SEL_PULL_PATH_TOLERANCE_DEG = 0.3;  // envelope noise and the read-to-switch rotation
   // At a handover the cavity keeps turning. The setpoint holds the phase of
   // the frame before the first locked frame, and the DAC may still hold an
-  // older SEL drive, because I/Q drives are presented 20 clocks earlier in
-  // their frame than SEL drives (clocks 4m + 29 and 4m + 49), so up to five
-  // SEL drives in flight are dropped. The bound allows the turn of six frames.
+  // older SEL drive, because I/Q drives are presented 21 clocks earlier in
+  // their frame than SEL drives (clocks 4m + 29 and 4m + 50). The mode lands
+  // in a clock 4k and the last SEL drive before it comes in clock 4k - 2, so
+  // up to five SEL drives in flight are dropped. The bound allows the turn of
+  // six frames.
   localparam real SEL_PULL_LAG_FRAMES = 6.0;
 
   // PORT MONITOR

@@ -6,7 +6,7 @@ from pathlib import Path
 
 import numpy as np
 
-from . import ctrl, ddc, loop
+from . import ctrl, ddc, loop, vsum
 
 TURN = 1 << 18
 FREQ_SCALE = 1 << 32  # SEL_FREQ LSB per turn per frame
@@ -16,7 +16,9 @@ FRAME_CLOCKS = 4
 FREQ_SHOW_CLOCK = 37  # a window whose last frame is m shows in clock 4m + 37
 DELAY_SAMPLE_CLOCK = 31  # SEL_FREQ and SEL_DELAY of frame m are those of clock 4m + 31
 # The model takes the mode and bank values of frame m from clock 4m + 31 as well. The
-# specification leaves that clock open for the locked modes.
+# specification takes the bank of an amplitude/phase or SEL frame from that clock too, but
+# it runs the first frame of a new mode on the bank before the commit, one frame before
+# the model's first frame of that mode.
 BANK_SAMPLE_CLOCK = 31
 CASES = Path(__file__).resolve().parents[2] / "tests" / "cases" / "top_sel.json"
 LATENCY_LIMIT = 64
@@ -702,7 +704,7 @@ def top_lines(path=CASES):
         f"localparam real SEL_STEP_END_FIELD_TABLE [{count}] = "
         + _real_array(row("step", l)["end_field"] for l in latencies) + ";",
     ]
-    nominal = 49
+    nominal = vsum.LATENCY_AP
     summary = ("sel: 90%% of SP_AMP at clock %d (+) and %d (-) at latency %d, I/Q peak %.1f%% of SP_AMP, "
                "error rms %.0f..%.0f, step dip to %.0f" % (
                    row("start", nominal, 1)["reach"], row("start", nominal, -1)["reach"], nominal,

@@ -6,15 +6,16 @@ from pathlib import Path
 
 import numpy as np
 
-from . import ddc, loop, sel
+from . import ddc, loop, sel, vsum
 
 TURN = 1 << 18
 LOOP_CASES = Path(__file__).resolve().parents[2] / "tests" / "cases" / "top_loop.json"
 PREFIX = "SEL_PULL"
 
-# Drive latencies the expectations are taken at, the budgets of the hold tests
-# and the same for SEL, whose phase path shares the amplitude/phase pipeline
-LATENCY = {"iq": 27, "ap": 50, "sel": 50}
+# Drive latencies the expectations are taken at, the I/Q budget of the hold
+# tests and the specification's amplitude/phase latency, which SEL shares
+# because its phase path runs through the amplitude/phase pipeline
+LATENCY = {"iq": 27, "ap": vsum.LATENCY_AP, "sel": vsum.LATENCY_AP}
 # The handover figures are also run at these, to report their spread
 LATENCY_SPREAD = ({"iq": 20, "ap": 40, "sel": 40}, {"iq": 32, "ap": 64, "sel": 64})
 SEED = 7

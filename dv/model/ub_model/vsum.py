@@ -19,7 +19,7 @@ G = ddc.cordic_gain()
 # TIMING
 SUM_CLOCK = 20  # y(m) of loop frame m comes in clock 4m + 20
 TRIGGER_TO_DAC = (17, 16, 19, 18)  # input edge s to the first word of entry 0, by s mod 4
-AP_DRIVE_LAG = 20  # amplitude/phase and SEL drives come in clock 4m + 49, I/Q drives in 4m + 29
+AP_DRIVE_LAG = 21  # amplitude/phase and SEL drives come in clock 4m + 50, I/Q drives in 4m + 29
 
 
 def loop_frame0(t):
