@@ -24,10 +24,12 @@ module ub_polar_to_iq
   localparam int unsigned PRODUCT_DROP_W = 21;
   localparam int unsigned AMP_SLICE_W = AMP_W / 3;
   localparam int unsigned AMP_TOP_W = AMP_W - 2 * AMP_SLICE_W;
-  localparam int unsigned TRIG_LOW_W = TRIG_W / 2;
+  localparam int unsigned TRIG_SLICE_W = TRIG_W / 3;
   localparam int unsigned SCALED_LOW_W = SCALED_W / 2;
   localparam int unsigned AMP_PARTIAL_W = AMP_TOP_W + INVERSE_GAIN_W;
-  localparam int unsigned TRIG_PARTIAL_W = SCALED_W - SCALED_LOW_W + TRIG_W - TRIG_LOW_W + 1;
+  localparam int unsigned LOW_PARTIAL_W = SCALED_LOW_W + TRIG_SLICE_W;  // unsigned
+  localparam int unsigned TRIG_PARTIAL_W = SCALED_W - SCALED_LOW_W + TRIG_SLICE_W;
+  localparam int unsigned PAIR_W = TRIG_PARTIAL_W + LOW_PARTIAL_W;
   localparam int unsigned PRODUCT_W = SCALED_W + TRIG_W;
   localparam int unsigned IQ_MAX = 2 ** (IQ_W - 1) - 1;
 
@@ -118,15 +120,23 @@ module ub_polar_to_iq
   end
 
   // COMPONENT PRODUCTS
-  // Four quarter products keep the multiply stage as short as the sum after it
+  // The trigonometric operand is cut into three 6-bit slices and the scaled
+  // amplitude into two halves. Every partial product fits 18 bits, and the
+  // two unsigned low-half products fill exactly the bits below a high-half
+  // product, so each pair joins into one word and the sum still takes four.
   logic signed [              SCALED_LOW_W:0] scaled_low;
   logic signed [   SCALED_W-SCALED_LOW_W-1:0] scaled_high;
-  logic signed [                TRIG_LOW_W:0] trig_low;
-  logic signed [       TRIG_W-TRIG_LOW_W-1:0] trig_high;
-  logic signed [          TRIG_PARTIAL_W-1:0] low_low_q;
+  logic signed [              TRIG_SLICE_W:0] trig_low;
+  logic signed [              TRIG_SLICE_W:0] trig_mid;
+  logic signed [            TRIG_SLICE_W-1:0] trig_high;
+  logic        [           LOW_PARTIAL_W-1:0] low_low_q;
+  logic        [           LOW_PARTIAL_W-1:0] low_mid_q;
   logic signed [          TRIG_PARTIAL_W-1:0] low_high_q;
   logic signed [          TRIG_PARTIAL_W-1:0] high_low_q;
+  logic signed [          TRIG_PARTIAL_W-1:0] high_mid_q;
   logic signed [          TRIG_PARTIAL_W-1:0] high_high_q;
+  logic signed [                  PAIR_W-1:0] outer_pair;
+  logic signed [                  PAIR_W-1:0] inner_pair;
   logic signed [               PRODUCT_W-1:0] product_q;
   logic signed [               PRODUCT_W-1:0] product_total;
   logic signed [PRODUCT_W-PRODUCT_DROP_W-1:0] rounded;
@@ -135,26 +145,34 @@ module ub_polar_to_iq
 
   assign scaled_low  = $signed({1'b0, scaled_operand_q[SCALED_LOW_W-1:0]});
   assign scaled_high = scaled_operand_q[SCALED_W-1:SCALED_LOW_W];
-  assign trig_low    = $signed({1'b0, trig_q[TRIG_LOW_W-1:0]});
-  assign trig_high   = trig_q[TRIG_W-1:TRIG_LOW_W];
+  assign trig_low    = $signed({1'b0, trig_q[TRIG_SLICE_W-1:0]});
+  assign trig_mid    = $signed({1'b0, trig_q[2*TRIG_SLICE_W-1:TRIG_SLICE_W]});
+  assign trig_high   = trig_q[TRIG_W-1:2*TRIG_SLICE_W];
 
-  assign product_total = (PRODUCT_W'(high_high_q) <<< (SCALED_LOW_W + TRIG_LOW_W))
+  assign outer_pair = {high_mid_q, low_low_q};
+  assign inner_pair = {high_high_q, low_mid_q};
+
+  assign product_total = PRODUCT_W'(outer_pair)
+                       + (PRODUCT_W'(inner_pair) <<< TRIG_SLICE_W)
+                       + (PRODUCT_W'(low_high_q) <<< (2 * TRIG_SLICE_W))
                        + (PRODUCT_W'(high_low_q) <<< SCALED_LOW_W)
-                       + (PRODUCT_W'(low_high_q) <<< TRIG_LOW_W)
-                       + PRODUCT_W'(low_low_q)
                        + PRODUCT_W'(2 ** (PRODUCT_DROP_W - 1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       low_low_q   <= '0;
+      low_mid_q   <= '0;
       low_high_q  <= '0;
       high_low_q  <= '0;
+      high_mid_q  <= '0;
       high_high_q <= '0;
       product_q   <= '0;
     end else begin
-      low_low_q   <= scaled_low * trig_low;
+      low_low_q   <= scaled_operand_q[SCALED_LOW_W-1:0] * trig_q[TRIG_SLICE_W-1:0];
+      low_mid_q   <= scaled_operand_q[SCALED_LOW_W-1:0] * trig_q[2*TRIG_SLICE_W-1:TRIG_SLICE_W];
       low_high_q  <= scaled_low * trig_high;
       high_low_q  <= scaled_high * trig_low;
+      high_mid_q  <= scaled_high * trig_mid;
       high_high_q <= scaled_high * trig_high;
       product_q   <= product_total;
     end
@@ -203,6 +221,7 @@ module ub_polar_to_iq
 `endif
 
   `UB_STATIC_ASSERT(s_trig_latency, SINCOS_LATENCY == 3)
+  `UB_STATIC_ASSERT(s_trig_slices, TRIG_W == 3 * TRIG_SLICE_W)
   `UB_ASSERT_KNOWN(a_valid_known, valid_i)
   `UB_ASSERT(a_valid_spaced, valid_i |-> !$past(valid_i))
   `UB_ASSERT(a_input_known, valid_i |-> !$isunknown(polar_i))
@@ -217,6 +236,8 @@ module ub_polar_to_iq
                                |-> trig_q == $past(sincos.cos))
   `UB_ASSERT(a_sine_operand, reset_age >= 5'd2 && valid_q[SINCOS_LATENCY+1]
                              |-> trig_q == $past(sincos.sin, 2))
+  `UB_ASSERT(a_exact_product, reset_age >= 5'd2 |-> product_q == $past(PRODUCT_W'(scaled_operand_q)
+             * PRODUCT_W'(trig_q) + PRODUCT_W'(2 ** (PRODUCT_DROP_W - 1)), 2))
   `UB_ASSERT(a_amplitude_operand, reset_age >= 5'd1 && valid_q[SINCOS_LATENCY+1]
                                   |-> scaled_operand_q == $past(scaled_operand_q))
   `UB_COVER(c_flush_drops, flush_i && valid_q != '0)
