@@ -94,12 +94,20 @@ module ub_freq_track
   end
 
   // The wrap to half a turn either way is the 18-bit difference read as signed.
-  step_t step_q;
-  logic  step_valid_q;
-  logic  step_first_q;
-  logic  step_last_q;
-  log2_t step_log2_q;
-  logic  dead_valid_q;
+  // The shift of the window sum is taken here as well, so that the scaling
+  // in the next clock starts from flops.
+  logic        half;
+  logic  [3:0] step_shift;
+  step_t       step_q;
+  logic        step_valid_q;
+  logic        step_first_q;
+  logic        step_last_q;
+  log2_t       step_log2_q;
+  logic  [3:0] step_shift_q;
+  logic        dead_valid_q;
+
+  assign half       = step_log2 == log2_t'(MAX_LOG2);
+  assign step_shift = half ? 4'd0 : 4'(FREQ_SHIFT) - 4'(step_log2);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -108,6 +116,7 @@ module ub_freq_track
       step_first_q <= 1'b0;
       step_last_q  <= 1'b0;
       step_log2_q  <= '0;
+      step_shift_q <= 4'(FREQ_SHIFT);
       dead_valid_q <= 1'b0;
     end else begin
       step_valid_q <= step_frame;
@@ -117,6 +126,7 @@ module ub_freq_track
         step_first_q <= first_step;
         step_last_q  <= step_last;
         step_log2_q  <= step_log2;
+        step_shift_q <= step_shift;
       end
     end
   end
@@ -127,8 +137,6 @@ module ub_freq_track
   // adds the steps unscaled and halves the sum. The sum is split into a low
   // part, added in the clock after the step, and a high part, added in the
   // clock after that, so neither carry chain spans the whole sum.
-  logic            half;
-  logic  [    3:0] term_shift;
   sum_t            term;
   logic  [LOW_W:0] low_next;
   low_t            low_q;
@@ -140,10 +148,8 @@ module ub_freq_track
   log2_t           high_log2_q;
   logic            high_dead_q;
 
-  assign half       = step_log2_q == log2_t'(MAX_LOG2);
-  assign term_shift = half ? 4'd0 : 4'(FREQ_SHIFT) - 4'(step_log2_q);
-  assign term       = sum_t'(step_q) <<< term_shift;
-  assign low_next   = {1'b0, step_first_q ? low_t'(0) : low_q} + {1'b0, term[LOW_W-1:0]};
+  assign term     = sum_t'(step_q) <<< step_shift_q;
+  assign low_next = {1'b0, step_first_q ? low_t'(0) : low_q} + {1'b0, term[LOW_W-1:0]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -260,6 +266,8 @@ module ub_freq_track
   `UB_ASSERT(a_in_window_only_in_sel, in_window_q |-> $past(bank_i.mode) == MODE_SEL)
   `UB_ASSERT(a_no_in_window_at_mode_change, mode_change_i |=> !in_window_q)
   `UB_ASSERT(a_in_window_falls_with_valid, $fell(valid_q) |-> !in_window_q)
+  `UB_ASSERT(a_step_shift, step_shift_q == ((step_log2_q == log2_t'(MAX_LOG2)) ? 4'd0
+                                           : 4'(FREQ_SHIFT) - 4'(step_log2_q)))
   `UB_ASSERT(a_pipeline_apart, !(step_valid_q && high_valid_q) && !(step_valid_q && dead_valid_q))
   `UB_ASSERT(a_index_in_window, step_frame |-> {1'b0, index_q} < (MAX_LOG2 + 1)'(1 << step_log2))
   `UB_COVER(c_window_shortest, done && high_log2_q == '0)
