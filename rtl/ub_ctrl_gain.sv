@@ -15,8 +15,8 @@ module ub_ctrl_gain
 `include "ub_assert.svh"
 
   localparam int unsigned VALUE_W = IQ_W + 1;
-  localparam int unsigned VALUE_LOW_W = 10;
-  localparam int unsigned PARTIAL_W = GAIN_W + VALUE_LOW_W + 1;
+  localparam int unsigned SLICE_W = 6;  // the top slice holds the other seven bits
+  localparam int unsigned PARTIAL_W = GAIN_W + VALUE_W - 2 * SLICE_W;
   localparam int unsigned PRODUCT_W = GAIN_W + VALUE_W;
   localparam int unsigned LANES = 2;
 
@@ -31,11 +31,13 @@ module ub_ctrl_gain
 
   // OPERANDS, PARTIAL PRODUCTS, SUM
   // The operands are registered first, so the selection in front of them and
-  // the bank ports stay out of the multiply clock.
+  // the bank ports stay out of the multiply clock. The value is cut into three
+  // slices, so each partial product is a 16 by 7 multiply.
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     logic signed [   GAIN_W-1:0] gain_q;
     logic signed [  VALUE_W-1:0] value_q;
     logic signed [PARTIAL_W-1:0] partial_low_q;
+    logic signed [PARTIAL_W-1:0] partial_mid_q;
     logic signed [PARTIAL_W-1:0] partial_high_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -43,14 +45,17 @@ module ub_ctrl_gain
         gain_q          <= '0;
         value_q         <= '0;
         partial_low_q   <= '0;
+        partial_mid_q   <= '0;
         partial_high_q  <= '0;
         product_q[lane] <= '0;
       end else begin
-        gain_q <= gain[lane];
-        value_q <= value[lane];
-        partial_low_q <= gain_q * $signed({1'b0, value_q[VALUE_LOW_W-1:0]});
-        partial_high_q <= gain_q * $signed(value_q[VALUE_W-1:VALUE_LOW_W]);
-        product_q[lane] <= (PRODUCT_W'(partial_high_q) <<< VALUE_LOW_W) + PRODUCT_W'(partial_low_q);
+        gain_q          <= gain[lane];
+        value_q         <= value[lane];
+        partial_low_q   <= gain_q * $signed({1'b0, value_q[SLICE_W-1:0]});
+        partial_mid_q   <= gain_q * $signed({1'b0, value_q[2*SLICE_W-1:SLICE_W]});
+        partial_high_q  <= gain_q * $signed(value_q[VALUE_W-1:2*SLICE_W]);
+        product_q[lane] <= (PRODUCT_W'(partial_high_q) <<< (2 * SLICE_W))
+                         + (PRODUCT_W'(partial_mid_q) <<< SLICE_W) + PRODUCT_W'(partial_low_q);
       end
     end
   end
