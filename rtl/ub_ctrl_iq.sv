@@ -71,18 +71,24 @@ module ub_ctrl_iq
   end
 
   // ERROR
-  ff_error_t error_q;
-  logic      error_valid_q;
+  // The I part subtracts the products of e_q, so e_q is also kept negated for
+  // them and the term needs no subtract. Neither component reaches -2^18, so
+  // the negation is exact.
+  ff_error_t                 error_q;
+  logic signed [ERROR_W-1:0] q_negated_q;
+  logic                      error_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       error_q       <= '0;
+      q_negated_q   <= '0;
       error_valid_q <= 1'b0;
     end else begin
       error_valid_q <= cav_iq_valid_i;
       if (cav_iq_valid_i) begin
-        error_q.i <= ERROR_W'(setpoint_i.i) - ERROR_W'(cav_iq_i.i);
-        error_q.q <= ERROR_W'(setpoint_i.q) - ERROR_W'(cav_iq_i.q);
+        error_q.i   <= ERROR_W'(setpoint_i.i) - ERROR_W'(cav_iq_i.i);
+        error_q.q   <= ERROR_W'(setpoint_i.q) - ERROR_W'(cav_iq_i.q);
+        q_negated_q <= ERROR_W'(cav_iq_i.q) - ERROR_W'(setpoint_i.q);
       end
     end
   end
@@ -114,56 +120,49 @@ module ub_ctrl_iq
   end
 
   // MULTIPLY OPERANDS
-  // Phases 0 and 1 take Kp and Ki against (e_i, e_q), phases 2 and 3 against (e_q, e_i)
+  // Phases 0 and 1 take Kp and Ki against (e_i, -e_q), phases 2 and 3 against (e_q, e_i)
   assign gain_a_o  = phase_i[0] ? ki_re_q : kp_re_i;
   assign gain_b_o  = phase_i[0] ? ki_im_q : kp_im_i;
   assign value_a_o = phase_i[1] ? error_q.q : error_q.i;
-  assign value_b_o = phase_i[1] ? error_q.i : error_q.q;
+  assign value_b_o = phase_i[1] ? error_q.i : q_negated_q;
 
   // TERM
   // The products of phases 0 and 1 arrive in phases 3 and 0 and are the I
-  // parts. The choice is registered a clock ahead, off the path of the add.
-  logic signed [TERM_W-1:0] term_q;
-  logic                     subtract_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      subtract_q <= 1'b1;
-    end else begin
-      subtract_q <= phase_i[1];
-    end
-  end
-
-  // The add is split at its middle with both carries of the upper half formed
-  // beside the lower one, because the whole-build netlist made one ripple
-  // chain of it that missed the clock.
+  // parts, the others the Q parts. The upper half is registered without the
+  // carry of the lower half, which the raw sum takes as one more bit and the
+  // gating adds in the next clock, because the whole-build netlist built the
+  // full add as one ripple chain that missed the clock. The upper half of
+  // each product stays under 2^15 in size, so their sum never wraps.
   localparam int unsigned TERM_LOW_W = TERM_W / 2;
   localparam int unsigned TERM_HIGH_W = TERM_W - TERM_LOW_W;
 
-  logic [      TERM_W-1:0] addend_a;
-  logic [      TERM_W-1:0] addend_b;
-  logic [  TERM_LOW_W:0]   term_low;
-  logic [ TERM_HIGH_W-1:0] term_high_carry;
-  logic [ TERM_HIGH_W-1:0] term_high_plain;
-  logic signed [TERM_W-1:0] term_d;
+  logic        [     TERM_W-1:0] addend_a;
+  logic        [     TERM_W-1:0] addend_b;
+  logic        [   TERM_LOW_W:0] term_low;
+  logic        [ TERM_LOW_W-1:0] term_low_q;
+  logic                          term_carry_q;
+  logic signed [TERM_HIGH_W-1:0] term_high_q;  // without the carry of the lower half
+  logic signed [     TERM_W-1:0] term_split;
+  logic signed [     TERM_W-1:0] term;
 
-  assign addend_a        = TERM_W'(product_a_i);
-  assign addend_b        = subtract_q ? ~TERM_W'(product_b_i) : TERM_W'(product_b_i);
-  assign term_low        = {1'b0, addend_a[TERM_LOW_W-1:0]} + {1'b0, addend_b[TERM_LOW_W-1:0]}
-                         + (TERM_LOW_W + 1)'(subtract_q);
-  assign term_high_plain = addend_a[TERM_W-1:TERM_LOW_W] + addend_b[TERM_W-1:TERM_LOW_W];
-  assign term_high_carry = addend_a[TERM_W-1:TERM_LOW_W] + addend_b[TERM_W-1:TERM_LOW_W]
-                         + TERM_HIGH_W'(1);
-  assign term_d          = {term_low[TERM_LOW_W] ? term_high_carry : term_high_plain,
-                            term_low[TERM_LOW_W-1:0]};
+  assign addend_a = TERM_W'(product_a_i);
+  assign addend_b = TERM_W'(product_b_i);
+  assign term_low = {1'b0, addend_a[TERM_LOW_W-1:0]} + {1'b0, addend_b[TERM_LOW_W-1:0]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      term_q <= '0;
+      term_low_q   <= '0;
+      term_carry_q <= 1'b0;
+      term_high_q  <= '0;
     end else begin
-      term_q <= term_d;
+      term_low_q   <= term_low[TERM_LOW_W-1:0];
+      term_carry_q <= term_low[TERM_LOW_W];
+      term_high_q  <= addend_a[TERM_W-1:TERM_LOW_W] + addend_b[TERM_W-1:TERM_LOW_W];
     end
   end
+
+  assign term_split = {term_high_q, term_low_q};
+  assign term       = {term_high_q + TERM_HIGH_W'(term_carry_q), term_low_q};
 
   // INTEGRATOR ADD
   // The term holds the proportional part of I in phase 0 and of Q in phase 2.
@@ -204,8 +203,9 @@ module ub_ctrl_iq
       raw_q             <= '0;
       held_integrator_q <= '0;
     end else begin
-      raw_q             <= (RAW_W'(term_q) <<< (FRAC_W - KP_FRAC_W)) + RAW_W'(raw_integrator_q)
-                         + (RAW_W'(raw_table_q) <<< FF_SHIFT);
+      raw_q             <= (RAW_W'(term_split) <<< (FRAC_W - KP_FRAC_W))
+                         + (RAW_W'(term_carry_q) <<< (TERM_LOW_W + FRAC_W - KP_FRAC_W))
+                         + RAW_W'(raw_integrator_q) + (RAW_W'(raw_table_q) <<< FF_SHIFT);
       held_integrator_q <= raw_integrator_q;
     end
   end
@@ -286,11 +286,11 @@ module ub_ctrl_iq
   logic signed [  IQ_W-1:0] int_limit;
 
   always_comb begin
-    gated = term_q;
-    if (above && !term_q[TERM_W-1] && term_q != '0) begin
+    gated = term;
+    if (above && !term[TERM_W-1] && term != '0) begin
       gated = '0;
     end
-    if (below && term_q[TERM_W-1]) begin
+    if (below && term[TERM_W-1]) begin
       gated = '0;
     end
   end
@@ -398,9 +398,11 @@ module ub_ctrl_iq
   `UB_ASSERT(a_write_q_limit, reset_age >= 5'd8 && phase_i == 2'd1
                               |-> int_limit_q == $past(int_limit_i, 7))
 
-  `UB_ASSERT(a_term_sum, reset_age >= 5'd1 |-> term_q == ($past(subtract_q)
-                         ? TERM_W'($past(product_a_i)) - TERM_W'($past(product_b_i))
-                         : TERM_W'($past(product_a_i)) + TERM_W'($past(product_b_i))))
+  `UB_ASSERT(a_term_sum, reset_age >= 5'd1
+                         |-> term == TERM_W'($past(product_a_i)) + TERM_W'($past(product_b_i)))
+  `UB_ASSERT(a_term_split, RAW_W'(term_split) + (RAW_W'(term_carry_q) <<< TERM_LOW_W)
+                           == RAW_W'(term))
+  `UB_ASSERT(a_q_negated, q_negated_q == -error_q.q)
   `UB_STATIC_ASSERT(s_error_width, FF_ERROR_W == ERROR_W)
   `UB_STATIC_ASSERT(s_table_fraction, FF_FRAC_W <= FRAC_W)
   `UB_STATIC_ASSERT(s_table_fits, FF_W + FF_SHIFT < RAW_W)
