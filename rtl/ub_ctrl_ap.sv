@@ -257,8 +257,7 @@ module ub_ctrl_ap
   end
 
   // The phase increment is registered off the shared product and added a
-  // clock later, in phase 1, so the product does not drive the wrapping add.
-  // The integrator is next read in phase 3.
+  // clock later, in phase 1. The integrator is next read in phase 3.
   logic [PHASE_INT_W-1:0] phase_increment_q;
   logic                   phase_write_q;
 
@@ -294,15 +293,48 @@ module ub_ctrl_ap
     end
   end
 
+  // The lower half of the wrapping add is formed a clock ahead, from the next
+  // integrator and the product as it arrives, and the write adds only the upper
+  // half, because the whole-build netlist built the full add as one ripple
+  // chain that missed the clock.
+  localparam int unsigned PHASE_LOW_W = PHASE_INT_W / 2;
+  localparam int unsigned PHASE_HIGH_W = PHASE_INT_W - PHASE_LOW_W;
+
+  logic [ PHASE_INT_W-1:0] phase_integrator_d;
+  logic [ PHASE_INT_W-1:0] phase_sum;
+  logic [   PHASE_LOW_W:0] phase_low_ahead;
+  logic [ PHASE_LOW_W-1:0] phase_low_q;
+  logic                    phase_carry_q;
+  logic [PHASE_HIGH_W-1:0] phase_high;
+
+  assign phase_high = phase_integrator_q[PHASE_INT_W-1:PHASE_LOW_W]
+                    + phase_increment_q[PHASE_INT_W-1:PHASE_LOW_W] + PHASE_HIGH_W'(phase_carry_q);
+  assign phase_sum  = {phase_high, phase_low_q};
+
+  always_comb begin
+    if (trip_i) begin
+      phase_integrator_d = PHASE_INT_W'(HALF);
+    end else if (phase_load) begin
+      phase_integrator_d = {load_i.phase, HALF};
+    end else if (phase_write_q) begin
+      phase_integrator_d = phase_sum;
+    end else begin
+      phase_integrator_d = phase_integrator_q;
+    end
+  end
+
+  assign phase_low_ahead = {1'b0, phase_integrator_d[PHASE_LOW_W-1:0]}
+                         + {1'b0, product_b_i[PHASE_LOW_W-1:0]};
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       phase_integrator_q <= PHASE_INT_W'(HALF);
-    end else if (trip_i) begin
-      phase_integrator_q <= PHASE_INT_W'(HALF);
-    end else if (phase_load) begin
-      phase_integrator_q <= {load_i.phase, HALF};
-    end else if (phase_write_q) begin
-      phase_integrator_q <= phase_integrator_q + phase_increment_q;
+      phase_low_q        <= PHASE_LOW_W'(HALF);
+      phase_carry_q      <= 1'b0;
+    end else begin
+      phase_integrator_q <= phase_integrator_d;
+      phase_low_q        <= phase_low_ahead[PHASE_LOW_W-1:0];
+      phase_carry_q      <= phase_low_ahead[PHASE_LOW_W];
     end
   end
 
@@ -310,6 +342,10 @@ module ub_ctrl_ap
   `UB_RESET_AGE(reset_age)
 
   `UB_ASSERT_KNOWN(a_valid_known, cav_polar_valid_i)
+  `UB_ASSERT(a_phase_sum, phase_sum == phase_integrator_q + phase_increment_q)
+  `UB_ASSERT(a_phase_low_ahead, {phase_carry_q, phase_low_q}
+                                == {1'b0, phase_integrator_q[PHASE_LOW_W-1:0]}
+                                 + {1'b0, phase_increment_q[PHASE_LOW_W-1:0]})
   `UB_ASSERT(a_input_known, cav_polar_valid_i |-> !$isunknown(cav_polar_i))
   `UB_ASSERT(a_cav_phase, cav_polar_valid_i |-> phase_i == CAV_PHASE)
   `UB_ASSERT(a_one_frame_apart, cav_polar_valid_i |-> !$past(cav_polar_valid_i, 1) && !$past
