@@ -156,6 +156,10 @@ unchanged.
      - ``make equiv-<unit>``
      - 9 of 9 units laid out for release 1.3 proved
      - under 1 s to 62 s each
+   * - routed units, release 1.3.1
+     - ``make equiv-ub_chan_ctrl``, ``make equiv-ub_freq_track``
+     - 2 of 2 units laid out for release 1.3.1 proved
+     - 52 s and 3 s
    * - planted difference
      - ``make equiv-probe``
      - not equivalent, as required
@@ -185,9 +189,18 @@ zeroing its leader's DAC at the clock the RTL gives. The reset check read 576
 register words of the small build and 960 of the large one and none returned
 an unknown bit.
 
+For release 1.3.1 only the channel controller and the frequency tracker
+were laid out again (see "Timing at the slow corner", section Layout), and
+only they were proved again, with ``make equiv-ub_chan_ctrl`` and
+``make equiv-ub_freq_track`` after their layouts on the final RTL. Both were
+proved equivalent. ``make equiv-probe``, the gate-level tests and the reset
+check were not run again for release 1.3.1, so the other rows of the table
+above are those of release 1.3, on netlists without the register stage of
+the conversion.
+
 Each unit with the cell instances of its routed netlist (the SRAM macros
 included) and the checker's run time, from ``make equiv-<unit>``. Rows of
-releases 1.1 and 1.2 are carried from those releases.
+earlier releases are carried from those releases.
 
 .. list-table::
    :header-rows: 1
@@ -238,9 +251,9 @@ releases 1.1 and 1.2 are carried from those releases.
      - 61 s
      - proved
    * - ``ub_chan_ctrl``
-     - 1.3
-     - 22,265
-     - 55 s
+     - 1.3.1
+     - 23,728
+     - 52 s
      - proved
    * - ``ub_upconv``
      - 1.1
@@ -258,9 +271,9 @@ releases 1.1 and 1.2 are carried from those releases.
      - 1 s
      - proved
    * - ``ub_freq_track``
-     - 1.3
-     - 1,507
-     - under 1 s
+     - 1.3.1
+     - 1,504
+     - 3 s
      - proved
    * - ``ub_regfile_bank_chan``
      - 1.3
@@ -288,8 +301,9 @@ releases 1.1 and 1.2 are carried from those releases.
      - 5 s
      - proved
 
-The channel controller took 55 s, against 108 s at release 1.2 and 16 s at
-release 1.1, on a machine that was also running layout and mutant jobs.
+The channel controller took 52 s, against 55 s at release 1.3, 108 s at
+release 1.2 and 16 s at release 1.1, each on a machine that was also running
+other jobs.
 
 Limits
 ------

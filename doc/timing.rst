@@ -161,6 +161,21 @@ half a minute and one to two minutes on eight threads of a loaded machine.
      - -0.046
      - ``u_polar_to_iq.scaled_operand_q[3]`` to ``u_polar_to_iq.low_high_q[20]``
        in channel 3
+   * - ``ub_llrf_small`` release 1.3.1
+     - 449,517
+     - 9,435,425
+     - 2.00
+     - 0.733
+     - 0.0
+     - ``u_ref_ddc.u_cic_sin.history_q[2][0]`` to
+       ``u_ref_ddc.u_cic_sin.oldest_q[29]``
+   * - ``ub_llrf_large`` release 1.3.1
+     - 848,530
+     - 18,139,723
+     - 0.30
+     - 0.095
+     - 0.0
+     - ``rst_ni`` to ``u_ff_table.pulses_q[15]`` in channel 2
 
 The release 1.1 rows add the self-excited mode (the frequency tracker, the
 controller's SEL path, the tuner's SEL mode and the new registers) and the
@@ -308,7 +323,7 @@ divider schedule or a latency:
 - The I/Q loop registers the integrator that the next add takes, chosen by the
   next frame phase from the next state of both integrators, so a write, a
   trip or a load in the clock before is already in it. The add into ``raw_q``
-  then starts from two registers, as it does for ``term_q``.
+  then starts from registers, as the term add does.
 - The amplitude/phase loop registers the phase increment off the shared gain
   product and adds it one clock later, in phase 1. The phase integrator is
   next read in phase 3, and a trip or a load in phase 0 or 1 still wins.
@@ -336,6 +351,47 @@ divider schedule or a latency:
   drive output, and in the large build its buffers left the lookup clock
   behind the select 0.14 ns short. Nothing is converted in the other clocks
   of that phase.
+
+Release 1.3.1 adds a register stage to the polar to I/Q conversion. The
+trigonometric operand is chosen into a register of its own and the amplitude
+is registered before it is scaled, so the multiply and the scaling start from
+flops. The stage adds one clock to the amplitude/phase and SEL drive, which
+the specification gives as 51 clocks. The other changes of release 1.3.1 move
+no clock:
+
+- The conversion cuts the trigonometric operand into three 6-bit slices
+  instead of two 9-bit halves, so each of its six partial products takes a
+  12-bit half of the scaled amplitude and a 6-bit slice and fits 18 bits. The
+  two unsigned products of the low amplitude half fill exactly the bits below
+  two products of the high half, so each pair is joined into one word and the
+  sum after them still takes four words. An assertion checks in every clock that the product register
+  holds the full product with its rounding constant, so the rounding and the
+  saturation are unchanged.
+- The frequency tracker registers the shift of the window sum beside
+  ``step_log2_q``, in the clock of the frame step, so the shift and the low
+  add start from flops.
+- The shared gain multiplies cut the value into three slices (6, 6 and 7
+  bits) instead of two, so each partial product is a 16 by 7 multiply. The
+  product sum takes three words, and the products stay three edges after the
+  operands.
+- The I/Q loop also keeps the Q error negated, in the clock that registers
+  the error, and hands it to the multiply for the I part, so the term is a
+  plain sum and needs no subtract. Only the lower half of the term is added
+  in full. The upper half is registered without the carry out of the lower
+  half, and the raw sum takes that carry as one more bit, while the gating of
+  the integrator increment adds it in the next clock. The upper half of each
+  product is under 2^15 in size, so the sum of the upper halves never wraps.
+- The amplitude/phase loop forms the lower half of the phase integrator add
+  a clock ahead, from the integrator's next value and the product as it
+  arrives, so the write in phase 1 adds only the upper half with a
+  registered carry. Every register holds the same value in every clock as
+  before.
+
+The controller bench dumps every loop output, integrator and drive of its
+run. ``make test-ctrl`` and ``make test-ctrl-phase-wrap`` wrote the same
+dumps, byte for byte, with the RTL before and after these changes. Both
+benches compare the conversion with a floating-point model within 3 LSB, so
+the dumps, not the bounds, show that it is unchanged.
 
 Failing paths
 -------------
@@ -384,6 +440,147 @@ interrupt path from a channel's detector output (``u_detector.polar_q``) to
 ``u_core.irq_q``, and a feedforward table macro's output. In the small
 build they are the feedforward table macro's output to ``rdata_q`` and the
 read path.
+
+Closing release 1.3.1
+---------------------
+
+The release 1.3.1 rows add the register stage of the polar to I/Q
+conversion and the changes of the previous section. Both come from
+``make synth-ub_llrf_small`` and ``make synth-ub_llrf_large`` on the final
+RTL, which ran at the same time on three and four threads of an eight-core
+machine shared with simulation jobs and took 69 s and 97 s. The
+builds hold 54,775 and 102,652 registers. Both builds meet the clock in the
+netlist, the small one by 0.733 ns and the large one by 0.095 ns.
+
+The large build moves a great deal with small changes of the RTL, because
+synthesis sizes every path against its estimate and not against the netlist.
+A change in one unit moved paths in units that it does not touch by up to a
+nanosecond, and adders of 34 bits and more came out as ripple chains in one
+run and not in the next. An add that is split in one clock with both sums of
+the upper part formed beside the lower part did not hold either, because
+synthesis joined the parts into one chain again where the estimate left time.
+Only a register between the parts held. Each run lists its ten latest
+endpoints. The figures of other paths below come from the netlist of the
+same run, timed again by synthesis outside the make targets with the same
+SDC and with the paths from ``rst_ni`` left out. The history of the figure,
+with each run on the RTL of its time:
+
+- On the RTL with the new register stage, ``make synth-ub_llrf_large`` gave
+  +0.053 ns on the conversion's multiply (``scaled_operand_q[20]`` to
+  ``high_low_q[19]`` in channel 2) and +0.061 ns on the frequency tracker's
+  low add (``step_log2_q[1]`` to ``carry_q`` in channel 2), and
+  ``make synth-ub_llrf_small`` gave +0.189 ns.
+- With the trigonometric operand in three slices and the tracker's shift
+  registered, both paths had over 3 ns, but the large build fell to
+  -0.933 ns on the I/Q term add (``subtract_q`` to ``term_q[34]`` in channel
+  1), with -0.588 ns on the phase integrator and -0.210 ns on a partial
+  product of the shared gain multiplies. The small build gave +0.452 ns.
+  Runs with only one of the two changes gave -0.547 ns and -0.287 ns, on the
+  gain multiplies and the term add.
+- The gain multiplies then took three value slices, the I/Q loop the negated
+  Q error, and the term add and the phase integrator add were each split in
+  three parts in one clock. The large build gave -0.268 ns on the phase
+  integrator (``phase_integrator_q[1]`` to ``phase_integrator_q[33]`` in
+  channel 2) and -0.007 ns on the term add, both again one ripple chain. The
+  gain multiplies had 2.6 ns. The small build gave +0.594 ns.
+- The term add then left the carry of its upper half to the next clock and
+  the phase integrator formed its lower half a clock ahead, as described
+  above. This is the final run: +0.095 ns in the large build and +0.733 ns
+  in the small one. The term add has 6.0 ns, the phase integrator 5.1 ns and
+  its lower half 1.1 ns, the gain multiplies 1.5 ns, the conversion's
+  multiply 3.7 ns and its sum 2.3 ns, and the tracker's add 3.1 ns, each the
+  least slack over the six channels of the large build. The raw sum of the
+  I/Q loop, which now takes the carry of the term, has 0.63 ns.
+
+One endpoint of the large build stays under +0.1 ns. It is the pulse
+counter of the feedforward table, ``u_ff_table.pulses_q[15]`` in channel 2,
+which ``rst_ni`` reaches through the reset buffers and the table's accept
+logic ahead of a 16-bit increment (+0.095 ns). The feedforward table was
+not changed in this release. The slice multiplies of its learning pipeline
+(``u_learn.u_mult_re.part_q``, +0.138 ns, from the loop counter of the
+timer) and the SEL delay multiply (``u_ctrl_sel.slice_q[3]``, +0.141 ns)
+come next.
+
+The estimate meets the clock in both builds, by 2.00 ns in the small and
+0.30 ns in the large one. Its latest paths are the feedforward table
+macro's output and the register file's read path, as in release 1.3.
+
+The ten latest endpoints of each build's netlist in the final runs, as
+``paths.txt`` of each run lists them:
+
+.. list-table:: Latest netlist paths of ``ub_llrf_small`` (``make synth-ub_llrf_small``)
+   :header-rows: 1
+
+   * - endpoint
+     - startpoint
+     - slack (ns)
+   * - ``u_ref_ddc.u_cic_sin.oldest_q[29]``
+     - ``u_ref_ddc.u_cic_sin.history_q[2][0]``
+     - 0.733
+   * - ``u_fwd_ddc.u_cic_sin.oldest_q[29]`` in channel 2
+     - ``u_fwd_ddc.u_cic_sin.history_q[2][0]``
+     - 0.733
+   * - ``u_cav_ddc.u_cic_sin.oldest_q[29]`` in channel 1
+     - ``u_cav_ddc.u_cic_sin.history_q[2][0]``
+     - 0.733
+   * - ``u_cav_ddc.u_cic_sin.oldest_q[29]`` in channel 0
+     - ``u_cav_ddc.u_cic_sin.history_q[2][0]``
+     - 0.733
+   * - ``u_fwd_ddc.u_cic_cos.oldest_q[29]`` in channel 1
+     - ``u_fwd_ddc.u_cic_cos.history_q[2][0]``
+     - 0.733
+   * - ``u_fwd_ddc.u_cic_sin.oldest_q[29]`` in channel 1
+     - ``u_fwd_ddc.u_cic_sin.history_q[2][0]``
+     - 0.733
+   * - ``u_ref_ddc.u_cic_sin.oldest_q[28]``
+     - ``u_ref_ddc.u_cic_sin.history_q[2][0]``
+     - 0.873
+   * - ``u_fwd_ddc.u_cic_sin.oldest_q[28]`` in channel 2
+     - ``u_fwd_ddc.u_cic_sin.history_q[2][0]``
+     - 0.873
+   * - ``u_cav_ddc.u_cic_sin.oldest_q[28]`` in channel 1
+     - ``u_cav_ddc.u_cic_sin.history_q[2][0]``
+     - 0.873
+   * - ``u_cav_ddc.u_cic_sin.oldest_q[28]`` in channel 0
+     - ``u_cav_ddc.u_cic_sin.history_q[2][0]``
+     - 0.873
+
+.. list-table:: Latest netlist paths of ``ub_llrf_large`` (``make synth-ub_llrf_large``)
+   :header-rows: 1
+
+   * - endpoint
+     - startpoint
+     - slack (ns)
+   * - ``u_ff_table.pulses_q[15]`` in channel 2
+     - ``rst_ni``
+     - 0.095
+   * - ``u_ff_table.u_learn.u_mult_re.part_q[3][22]`` in channel 2
+     - ``u_timer.loop_count_q[1]``
+     - 0.138
+   * - ``u_ctrl.u_ctrl_sel.slice_q[3][27]`` in channel 2
+     - ``u_ctrl.u_ctrl_sel.freq_q[0]``
+     - 0.141
+   * - ``u_ff_table.pulses_q[14]`` in channel 2
+     - ``rst_ni``
+     - 0.219
+   * - ``u_ff_table.u_learn.u_mult_re.part_q[3][21]`` in channel 2
+     - ``u_timer.loop_count_q[1]``
+     - 0.225
+   * - ``u_ctrl.u_ctrl_sel.slice_q[3][27]`` in channel 3
+     - ``u_ctrl.u_ctrl_sel.freq_q[2]``
+     - 0.252
+   * - ``u_ref_ddc.u_cic_cos.oldest_q[29]``
+     - ``u_ref_ddc.u_cic_cos.history_q[2][0]``
+     - 0.305
+   * - ``u_ref_ddc.u_cic_sin.oldest_q[29]``
+     - ``u_ref_ddc.u_cic_sin.history_q[2][0]``
+     - 0.305
+   * - ``u_cav_ddc.u_cic_cos.oldest_q[29]`` in channel 5
+     - ``u_cav_ddc.u_cic_cos.history_q[2][0]``
+     - 0.305
+   * - ``u_cav_ddc.u_cic_sin.oldest_q[29]`` in channel 5
+     - ``u_cav_ddc.u_cic_sin.history_q[2][0]``
+     - 0.305
 
 Channel controller area
 -----------------------
@@ -616,8 +813,24 @@ violation, and the total negative setup and hold slack was zero at both
 corners in every unit. The table gives the release of each row, the cells of
 the synthesized netlist and of the layout, which adds port buffers, the clock
 tree and repair, the cell area of the layout (macros included) and its share
-of the core, and the worst slack in ns. Each row of release 1.3 is the one
-that ``make pnr-<unit>`` printed at its end.
+of the core, and the worst slack in ns. Each row of release 1.3 or 1.3.1 is
+the one that ``make pnr-<unit>`` printed at its end.
+
+For release 1.3.1 only the channel controller and the frequency tracker
+changed among the units that are laid out, so only they were laid out again,
+on the final RTL, with ``make pnr-ub_chan_ctrl`` and
+``make pnr-ub_freq_track``. The frequency tracker took 7 minutes on three
+threads of an eight-core machine shared with other jobs. The channel
+controller ran twice. Its last run, on the final RTL and on four threads,
+took 4 minutes and gave the same routed netlist, byte for byte, as the first.
+Both passed: every net was routed, the router
+reported no DRC violation, and no setup or hold slack was negative at either
+corner. The channel controller's netlist grew by 1,072 cells over its
+release 1.3 layout, with the register stage of the conversion, the bank
+copies of the amplitude/phase and SEL loops and the changes for timing
+together. The rows of the other sixteen
+units are carried from earlier releases, and their RTL did not change in
+release 1.3.1.
 
 .. list-table:: Layout of each unit (``make pnr-<unit>``)
    :header-rows: 1
@@ -713,15 +926,15 @@ that ``make pnr-<unit>`` printed at its end.
      - 5.829
      - 0.173
    * - ``ub_chan_ctrl``
-     - 1.3
-     - 18,977
-     - 22,265
-     - 306,180
-     - 44.9
-     - 4.527
-     - 0.270
-     - 5.411
-     - 0.175
+     - 1.3.1
+     - 20,049
+     - 23,728
+     - 332,462
+     - 45.0
+     - 4.020
+     - 0.236
+     - 5.232
+     - 0.168
    * - ``ub_upconv``
      - 1.1
      - 6,438
@@ -753,15 +966,15 @@ that ``make pnr-<unit>`` printed at its end.
      - 5.251
      - 0.198
    * - ``ub_freq_track``
-     - 1.3
-     - 1,168
-     - 1,507
-     - 20,419
-     - 49.7
-     - 4.015
-     - 0.259
-     - 5.188
-     - 0.194
+     - 1.3.1
+     - 1,160
+     - 1,504
+     - 20,621
+     - 49.9
+     - 4.067
+     - 0.277
+     - 5.227
+     - 0.192
    * - ``ub_regfile_bank_chan``
      - 1.3
      - 7,349
@@ -814,14 +1027,14 @@ that ``make pnr-<unit>`` printed at its end.
      - 0.171
 
 The capture unit and the feedforward table use most of their cores because
-their SRAM macros fill them. The largest netlist is that of ``ub_ddc`` with
-18,984 cells, and ``ub_chan_ctrl`` comes next with 18,977, well inside the
+their SRAM macros fill them. The largest netlist is that of ``ub_chan_ctrl``
+with 20,049 cells, and ``ub_ddc`` comes next with 18,984, well inside the
 40,000 cells that one layout may hold. ``ub_vsum`` has 11,486 cells for six
 channels, most of them in the six summing trees. The least setup slack is
 2.645 ns at the slow corner and 4.631 ns at the fast corner, both in
 ``ub_regfile_bank_chan``. The least hold slack is 0.147 ns at the slow corner
-(``ub_capture``) and 0.169 ns at the fast corner (``ub_regfile_core_large``),
-under the margin that hold repair aims at but positive.
+(``ub_capture``) and 0.168 ns at the fast corner (``ub_chan_ctrl``), under
+the margin that hold repair aims at but positive.
 
 Capture layout
 ~~~~~~~~~~~~~~
