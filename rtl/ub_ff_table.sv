@@ -165,6 +165,8 @@ module ub_ff_table
   ff_cause_t                  cause_q;
   logic      [FF_COUNT_W-1:0] pulses_q;
   logic      [FF_COUNT_W-1:0] learned_q;
+  logic      [FF_COUNT_W-1:0] pulses_next_q;   // pulses_q + 1
+  logic      [FF_COUNT_W-1:0] learned_next_q;  // learned_q + 1
 
   assign clear_now = clear_i && !busy_q;
 
@@ -195,6 +197,20 @@ module ub_ff_table
     end
   end
 
+  // COUNTER INCREMENTS
+  // Formed a clock ahead, because the whole-build netlist put the ripple of
+  // the increment behind the accept decision. No count moves in two clocks in
+  // a row, so the next value is always ready.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pulses_next_q  <= FF_COUNT_W'(1);
+      learned_next_q <= FF_COUNT_W'(1);
+    end else begin
+      pulses_next_q  <= pulses_q + 1'b1;
+      learned_next_q <= learned_q + 1'b1;
+    end
+  end
+
   // A cause in the accepting clock belongs to the pending half, which it
   // drops, and is not kept in the cleared causes of the new pulse.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -209,7 +225,7 @@ module ub_ff_table
       cause_q        <= '0;
       pending_q      <= 1'b0;
       left_pending_q <= 1'b0;
-      pulses_q       <= pulses_q + 1'b1;
+      pulses_q       <= pulses_next_q;
       if (pending_q && cause_now == '0) begin
         active_half_q <= !active_half_q;
       end
@@ -220,7 +236,7 @@ module ub_ff_table
       if (learned) begin
         pending_q      <= 1'b1;
         left_pending_q <= 1'b1;
-        learned_q      <= learned_q + 1'b1;
+        learned_q      <= learned_next_q;
       end else if (cause_now != '0) begin
         pending_q <= 1'b0;
       end
@@ -538,6 +554,10 @@ module ub_ff_table
   `UB_ASSERT(a_swap_at_accept, $past(rst_ni) && active_half_q != $past(active_half_q) |-> $past
                                (accept) && $past(pending_q) && $past(cause_now) == '0)
   `UB_ASSERT(a_pending_clean, pending_q |-> cause_q == '0)
+  `UB_ASSERT(a_accept_apart, accept |-> !$past(accept))
+  `UB_ASSERT(a_learned_apart, learned |-> !$past(learned))
+  `UB_ASSERT(a_pulses_next, accept |-> pulses_next_q == pulses_q + 1'b1)
+  `UB_ASSERT(a_learned_next, learned && !accept |-> learned_next_q == learned_q + 1'b1)
   `UB_ASSERT(a_active_half_read_only,
              running && ram_req && ram_write |-> ram_addr[FF_ADDR_W-1] != active_half_q)
   `UB_ASSERT(a_learning_in_pulse, learn_read || learn_write |-> running && fields_q.learn)
