@@ -185,13 +185,18 @@ groups and the large-build capture tests, take up to 14 s in the simulator.
    * - ``bank-split``
      - every cavity input holds a constant word, so the detector output is
        read back and the setpoints, ``SEL_PHASE`` and ``SEL_MIN_AMP`` are
-       written against it. Banks land in every channel at 19 slot boundaries,
+       written against it. Banks land in every channel at 21 slot boundaries,
        first under an open A/P loop (gains, ``OUT_LIMIT`` and ``INT_LIMIT``,
        two of them one slot apart), then in SEL with ``SEL_FREQ`` kept valid
        from a window on a turning carrier (amplitude gains and limits,
        ``SEL_PHASE``, ``RAMP_PHASE_STEP``, ``SEL_DELAY`` and ``SEL_MIN_AMP``),
        and last at the fresh first frame after a trip, which the re-arms place
-       at clock L - 1, L + 3 and later against the landing L. The drive of
+       at clock L - 1, L + 3 and later against the landing L. While the SEL
+       offset still ramps, one landing sets ``SEL_MIN_AMP`` exactly to the
+       amplitude read back and the next sets it one LSB below. At the
+       threshold the frames are not live and hold the drive phase, and one
+       below they are live again. The amplitude read after the SEL part must
+       equal the one read before it. The drive of
        every frame in the capture buffer must match the model
        (``bank_split.py``) run with the bank active in clock 4m + 31, within
        3 LSB for polar to I/Q plus one LSB of drive amplitude and of phase.

@@ -585,6 +585,15 @@
       check(value == freq[k], $sformatf("channel %0d SEL_FREQ %0d after the part, %0d before", k, $signed(value),
                                         $signed(freq[k])));
     end
+
+    // Two landings put SEL_MIN_AMP at the amplitude read before the part and
+    // one below it, so that amplitude must not have moved by a single LSB.
+    for (int k = 0; k < NUM_CHANNELS; k++) begin
+      read_chan(k, REG_CAV_AMP, value);
+      check(int'(value[17:0]) == split_amp[k],
+            $sformatf("channel %0d detector amplitude %0d after the SEL part, %0d before", k, value[17:0],
+                      split_amp[k]));
+    end
   endtask
 
   // The bank before the landing lands while the channels are tripped, and

@@ -110,6 +110,8 @@ def _banks():
         "D": dict(a, ap_kp_amp=1536, ap_ki_amp=12288),
         "S0": s0, "SA": sa, "SB": sb, "SB2": dict(sb, sel_delay=272), "SC": sc, "SC2": sc2,
         "SD": sd, "SE": dict(sd, sel_min_amp=MIN_AMP_MARGIN), "SF": dict(sd, ap_kp_amp=1536),
+        # SEL_MIN_AMP at the detector amplitude and one below it
+        "SG": dict(sd, sel_min_amp=0), "SH": dict(sd, sel_min_amp=-1),
         "F0": dict(sd, sel_phase=200000, ramp_phase_step=1500),
         "F1": dict(sd, sel_phase=140000, ramp_phase_step=1500),
     }
@@ -132,7 +134,8 @@ PARTS = [
         "name": "sel", "mode": "sel", "start": "S0", "first_check": 8, "last": 232,
         "setpoint": {"sp_amp": SEL_AMP_ERROR},
         "landings": [(128, "SA"), (256, "SB"), (272, "SB2"), (384, "SA"), (512, "SC"),
-                     (576, "SC2"), (704, "SD"), (768, "SE"), (800, "SD"), (896, "SF")],
+                     (576, "SC2"), (704, "SD"), (768, "SE"), (800, "SD"), (832, "SG"), (848, "SH"),
+                     (896, "SF")],
     },
     # A trip leaves every channel fresh. The re-arms place each channel's
     # first frame at its own clock against the landing, and the offset then
