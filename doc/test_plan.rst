@@ -1268,7 +1268,7 @@ Mutants
 ``dv/mutants/draw.sh`` with a fixed key across the units, about half in
 control logic, each with the test that must catch it. ``make mutants`` plants
 each one in a copy of the tree under ``build/mutants`` and runs its test. Of
-the 73 rows, 67 are killed, 4 are proved equivalent with eqy (M15, M22, M67,
+the 82 rows, 76 are killed, 4 are proved equivalent with eqy (M15, M22, M67,
 M72) and 2 are waived with the reason in the table (M05, M24). Rows whose line has
 gone were removed (M17, M19, and M11, whose bank refusal input now also takes
 the SEL refusal), and the monitor, capture and tuner added two rows each. M43
@@ -1343,6 +1343,32 @@ slice products of the SEL delay multiply, which became one line of four
 slices for slack in this release, so M51 now sits on that line and M53 on the
 sum of the upper pair of slices. Rows on moved lines were pointed at their
 lines again.
+
+Release 1.3.1 added nine rows (M86 to M94), drawn with ``DRAW_SINCE`` set to
+the last commit of release 1.3:
+
+- six in the controller (``ub_ctrl_gain.sv``, ``ub_ctrl_sel.sv``,
+  ``ub_ctrl_iq.sv`` and ``ub_polar_to_iq.sv``) against ``test-ctrl``, three
+  of them in control logic,
+- one in ``ub_freq_track.sv`` against ``test-freq-track``,
+- one in the capture drive clock of ``ub_channel.sv`` against
+  ``test-top-capture-drive-trip-small``,
+- one in the counter increments of ``ub_ff_table.sv`` against
+  ``test-ff-table``.
+
+The changed lines of the tracker hold no datapath candidate, so its row is a
+control row. Eight were killed at once. M87 (the SEL live test at
+``SEL_MIN_AMP`` itself) survived the controller bench, which never put the
+detector amplitude exactly at the threshold. ``bank-split`` now lands
+``SEL_MIN_AMP`` at and one below the amplitude it reads back and kills it,
+and M87 points at that test. The changes for timing replaced the lines of
+M47 (the tracker's longest-window test), M64 (the I error) and M65 and M66
+(the integrator and table adds of the I/Q raw sum, now on one line), so those
+rows point at the lines that replaced theirs, with the same operators. Rows
+on moved lines were pointed at their lines again. Every row on a changed
+file, 26 in all, was run against its test on the release RTL
+(``dv/mutants/run.sh`` with their names), and all were killed once M87 had
+its test.
 
 Running
 -------

@@ -162,20 +162,19 @@ half a minute and one to two minutes on eight threads of a loaded machine.
      - ``u_polar_to_iq.scaled_operand_q[3]`` to ``u_polar_to_iq.low_high_q[20]``
        in channel 3
    * - ``ub_llrf_small`` release 1.3.1
-     - 449,517
-     - 9,435,425
+     - 450,318
+     - 9,452,220
      - 2.00
-     - 0.733
+     - 0.702
      - 0.0
-     - ``u_ref_ddc.u_cic_sin.history_q[2][0]`` to
-       ``u_ref_ddc.u_cic_sin.oldest_q[29]``
+     - ``rst_ni`` to ``u_ff_table.position_q[16]`` in channel 2
    * - ``ub_llrf_large`` release 1.3.1
-     - 848,530
-     - 18,139,723
-     - 0.30
-     - 0.095
+     - 850,211
+     - 18,163,504
+     - 0.69
+     - 0.287
      - 0.0
-     - ``rst_ni`` to ``u_ff_table.pulses_q[15]`` in channel 2
+     - ``u_ref_pll.limit_q[8]`` to ``u_ref_pll.u_filter.limit_neg_q[39]``
 
 The release 1.1 rows add the self-excited mode (the frequency tracker, the
 controller's SEL path, the tuner's SEL mode and the new registers) and the
@@ -447,10 +446,10 @@ Closing release 1.3.1
 The release 1.3.1 rows add the register stage of the polar to I/Q
 conversion and the changes of the previous section. Both come from
 ``make synth-ub_llrf_small`` and ``make synth-ub_llrf_large`` on the final
-RTL, which ran at the same time on three and four threads of an eight-core
-machine shared with simulation jobs and took 69 s and 97 s. The
-builds hold 54,775 and 102,652 registers. Both builds meet the clock in the
-netlist, the small one by 0.733 ns and the large one by 0.095 ns.
+RTL, on four threads of an eight-core machine shared with simulation and
+layout jobs. The builds hold 54,871 and 102,844 registers. Both builds meet
+the clock in the netlist, the small one by 0.702 ns and the large one by
+0.287 ns, and no endpoint of either has less than +0.1 ns.
 
 The large build moves a great deal with small changes of the RTL, because
 synthesis sizes every path against its estimate and not against the netlist.
@@ -485,24 +484,28 @@ with each run on the RTL of its time:
   gain multiplies had 2.6 ns. The small build gave +0.594 ns.
 - The term add then left the carry of its upper half to the next clock and
   the phase integrator formed its lower half a clock ahead, as described
-  above. This is the final run: +0.095 ns in the large build and +0.733 ns
-  in the small one. The term add has 6.0 ns, the phase integrator 5.1 ns and
-  its lower half 1.1 ns, the gain multiplies 1.5 ns, the conversion's
-  multiply 3.7 ns and its sum 2.3 ns, and the tracker's add 3.1 ns, each the
-  least slack over the six channels of the large build. The raw sum of the
-  I/Q loop, which now takes the carry of the term, has 0.63 ns.
-
-One endpoint of the large build stays under +0.1 ns. It is the pulse
-counter of the feedforward table, ``u_ff_table.pulses_q[15]`` in channel 2,
-which ``rst_ni`` reaches through the reset buffers and the table's accept
-logic ahead of a 16-bit increment (+0.095 ns). The feedforward table was
-not changed in this release. The slice multiplies of its learning pipeline
-(``u_learn.u_mult_re.part_q``, +0.138 ns, from the loop counter of the
-timer) and the SEL delay multiply (``u_ctrl_sel.slice_q[3]``, +0.141 ns)
-come next.
+  above. That run gave +0.095 ns in the large build and +0.733 ns in the
+  small one. The term add had 6.0 ns, the phase integrator 5.1 ns and its
+  lower half 1.1 ns, the gain multiplies 1.5 ns, the conversion's multiply
+  3.7 ns and its sum 2.3 ns, and the tracker's add 3.1 ns, each the least
+  slack over the six channels of the large build. The raw sum of the I/Q
+  loop, which now takes the carry of the term, had 0.63 ns. The one endpoint
+  under +0.1 ns was the pulse counter of the feedforward table,
+  ``u_ff_table.pulses_q[15]`` in channel 2, which ``rst_ni`` reached through
+  the reset buffers and the table's accept logic ahead of a 16-bit ripple
+  increment (+0.095 ns).
+- The feedforward table then formed its pulse and learned counter
+  increments a clock ahead, so an accepted trigger only loads the register.
+  No count moves in two clocks in a row, and assertions check that the
+  prepared value is the count plus one whenever it is taken. This is the
+  final run: +0.287 ns in the large build, on the reference PLL's limit
+  compare (``u_ref_pll.limit_q[8]`` to ``u_ref_pll.u_filter.limit_neg_q[39]``),
+  and +0.702 ns in the small one, on the feedforward table's position
+  counter from ``rst_ni``. The CIC stages of the DDCs follow at +0.305 ns and
+  +0.726 ns.
 
 The estimate meets the clock in both builds, by 2.00 ns in the small and
-0.30 ns in the large one. Its latest paths are the feedforward table
+0.69 ns in the large one. Its latest paths are the feedforward table
 macro's output and the register file's read path, as in release 1.3.
 
 The ten latest endpoints of each build's netlist in the final runs, as
@@ -514,36 +517,36 @@ The ten latest endpoints of each build's netlist in the final runs, as
    * - endpoint
      - startpoint
      - slack (ns)
+   * - ``u_ff_table.position_q[16]`` in channel 2
+     - ``rst_ni``
+     - 0.702
    * - ``u_ref_ddc.u_cic_sin.oldest_q[29]``
      - ``u_ref_ddc.u_cic_sin.history_q[2][0]``
-     - 0.733
+     - 0.726
+   * - ``u_cav_ddc.u_cic_cos.oldest_q[29]`` in channel 2
+     - ``u_cav_ddc.u_cic_cos.history_q[2][0]``
+     - 0.732
+   * - ``u_fwd_ddc.u_cic_cos.oldest_q[29]`` in channel 2
+     - ``u_fwd_ddc.u_cic_cos.history_q[2][0]``
+     - 0.732
    * - ``u_fwd_ddc.u_cic_sin.oldest_q[29]`` in channel 2
      - ``u_fwd_ddc.u_cic_sin.history_q[2][0]``
-     - 0.733
+     - 0.732
+   * - ``u_cav_ddc.u_cic_cos.oldest_q[29]`` in channel 1
+     - ``u_cav_ddc.u_cic_cos.history_q[2][0]``
+     - 0.732
    * - ``u_cav_ddc.u_cic_sin.oldest_q[29]`` in channel 1
      - ``u_cav_ddc.u_cic_sin.history_q[2][0]``
-     - 0.733
+     - 0.732
+   * - ``u_cav_ddc.u_cic_cos.oldest_q[29]`` in channel 0
+     - ``u_cav_ddc.u_cic_cos.history_q[2][0]``
+     - 0.732
    * - ``u_cav_ddc.u_cic_sin.oldest_q[29]`` in channel 0
      - ``u_cav_ddc.u_cic_sin.history_q[2][0]``
-     - 0.733
+     - 0.732
    * - ``u_fwd_ddc.u_cic_cos.oldest_q[29]`` in channel 1
      - ``u_fwd_ddc.u_cic_cos.history_q[2][0]``
-     - 0.733
-   * - ``u_fwd_ddc.u_cic_sin.oldest_q[29]`` in channel 1
-     - ``u_fwd_ddc.u_cic_sin.history_q[2][0]``
-     - 0.733
-   * - ``u_ref_ddc.u_cic_sin.oldest_q[28]``
-     - ``u_ref_ddc.u_cic_sin.history_q[2][0]``
-     - 0.873
-   * - ``u_fwd_ddc.u_cic_sin.oldest_q[28]`` in channel 2
-     - ``u_fwd_ddc.u_cic_sin.history_q[2][0]``
-     - 0.873
-   * - ``u_cav_ddc.u_cic_sin.oldest_q[28]`` in channel 1
-     - ``u_cav_ddc.u_cic_sin.history_q[2][0]``
-     - 0.873
-   * - ``u_cav_ddc.u_cic_sin.oldest_q[28]`` in channel 0
-     - ``u_cav_ddc.u_cic_sin.history_q[2][0]``
-     - 0.873
+     - 0.732
 
 .. list-table:: Latest netlist paths of ``ub_llrf_large`` (``make synth-ub_llrf_large``)
    :header-rows: 1
@@ -551,35 +554,35 @@ The ten latest endpoints of each build's netlist in the final runs, as
    * - endpoint
      - startpoint
      - slack (ns)
-   * - ``u_ff_table.pulses_q[15]`` in channel 2
-     - ``rst_ni``
-     - 0.095
-   * - ``u_ff_table.u_learn.u_mult_re.part_q[3][22]`` in channel 2
-     - ``u_timer.loop_count_q[1]``
-     - 0.138
-   * - ``u_ctrl.u_ctrl_sel.slice_q[3][27]`` in channel 2
-     - ``u_ctrl.u_ctrl_sel.freq_q[0]``
-     - 0.141
-   * - ``u_ff_table.pulses_q[14]`` in channel 2
-     - ``rst_ni``
-     - 0.219
-   * - ``u_ff_table.u_learn.u_mult_re.part_q[3][21]`` in channel 2
-     - ``u_timer.loop_count_q[1]``
-     - 0.225
-   * - ``u_ctrl.u_ctrl_sel.slice_q[3][27]`` in channel 3
-     - ``u_ctrl.u_ctrl_sel.freq_q[2]``
-     - 0.252
+   * - ``u_ref_pll.u_filter.limit_neg_q[39]``
+     - ``u_ref_pll.limit_q[8]``
+     - 0.287
    * - ``u_ref_ddc.u_cic_cos.oldest_q[29]``
      - ``u_ref_ddc.u_cic_cos.history_q[2][0]``
      - 0.305
-   * - ``u_ref_ddc.u_cic_sin.oldest_q[29]``
-     - ``u_ref_ddc.u_cic_sin.history_q[2][0]``
-     - 0.305
-   * - ``u_cav_ddc.u_cic_cos.oldest_q[29]`` in channel 5
-     - ``u_cav_ddc.u_cic_cos.history_q[2][0]``
-     - 0.305
    * - ``u_cav_ddc.u_cic_sin.oldest_q[29]`` in channel 5
      - ``u_cav_ddc.u_cic_sin.history_q[2][0]``
+     - 0.305
+   * - ``u_fwd_ddc.u_cic_cos.oldest_q[29]`` in channel 5
+     - ``u_fwd_ddc.u_cic_cos.history_q[2][0]``
+     - 0.305
+   * - ``u_cav_ddc.u_cic_sin.oldest_q[29]`` in channel 3
+     - ``u_cav_ddc.u_cic_sin.history_q[2][0]``
+     - 0.305
+   * - ``u_cav_ddc.u_cic_sin.oldest_q[29]`` in channel 1
+     - ``u_cav_ddc.u_cic_sin.history_q[2][0]``
+     - 0.305
+   * - ``u_fwd_ddc.u_cic_cos.oldest_q[29]`` in channel 4
+     - ``u_fwd_ddc.u_cic_cos.history_q[2][0]``
+     - 0.305
+   * - ``u_fwd_ddc.u_cic_sin.oldest_q[29]`` in channel 4
+     - ``u_fwd_ddc.u_cic_sin.history_q[2][0]``
+     - 0.305
+   * - ``u_fwd_ddc.u_cic_cos.oldest_q[29]`` in channel 2
+     - ``u_fwd_ddc.u_cic_cos.history_q[2][0]``
+     - 0.305
+   * - ``u_fwd_ddc.u_cic_cos.oldest_q[29]`` in channel 1
+     - ``u_fwd_ddc.u_cic_cos.history_q[2][0]``
      - 0.305
 
 Channel controller area
