@@ -157,17 +157,18 @@ unchanged.
      - 9 of 9 units laid out for release 1.3 proved
      - under 1 s to 62 s each
    * - routed units, release 1.3.1
-     - ``make equiv-ub_chan_ctrl``, ``make equiv-ub_freq_track``
-     - 2 of 2 units laid out for release 1.3.1 proved
-     - 52 s and 3 s
+     - ``make equiv-ub_chan_ctrl``, ``make equiv-ub_freq_track``,
+       ``make equiv-ub_ff_table``, ``make equiv-ub_fault_mgr``
+     - 4 of 4 units laid out for release 1.3.1 proved
+     - 52 s, 3 s, 7 s and 1 s
    * - planted difference
      - ``make equiv-probe``
      - not equivalent, as required
      - 2 s
    * - seven tests, small build
      - ``make gate-sim-<test>-small``
-     - passed; 30 and 50 clocks in ``latency``, 50 in ``sel-latency``, 30
-       with the table playing, and 30 / 50 / 50 in every group configuration
+     - passed; 30 and 51 clocks in ``latency``, 51 in ``sel-latency``, 30
+       with the table playing, and 30 / 51 / 51 in every group configuration
        of ``vs-latency``, as in RTL
      - 4 to 13 s each
    * - seven tests, large build
@@ -189,14 +190,18 @@ zeroing its leader's DAC at the clock the RTL gives. The reset check read 576
 register words of the small build and 960 of the large one and none returned
 an unknown bit.
 
-For release 1.3.1 only the channel controller and the frequency tracker
-were laid out again (see "Timing at the slow corner", section Layout), and
-only they were proved again, with ``make equiv-ub_chan_ctrl`` and
-``make equiv-ub_freq_track`` after their layouts on the final RTL. Both were
-proved equivalent. ``make equiv-probe``, the gate-level tests and the reset
-check were not run again for release 1.3.1, so the other rows of the table
-above are those of release 1.3, on netlists without the register stage of
-the conversion.
+For release 1.3.1 the channel controller, the frequency tracker and the
+feedforward table changed among the units that are laid out, so they were
+laid out again (see "Timing at the slow corner", section Layout) and proved
+again after their layouts on the final RTL, with ``make equiv-ub_chan_ctrl``,
+``make equiv-ub_freq_track`` and ``make equiv-ub_ff_table``. The fault
+manager did not change, and it was laid out and proved again only so that
+``make equiv-probe`` could run on this release's flow. All four were proved
+equivalent, and the probe was found not equivalent as required. The
+gate-level tests and the reset check ran on the netlists of the final
+``make synth`` run, which hold the register stage of the conversion, and
+gave the figures of the table, the same as in RTL. The gate-level
+``vs-trip`` test passed the same 274 and 566 checks as at release 1.3.
 
 Each unit with the cell instances of its routed netlist (the SRAM macros
 included) and the checker's run time, from ``make equiv-<unit>``. Rows of

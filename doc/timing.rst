@@ -819,21 +819,20 @@ tree and repair, the cell area of the layout (macros included) and its share
 of the core, and the worst slack in ns. Each row of release 1.3 or 1.3.1 is
 the one that ``make pnr-<unit>`` printed at its end.
 
-For release 1.3.1 only the channel controller and the frequency tracker
-changed among the units that are laid out, so only they were laid out again,
-on the final RTL, with ``make pnr-ub_chan_ctrl`` and
-``make pnr-ub_freq_track``. The frequency tracker took 7 minutes on three
-threads of an eight-core machine shared with other jobs. The channel
-controller ran twice. Its last run, on the final RTL and on four threads,
-took 4 minutes and gave the same routed netlist, byte for byte, as the first.
-Both passed: every net was routed, the router
-reported no DRC violation, and no setup or hold slack was negative at either
-corner. The channel controller's netlist grew by 1,072 cells over its
-release 1.3 layout, with the register stage of the conversion, the bank
-copies of the amplitude/phase and SEL loops and the changes for timing
-together. The rows of the other sixteen
-units are carried from earlier releases, and their RTL did not change in
-release 1.3.1.
+For release 1.3.1 the channel controller, the frequency tracker and the
+feedforward table changed among the units that are laid out, so they were
+laid out again on the final RTL with ``make pnr-ub_chan_ctrl``,
+``make pnr-ub_freq_track`` and ``make pnr-ub_ff_table``. The fault manager
+did not change and was laid out again with ``make pnr-ub_fault_mgr`` only for
+the equivalence probe. The channel controller ran twice, and its last run on
+the final RTL gave the same routed netlist, byte for byte, as the first. All
+four passed: every net was routed, the router reported no DRC violation, and
+no setup or hold slack was negative at either corner. The channel
+controller's netlist grew by 1,072 cells over its release 1.3 layout, with
+the register stage of the conversion, the bank copies of the amplitude/phase
+and SEL loops and the changes for timing together. The rows of the other
+fourteen units are carried from earlier releases, and their RTL did not
+change in release 1.3.1.
 
 .. list-table:: Layout of each unit (``make pnr-<unit>``)
    :header-rows: 1
@@ -959,7 +958,7 @@ release 1.3.1.
      - 5.449
      - 0.193
    * - ``ub_fault_mgr``
-     - 1.3
+     - 1.3.1
      - 628
      - 1,045
      - 13,590
@@ -1009,15 +1008,15 @@ release 1.3.1.
      - 5.057
      - 0.196
    * - ``ub_ff_table``
-     - 1.2
-     - 12,396
-     - 15,695
-     - 725,871
-     - 71.7
-     - 3.048
-     - 0.195
-     - 5.075
-     - 0.178
+     - 1.3.1
+     - 12,701
+     - 15,933
+     - 728,814
+     - 72.0
+     - 3.056
+     - 0.224
+     - 5.152
+     - 0.171
    * - ``ub_vsum``
      - 1.3
      - 11,486
