@@ -182,6 +182,31 @@ groups and the large-build capture tests, take up to 14 s in the simulator.
        from the copy edge plus 32 clocks on is within the new limit
      - 4,000
      -
+   * - ``bank-split``
+     - every cavity input holds a constant word, so the detector output is
+       read back and the setpoints, ``SEL_PHASE`` and ``SEL_MIN_AMP`` are
+       written against it. Banks land in every channel at 21 slot boundaries,
+       first under an open A/P loop (gains, ``OUT_LIMIT`` and ``INT_LIMIT``,
+       two of them one slot apart), then in SEL with ``SEL_FREQ`` kept valid
+       from a window on a turning carrier (amplitude gains and limits,
+       ``SEL_PHASE``, ``RAMP_PHASE_STEP``, ``SEL_DELAY`` and ``SEL_MIN_AMP``),
+       and last at the fresh first frame after a trip, which the re-arms place
+       at clock L - 1, L + 3 and later against the landing L. While the SEL
+       offset still ramps, one landing sets ``SEL_MIN_AMP`` exactly to the
+       amplitude read back and the next sets it one LSB below. At the
+       threshold the frames are not live and hold the drive phase, and one
+       below they are live again. The amplitude read after the SEL part must
+       equal the one read before it. The drive of
+       every frame in the capture buffer must match the model
+       (``bank_split.py``) run with the bank active in clock 4m + 31, within
+       3 LSB for polar to I/Q plus one LSB of drive amplitude and of phase.
+       The model also runs each frame from 4m + 31 = L - 13 to L + 3 with the
+       gains, limits or SEL fields of the other bank, and every such frame
+       that falls outside the tolerance must fail the word check, at both
+       neighbours of every landing. The drive clock is the bench's A/P figure
+       unless ``BANK_SPLIT_DRIVE_CLOCK`` sets it
+     - 12,000 + 2,500 per channel
+     -
    * - ``ramp``
      - amplitude ramp of 100 per frame from zero (no dip, no overshoot, phase
        steady, 90% reached when the model reaches it within 10 frames), then a
@@ -447,6 +472,15 @@ failed. So did ``capture-drive-trip`` with the first new drive expected one
 frame early or late, the first zero word one clock early or one frame late, or
 the post count one word long.
 
+The zero words take the drive clock of the loop mode active in their clock,
+``4k + 1`` in I/Q mode and ``4k + 2`` in A/P mode. The mode-change cases of
+``capture-drive-trip`` build the expected record clock by clock from that rule,
+so the first I/Q word after a change from A/P mode, 3 clocks after the last
+A/P word, is skipped and its window writes nothing. We ran the test with the
+skip left out of the expectations and with the words kept in the old mode's
+drive clock, in a copy outside the repository, and both runs failed on the
+freeze edge and on the words.
+
 ``capture-window`` runs back-to-back reads of a window from shortly after a
 re-arm until past the freeze, at each of the four phases against the capture
 writes, while a trip acts one clock before, on or after the write edge of the
@@ -507,7 +541,11 @@ pulses. The motor model fails the test on a step into a closed switch.
        presentations in each loop mode, at decimations 2^0 and 2^2. Counts
        of up to 24 zero words that end with the channel still tripped, counts
        that run through a re-arm placed on a cavity output clock or one clock
-       before it into the first new drives, and post counts of 0
+       before it into the first new drives, and post counts of 0. Three counts
+       run across a loop-mode change that lands while the channel is tripped
+       (A/P to I/Q, I/Q to A/P with a re-arm at decimation 2^2, and A/P to I/Q
+       with a re-arm), with the zero words in the new mode's drive clocks and
+       the skipped first I/Q word
      - 7,000
    * - ``capture-window``
      - trips one clock before, on and after a write edge under back-to-back
@@ -740,7 +778,7 @@ it in I/Q mode with zero gains.
      -
    * - ``sel-capture``
      - the drive source in SEL with ``CAPTURE_DECIM_LOG2`` of 0 and 2, from host triggers and
-       trips, with a re-arm during a count. The write latency is 47 clocks,
+       trips, with a re-arm during a count. The write latency is 48 clocks,
        shown by frame identity, the words follow the drive at the DAC and the
        ramp from zero after a re-arm, and the post count and pointer follow
        the counted-words rules
@@ -946,7 +984,7 @@ tuner cases of the earlier tables, so they take those bounds.
      - open-loop steps in I/Q, A/P and SEL from a follower's input (amplitude
        step) and from the leader's and a standalone channel's own input (phase
        step), with shift 1 (small) and 2 (large). Every figure within 32, 64
-       and 64 clocks, equal in every configuration, 30, 50 and 50 from the
+       and 64 clocks, equal in every configuration, 30, 51 and 51 from the
        trigger and capture timing, and the large build equal to the small
      - 8,330
      -
@@ -1414,7 +1452,7 @@ Mutants
 ``dv/mutants/draw.sh`` with a fixed key across the units, about half in
 control logic, each with the test that must catch it. ``make mutants`` plants
 each one in a copy of the tree under ``build/mutants`` and runs its test. Of
-the 73 rows, 67 are killed, 4 are proved equivalent with eqy (M15, M22, M67,
+the 82 rows, 76 are killed, 4 are proved equivalent with eqy (M15, M22, M67,
 M72) and 2 are waived with the reason in the table (M05, M24). Rows whose line has
 gone were removed (M17, M19, and M11, whose bank refusal input now also takes
 the SEL refusal), and the monitor, capture and tuner added two rows each. M43
@@ -1489,6 +1527,32 @@ slice products of the SEL delay multiply, which became one line of four
 slices for slack in this release, so M51 now sits on that line and M53 on the
 sum of the upper pair of slices. Rows on moved lines were pointed at their
 lines again.
+
+Release 1.3.1 added nine rows (M86 to M94), drawn with ``DRAW_SINCE`` set to
+the last commit of release 1.3:
+
+- six in the controller (``ub_ctrl_gain.sv``, ``ub_ctrl_sel.sv``,
+  ``ub_ctrl_iq.sv`` and ``ub_polar_to_iq.sv``) against ``test-ctrl``, three
+  of them in control logic,
+- one in ``ub_freq_track.sv`` against ``test-freq-track``,
+- one in the capture drive clock of ``ub_channel.sv`` against
+  ``test-top-capture-drive-trip-small``,
+- one in the counter increments of ``ub_ff_table.sv`` against
+  ``test-ff-table``.
+
+The changed lines of the tracker hold no datapath candidate, so its row is a
+control row. Eight were killed at once. M87 (the SEL live test at
+``SEL_MIN_AMP`` itself) survived the controller bench, which never put the
+detector amplitude exactly at the threshold. ``bank-split`` now lands
+``SEL_MIN_AMP`` at and one below the amplitude it reads back and kills it,
+and M87 points at that test. The changes for timing replaced the lines of
+M47 (the tracker's longest-window test), M64 (the I error) and M65 and M66
+(the integrator and table adds of the I/Q raw sum, now on one line), so those
+rows point at the lines that replaced theirs, with the same operators. Rows
+on moved lines were pointed at their lines again. Every row on a changed
+file, 26 in all, was run against its test on the release RTL
+(``dv/mutants/run.sh`` with their names), and all were killed once M87 had
+its test.
 
 Running
 -------

@@ -39,6 +39,7 @@
         if (vs_trip_budget(name, group_budget)) return group_budget;
         if (pulse_ops_budget(name, group_budget)) return group_budget;
         if (pulse_loop_budget(name, group_budget)) return group_budget;
+        if (bank_split_budget(name, group_budget)) return group_budget;
         return 1000;
       end
     endcase
@@ -82,6 +83,7 @@
         if (!known) run_vs_trip_test(name, known);
         if (!known) run_pulse_ops_test(name, known);
         if (!known) run_pulse_loop_test(name, known);
+        if (!known) run_bank_split_test(name, known);
         if (!known) check(1'b0, $sformatf("unknown test %s", name));
       end
     endcase
@@ -138,3 +140,4 @@
   `include "ub_top_tests_pulse_host.svh"
   `include "ub_top_tests_pulse_loop.svh"
   `include "ub_top_tests_pulse_ops.svh"
+  `include "ub_top_tests_bank_split.svh"
