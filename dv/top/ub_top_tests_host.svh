@@ -1,5 +1,64 @@
 // Register interface, status and overrange tests, included inside ub_top_tb
 
+  // MAP FIGURES
+  // Revision 5 adds pulsed operation. The tests below take these figures from the register map,
+  // and check_map_figures holds the design's package to them.
+  localparam logic [15:0] MAP_REVISION = 16'd5;
+  localparam logic [9:0]  MAP_PULSE_CTRL = 10'h0DC;
+  localparam logic [9:0]  MAP_PULSE_DELAY = 10'h0E0;
+  localparam logic [9:0]  MAP_PULSE_CMD = 10'h15C;
+  localparam logic [9:0]  MAP_PULSE_STATE = 10'h160;
+  localparam logic [9:0]  MAP_PULSE_COUNT = 10'h164;
+  localparam int unsigned MAP_PULSE_ENABLE = 0;
+  localparam int unsigned MAP_PULSE_CAPTURE = 1;
+  localparam int unsigned MAP_PULSE_SWAP = 0;
+  localparam int unsigned MAP_STATE_SEGMENT = 8;  // [13:8]
+  localparam int unsigned MAP_STATE_ACTIVE_HALF = 16;
+  localparam int unsigned MAP_STATE_VALID = 17;
+  localparam int unsigned MAP_STATE_PENDING = 18;
+  localparam int unsigned MAP_STATE_BUSY = 19;
+  localparam logic [31:0] MAP_STATE_DELAY = 32'd1;
+  localparam logic [31:0] MAP_STATE_PLAYING = 32'd2;
+  localparam int unsigned MAP_PULSE_ENDED = 12;
+  localparam int unsigned MAP_PULSE_STOPPED = 13;
+  localparam int unsigned MAP_PULSE_REFUSED = 14;
+  localparam int unsigned MAP_CAPTURE_REPLACED = 15;
+  localparam int unsigned MAP_FF_CAUSE_PULSE = 7;
+  localparam logic [17:0] MAP_PULSE_BASE = 18'h1_C000;
+  localparam logic [17:0] MAP_PULSE_STRIDE = 18'h0_0800;
+  localparam logic [17:0] MAP_PULSE_HALF = 18'h0_0400;
+  localparam logic [17:0] MAP_PULSE_SEGMENT = 18'h0_0010;
+  localparam logic [17:0] MAP_WINDOWS_END = 18'h1_F000;  // unmapped up to 0x1FFFF
+  localparam int unsigned MAP_PULSE_SEGMENTS = 64;
+  localparam int unsigned MAP_PULSE_WORDS = 4;
+  localparam int unsigned MAP_LAST_BIT = 26;  // in word 1
+  localparam int unsigned PULSE_HOST_WAITS = 5;
+  localparam longint PULSE_CLEAR_LAST_CLOCK = 510;  // busy falls at the edge ending it
+
+  function automatic void check_map_figures();
+    check(REVISION == MAP_REVISION, $sformatf("package revision %0d, the map gives %0d", REVISION, MAP_REVISION));
+    check(REG_PULSE_CTRL == MAP_PULSE_CTRL && REG_PULSE_DELAY == MAP_PULSE_DELAY && REG_PULSE_CMD == MAP_PULSE_CMD
+          && REG_PULSE_STATE == MAP_PULSE_STATE && REG_PULSE_COUNT == MAP_PULSE_COUNT,
+          $sformatf("package offsets of PULSE_CTRL, PULSE_DELAY, PULSE_CMD, PULSE_STATE, PULSE_COUNT: %h %h %h %h %h",
+                    REG_PULSE_CTRL, REG_PULSE_DELAY, REG_PULSE_CMD, REG_PULSE_STATE, REG_PULSE_COUNT));
+    check(PULSE_CTRL_ENABLE == MAP_PULSE_ENABLE && PULSE_CTRL_CAPTURE == MAP_PULSE_CAPTURE
+          && PULSE_CMD_SWAP == MAP_PULSE_SWAP, "package bits of PULSE_CTRL and PULSE_CMD");
+    check(PULSE_STATE_LSB == 0 && PULSE_STATE_W == 2 && PULSE_STATE_SEGMENT_LSB == MAP_STATE_SEGMENT
+          && PULSE_SEGMENT_W == 6 && PULSE_STATE_ACTIVE_HALF == MAP_STATE_ACTIVE_HALF
+          && PULSE_STATE_VALID == MAP_STATE_VALID && PULSE_STATE_PENDING == MAP_STATE_PENDING
+          && PULSE_STATE_BUSY == MAP_STATE_BUSY, "package fields of PULSE_STATE");
+    check(CH_STATUS_PULSE_ENDED == MAP_PULSE_ENDED && CH_STATUS_PULSE_STOPPED == MAP_PULSE_STOPPED
+          && CH_STATUS_PULSE_REFUSED == MAP_PULSE_REFUSED && CH_STATUS_CAPTURE_REPLACED == MAP_CAPTURE_REPLACED
+          && CH_STATUS_W == 16 && FF_CAUSE_PULSE == MAP_FF_CAUSE_PULSE, "package bits of CH_STATUS and FF_CAUSE");
+    check(PULSE_TABLE_BASE == MAP_PULSE_BASE && PULSE_TABLE_STRIDE == MAP_PULSE_STRIDE
+          && PULSE_TABLE_HALF_STRIDE == MAP_PULSE_HALF && PULSE_TABLE_SEGMENT_STRIDE == MAP_PULSE_SEGMENT
+          && PULSE_SEGMENTS == MAP_PULSE_SEGMENTS && PULSE_WORDS == MAP_PULSE_WORDS
+          && PULSE_TABLE_WAIT_STATES == PULSE_HOST_WAITS && PULSE_LAST_BIT == MAP_LAST_BIT,
+          "package layout of the pulse table window");
+    check(PULSE_TABLE_BASE + 18'(MAX_CHANNELS) * PULSE_TABLE_STRIDE <= MAP_WINDOWS_END,
+          "pulse table windows of every channel end below the unmapped space");
+  endfunction
+
   // APB ACCESS RULES
   task automatic expect_read(input logic [17:0] addr, input logic [31:0] expected, input string what);
     logic [31:0] value;
@@ -29,6 +88,86 @@
     if (!write) check(value === 32'h0, $sformatf("%s at %h: read gave %h", what, addr, value));
   endtask
 
+  // Windows beyond the build and the space past the pulse tables
+  task automatic expect_refused_at_once(input bit write, input logic [17:0] addr, input string what);
+    logic [31:0] value;
+    bit err;
+    apb.transfer(write, addr, 32'h5A5A_A5A5, 4'hF, value, err);
+    check(err && apb.last_wait_states == 0 && (write || value === 32'h0),
+          $sformatf("%s at %h: err %0d, read %h after %0d wait states, expected pslverr at once", what, addr, err,
+                    value, apb.last_wait_states));
+  endtask
+
+  // PULSE TABLE WINDOW
+  // Bits of host word 0 to 3 that the RAM keeps
+  function automatic logic [31:0] pulse_word_mask(input int unsigned word);
+    case (word)
+      0: return 32'hFFFF_FFFF;
+      1: return 32'h07FF_FFFF;
+      default: return 32'h0003_FFFF;
+    endcase
+  endfunction
+
+  function automatic logic [17:0] map_pulse_addr(input int unsigned ch, input bit half, input int unsigned segment,
+                                                 input int unsigned word);
+    return MAP_PULSE_BASE + 18'(ch) * MAP_PULSE_STRIDE + (half ? MAP_PULSE_HALF : 18'h0)
+           + 18'(segment) * MAP_PULSE_SEGMENT + 18'(4 * word);
+  endfunction
+
+  // Duration held in words 0 and 1
+  function automatic int unsigned pulse_held_duration(input logic [31:0] word0, input logic [31:0] word1);
+    return {word1[23:18], word0[31:18]};
+  endfunction
+
+  task automatic pulse_window_timed(input bit write, input logic [17:0] addr, input logic [31:0] data,
+                                    input logic [3:0] strb, output logic [31:0] value, output bit err,
+                                    output int unsigned waits, output longint access);
+    apb.transfer(write, addr, data, strb, value, err);
+    waits = apb.last_wait_states;
+    #1;
+    access = clock_count - 1 - longint'(waits);
+  endtask
+
+  task automatic expect_pulse_read(input int ch, input bit half, input int segment, input int word,
+                                   input logic [31:0] expected, input string what);
+    logic [31:0] value;
+    bit err;
+    int unsigned waits;
+    longint access;
+    pulse_window_timed(1'b0, map_pulse_addr(ch, half, segment, word), 32'h0, 4'h0, value, err, waits, access);
+    check(!err && value === expected && waits == PULSE_HOST_WAITS,
+          $sformatf("%s: channel %0d half %0d segment %0d word %0d read from clock %0d: %h err %0d, %0d waits, expected %h",
+                    what, ch, half, segment, word, access, value, err, waits, expected));
+  endtask
+
+  task automatic expect_pulse_write(input int ch, input bit half, input int segment, input int word,
+                                    input logic [31:0] data, input logic [3:0] strb, input bit refused,
+                                    input string what);
+    logic [31:0] unused;
+    bit err;
+    int unsigned waits;
+    longint access;
+    pulse_window_timed(1'b1, map_pulse_addr(ch, half, segment, word), data, strb, unused, err, waits, access);
+    check(err == refused && waits == PULSE_HOST_WAITS,
+          $sformatf("%s: channel %0d half %0d segment %0d word %0d write from clock %0d: err %0d, %0d waits, expected err %0d",
+                    what, ch, half, segment, word, access, err, waits, refused));
+  endtask
+
+  function automatic logic [31:0] map_state_word(input logic [31:0] state, input int unsigned segment, input bit half,
+                                                 input bit valid, input bit pending);
+    return state | (32'(segment) << MAP_STATE_SEGMENT) | (32'(half) << MAP_STATE_ACTIVE_HALF)
+           | (32'(valid) << MAP_STATE_VALID) | (32'(pending) << MAP_STATE_PENDING);
+  endfunction
+
+  task automatic expect_pulse_state(input int ch, input logic [31:0] flags, input string what);
+    logic [31:0] value;
+    longint done;
+    timed_read(chan_addr(ch, MAP_PULSE_STATE), value, done);
+    if (done <= PULSE_CLEAR_LAST_CLOCK) flags |= 32'h1 << MAP_STATE_BUSY;
+    check(value === flags, $sformatf("%s: PULSE_STATE of channel %0d in clock %0d reads %h, expected %h", what, ch,
+                                     done, value, flags));
+  endtask
+
   task automatic test_apb();
     logic [31:0] value;
     logic [31:0] shadow;
@@ -38,9 +177,10 @@
 
     // First access after release: setup in clock 0, completion in clock 1
     check(clock_count == 0, "apb test starts in clock 0");
+    check_map_figures();
     expect_read(global_addr(REG_ID), ID_VALUE, "ID in the first access");
     expect_read(global_addr(REG_BUILD),
-                {REVISION, 8'(NUM_INPUTS), 8'(NUM_CHANNELS)}, "BUILD");
+                {MAP_REVISION, 8'(NUM_INPUTS), 8'(NUM_CHANNELS)}, "BUILD");
 
     // TIMESTAMP
     @(negedge clk);
@@ -49,6 +189,14 @@
     check(value == 32'(issued + 2),
           $sformatf("TIMESTAMP_LO read %0d, access completed in clock %0d", value, issued + 2));
     expect_read(global_addr(REG_TIMESTAMP_HI), 32'h0, "TIMESTAMP_HI");
+
+    // PULSE TABLES WHILE CLEARING
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      expect_pulse_read(ch, 1'b0, 0, 0, 32'h0, "pulse window read while busy");
+      expect_pulse_read(ch, 1'b1, MAP_PULSE_SEGMENTS - 1, 3, 32'h0, "pulse window read while busy");
+    end
+    expect_pulse_write(0, 1'b1, 0, 0, 32'hFFFF_FFFF, 4'hF, 1'b1, "pulse window write while busy");
+    expect_pulse_write(NUM_CHANNELS - 1, 1'b1, 2, 3, 32'h1, 4'hF, 1'b1, "pulse window write while busy");
 
     // RESET VALUES
     expect_read(ctrl_addr(REG_MON_DEBOUNCE), 32'd16, "MON_DEBOUNCE reset");
@@ -73,6 +221,10 @@
       expect_read(chan_addr(ch, REG_FF_CAUSE), 32'h0, "FF_CAUSE reset");
       expect_read(chan_addr(ch, REG_FF_STATE), 32'h1 << FF_STATE_BUSY, "FF_STATE busy with the clear after reset");
       expect_read(chan_addr(ch, REG_VS_CTRL), 32'(ch), "VS_CTRL reset, the channel leads itself");
+      expect_read(chan_addr(ch, MAP_PULSE_CTRL), 32'h0, "PULSE_CTRL reset");
+      expect_read(chan_addr(ch, MAP_PULSE_DELAY), 32'h0, "PULSE_DELAY reset");
+      expect_read(chan_addr(ch, MAP_PULSE_COUNT), 32'h0, "PULSE_COUNT reset");
+      expect_pulse_state(ch, 32'h0, "reset");
     end
     expect_read(global_addr(REG_COMMIT), 32'h0, "COMMIT reset");
     expect_read(global_addr(REG_OVR_STATUS), 32'h0, "OVR_STATUS reset");
@@ -94,7 +246,7 @@
     expect_read(global_addr(REG_IRQ_ENABLE), 32'h1F, "IRQ_ENABLE width");
     apb.write_ok(global_addr(REG_IRQ_ENABLE), 32'h0);
     apb.write_ok(chan_addr(0, REG_CH_IRQ_ENABLE), 32'hFFFF_FFFF);
-    expect_read(chan_addr(0, REG_CH_IRQ_ENABLE), 32'hFFF, "CH_IRQ_ENABLE width");
+    expect_read(chan_addr(0, REG_CH_IRQ_ENABLE), 32'hFFFF, "CH_IRQ_ENABLE width");
     apb.write_ok(chan_addr(0, REG_CH_IRQ_ENABLE), 32'h0);
     apb.write_ok(chan_addr(0, REG_FF_GAIN_IM), 32'h0000_8001);
     expect_read(chan_addr(0, REG_FF_GAIN_IM), 32'hFFFF_8001, "FF_GAIN_IM sign extension");
@@ -122,6 +274,58 @@
     apb.write_ok(chan_addr(0, REG_FF_GAIN_IM), 32'h0);
     apb.write_ok(chan_addr(0, REG_FF_DELAY), 32'h0);
     apb.write_ok(chan_addr(0, REG_FF_ERR_LIMIT), 32'h0);
+    apb.write_ok(chan_addr(0, MAP_PULSE_DELAY), 32'hFFFF_FFFF);
+    expect_read(chan_addr(0, MAP_PULSE_DELAY), 32'hFFFF, "PULSE_DELAY keeps 16 bits");
+    apb.write_ok(chan_addr(0, MAP_PULSE_DELAY), 32'h0);
+
+    // SEL AND PULSED OPERATION
+    apb.write_ok(chan_addr(0, MAP_PULSE_CTRL), 32'hFFFF_FFFF);
+    expect_read(chan_addr(0, MAP_PULSE_CTRL), 32'h3, "PULSE_CTRL keeps enable and capture");
+    expect_error(1'b1, chan_addr(0, REG_CH_CTRL), 4'hF, "CH_CTRL write of SEL with pulsed operation enabled");
+    apb.write(chan_addr(0, REG_CH_CTRL), 32'hFFFF_FFFE, err);
+    check(err, "CH_CTRL write of SEL with upper bits and pulsed operation enabled: no pslverr");
+    expect_read(chan_addr(0, REG_CH_CTRL), 32'h0, "CH_CTRL after refused SEL writes");
+    apb.write_ok(chan_addr(0, REG_CH_CTRL), 32'h1);
+    expect_read(chan_addr(0, REG_CH_CTRL), 32'h1, "CH_CTRL amplitude/phase with pulsed operation enabled");
+    apb.write_ok(chan_addr(0, MAP_PULSE_CTRL), 32'h2);
+    apb.write_ok(chan_addr(0, REG_CH_CTRL), 32'h2);
+    expect_read(chan_addr(0, REG_CH_CTRL), 32'h2, "CH_CTRL SEL with pulsed operation disabled");
+    apb.write(chan_addr(0, MAP_PULSE_CTRL), 32'h1, err);
+    check(err, "PULSE_CTRL enable while the shadow mode is SEL: no pslverr");
+    apb.write(chan_addr(0, MAP_PULSE_CTRL), 32'hFFFF_FFFF, err);
+    check(err, "PULSE_CTRL with every bit set while the shadow mode is SEL: no pslverr");
+    expect_read(chan_addr(0, MAP_PULSE_CTRL), 32'h2, "PULSE_CTRL after refused enables");
+    apb.write_ok(chan_addr(0, MAP_PULSE_CTRL), 32'hFFFF_FFFC);
+    expect_read(chan_addr(0, MAP_PULSE_CTRL), 32'h0, "PULSE_CTRL without enable while the shadow mode is SEL");
+    apb.write_ok(chan_addr(0, REG_CH_CTRL), 32'h0);
+    apb.write_ok(chan_addr(0, MAP_PULSE_CTRL), 32'h1);
+    expect_read(chan_addr(0, MAP_PULSE_CTRL), 32'h1, "PULSE_CTRL enable once the mode has left SEL");
+    expect_read(chan_addr(1, REG_CH_CTRL), 32'h0, "CH_CTRL of another channel");
+    apb.write_ok(chan_addr(1, REG_CH_CTRL), 32'h2);
+    expect_read(chan_addr(1, REG_CH_CTRL), 32'h2, "SEL beside an enabled channel");
+    apb.write_ok(chan_addr(1, REG_CH_CTRL), 32'h0);
+
+    // Only the shadow decides, whatever the active bank holds.
+    apb.write_ok(global_addr(REG_COMMIT), 32'h1 << COMMIT_CHAN_BIT);
+    wait_commit_landed(32'h1 << COMMIT_CHAN_BIT, 40);
+    apb.write_ok(chan_addr(0, MAP_PULSE_CTRL), 32'h0);
+    apb.write_ok(chan_addr(0, REG_CH_CTRL), 32'h2);
+    expect_read(chan_addr(0, REG_CH_CTRL), 32'h2, "CH_CTRL SEL with pulsed operation enabled only in the active bank");
+    apb.write(chan_addr(0, MAP_PULSE_CTRL), 32'h1 << MAP_PULSE_ENABLE, err);
+    check(err, "PULSE_CTRL enable with SEL only in the shadow: no pslverr");
+    apb.write_ok(global_addr(REG_COMMIT), 32'h1 << COMMIT_CHAN_BIT);
+    wait_commit_landed(32'h1 << COMMIT_CHAN_BIT, 40);
+    apb.read_ok(chan_addr(0, REG_CH_STATE), value);
+    check(value[CH_STATE_MODE_HIGH] && !value[CH_STATE_MODE], $sformatf("CH_STATE %h after the commit of SEL", value));
+    apb.write_ok(chan_addr(0, REG_CH_CTRL), 32'h0);
+    apb.write_ok(chan_addr(0, MAP_PULSE_CTRL), 32'h3);
+    expect_read(chan_addr(0, MAP_PULSE_CTRL), 32'h3, "PULSE_CTRL enable with SEL only in the active bank");
+    apb.write(chan_addr(0, REG_CH_CTRL), 32'h2, err);
+    check(err, "CH_CTRL SEL with pulsed operation enabled only in the shadow: no pslverr");
+    expect_read(chan_addr(0, REG_CH_CTRL), 32'h0, "CH_CTRL after the refused SEL");
+    apb.write_ok(chan_addr(0, MAP_PULSE_CTRL), 32'h0);
+    apb.write_ok(global_addr(REG_COMMIT), 32'h1 << COMMIT_CHAN_BIT);
+    wait_commit_landed(32'h1 << COMMIT_CHAN_BIT, 40);
 
     // ERROR RESPONSES
     expect_error(1'b0, global_addr(12'h00C), 4'h0, "gap in the global registers");
@@ -130,8 +334,9 @@
     expect_error(1'b0, ctrl_addr(12'h028), 4'h0, "gap in the control bank");
     expect_error(1'b0, ctrl_addr(REG_FE_TRIM + 12'(4 * NUM_INPUTS)), 4'h0, "input beyond the build");
     expect_error(1'b0, synth_addr(12'h018), 4'h0, "past the synthesizer bank");
-    expect_error(1'b0, chan_addr(0, 10'h0DC), 4'h0, "past the channel bank");
-    expect_error(1'b0, chan_addr(0, 10'h15C), 4'h0, "past the channel registers");
+    expect_error(1'b0, chan_addr(0, 10'h0E4), 4'h0, "past the channel bank");
+    expect_error(1'b0, chan_addr(0, 10'h0FC), 4'h0, "past the channel bank");
+    expect_error(1'b0, chan_addr(0, 10'h168), 4'h0, "past the channel registers");
     expect_error(1'b0, chan_addr(NUM_CHANNELS, REG_CH_CTRL), 4'h0, "channel beyond the build");
     expect_error(1'b0, CAPTURE_BASE + 18'(NUM_CHANNELS) * CAPTURE_STRIDE, 4'h0,
                  "capture window beyond the build");
@@ -143,6 +348,9 @@
     expect_error(1'b1, chan_addr(0, REG_FF_CAUSE), 4'hF, "write to FF_CAUSE");
     expect_error(1'b1, chan_addr(0, REG_VS_AMP), 4'hF, "write to VS_AMP");
     expect_error(1'b1, chan_addr(0, REG_VS_PHASE), 4'hF, "write to VS_PHASE");
+    expect_error(1'b1, chan_addr(0, MAP_PULSE_STATE), 4'hF, "write to PULSE_STATE");
+    expect_error(1'b1, chan_addr(0, MAP_PULSE_COUNT), 4'hF, "write to PULSE_COUNT");
+    expect_error(1'b1, chan_addr(0, MAP_PULSE_CMD), 4'h1, "PULSE_CMD partial strobes");
     expect_error(1'b1, chan_addr(0, REG_VS_CTRL), 4'h7, "VS_CTRL partial strobes");
     expect_error(1'b1, CAPTURE_BASE, 4'hF, "write to a capture window");
     expect_error(1'b1, chan_addr(0, REG_SP_AMP), 4'h7, "partial strobes");
@@ -152,6 +360,7 @@
     expect_read(chan_addr(0, REG_REARM), 32'h0, "REARM reads zero");
     expect_read(chan_addr(0, REG_CAPTURE_CMD), 32'h0, "CAPTURE_CMD reads zero");
     expect_read(chan_addr(0, REG_FF_CMD), 32'h0, "FF_CMD reads zero");
+    expect_read(chan_addr(0, MAP_PULSE_CMD), 32'h0, "PULSE_CMD reads zero");
     expect_read(global_addr(REG_FF_TRIGGER), 32'h0, "FF_TRIGGER reads zero");
 
     // TABLE WINDOWS
@@ -166,31 +375,47 @@
     check(err && waits == FF_TABLE_WAIT_STATES,
           $sformatf("window write while busy: err %0d after %0d wait states", err, waits));
     if (NUM_CHANNELS < MAX_CHANNELS) begin
-      expect_error(1'b0, FF_TABLE_BASE + 18'(NUM_CHANNELS) * FF_TABLE_STRIDE, 4'h0, "table window beyond the build");
-      expect_error(1'b1, FF_TABLE_BASE + 18'(MAX_CHANNELS) * FF_TABLE_STRIDE - 18'h4, 4'hF,
-                   "table window beyond the build");
+      expect_refused_at_once(1'b0, FF_TABLE_BASE + 18'(NUM_CHANNELS) * FF_TABLE_STRIDE, "table window beyond the build");
+      expect_refused_at_once(1'b1, FF_TABLE_BASE + 18'(MAX_CHANNELS) * FF_TABLE_STRIDE - 18'h4,
+                             "table window beyond the build");
+      expect_refused_at_once(1'b0, map_pulse_addr(NUM_CHANNELS, 1'b0, 0, 0), "pulse window beyond the build");
+      expect_refused_at_once(1'b1, map_pulse_addr(MAX_CHANNELS - 1, 1'b1, MAP_PULSE_SEGMENTS - 1, 3),
+                             "pulse window beyond the build");
     end
-    expect_error(1'b0, FF_TABLE_BASE + 18'(MAX_CHANNELS) * FF_TABLE_STRIDE, 4'h0, "past the table windows");
-    expect_error(1'b1, 18'h1_FFFC, 4'hF, "past the table windows");
+    expect_refused_at_once(1'b0, MAP_WINDOWS_END, "past the pulse windows");
+    expect_refused_at_once(1'b1, MAP_WINDOWS_END, "past the pulse windows");
+    expect_refused_at_once(1'b0, 18'h1_FFFC, "past the pulse windows");
+    expect_refused_at_once(1'b1, 18'h1_FFFC, "past the pulse windows");
 
-    // A trigger while busy is refused on an enabled channel.
+    // A trigger is refused by the busy feedforward of channel 0 and by the pulsed operation of channel 1,
+    // which has no valid half.
     apb.write_ok(chan_addr(0, REG_CH_IRQ_ENABLE), 32'h1 << CH_STATUS_FF_REFUSED);
+    apb.write_ok(chan_addr(1, REG_CH_IRQ_ENABLE), 32'h1 << MAP_PULSE_REFUSED);
     apb.write_ok(chan_addr(0, REG_FF_CTRL), 32'h1 << FF_CTRL_ENABLE);
-    apb.write_ok(global_addr(REG_COMMIT), 32'h1 << COMMIT_CHAN_BIT);
-    wait_commit_landed(32'h1 << COMMIT_CHAN_BIT, 40);
+    apb.write_ok(chan_addr(1, MAP_PULSE_CTRL), 32'h1 << MAP_PULSE_ENABLE);
+    apb.write_ok(global_addr(REG_COMMIT), 32'h3 << COMMIT_CHAN_BIT);
+    wait_commit_landed(32'h3 << COMMIT_CHAN_BIT, 40);
     apb.write_ok(global_addr(REG_FF_TRIGGER), 32'h1 << FF_TRIGGER_BIT);
     wait_clocks(2);
     expect_read(chan_addr(0, REG_CH_STATUS), 32'h1 << CH_STATUS_FF_REFUSED, "ff_refused while busy");
-    check(irq === 1'b1, "irq_o from ff_refused");
+    expect_read(chan_addr(1, REG_CH_STATUS), 32'h1 << MAP_PULSE_REFUSED, "pulse_refused without a valid half");
+    check(irq === 1'b1, "irq_o from ff_refused and pulse_refused");
     expect_read(chan_addr(0, REG_FF_COUNT), 32'h0, "no pulse while busy");
+    expect_read(chan_addr(1, MAP_PULSE_COUNT), 32'h0, "refused trigger not counted");
     apb.write_ok(chan_addr(0, REG_CH_STATUS), 32'h1 << CH_STATUS_FF_REFUSED);
     wait_clocks(2);
     expect_read(chan_addr(0, REG_CH_STATUS), 32'h0, "ff_refused cleared");
-    check(irq === 1'b0, "irq_o low after the clear");
+    check(irq === 1'b1, "irq_o held by pulse_refused");
+    apb.write_ok(chan_addr(1, REG_CH_STATUS), 32'hFFFF_FFFF);
+    wait_clocks(2);
+    expect_read(chan_addr(1, REG_CH_STATUS), 32'h0, "pulse_refused cleared");
+    check(irq === 1'b0, "irq_o low after the clears");
     apb.write_ok(chan_addr(0, REG_CH_IRQ_ENABLE), 32'h0);
+    apb.write_ok(chan_addr(1, REG_CH_IRQ_ENABLE), 32'h0);
     apb.write_ok(chan_addr(0, REG_FF_CTRL), 32'h0);
-    apb.write_ok(global_addr(REG_COMMIT), 32'h1 << COMMIT_CHAN_BIT);
-    wait_commit_landed(32'h1 << COMMIT_CHAN_BIT, 40);
+    apb.write_ok(chan_addr(1, MAP_PULSE_CTRL), 32'h0);
+    apb.write_ok(global_addr(REG_COMMIT), 32'h3 << COMMIT_CHAN_BIT);
+    wait_commit_landed(32'h3 << COMMIT_CHAN_BIT, 40);
 
     // The tuners are disabled, so only the host moves TUNER_STEPS here.
     expect_read(chan_addr(NUM_CHANNELS - 1, REG_TUNER_STEPS), 32'h0, "TUNER_STEPS reset");
@@ -314,6 +539,260 @@
           $sformatf("read in the first clock after the release: err %0d, %h after %0d wait states",
                     err, value, apb.last_wait_states));
     expect_read(global_addr(REG_ID), ID_VALUE, "ID after a read without setup at release");
+    test_apb_pulse_table();
+  endtask
+
+  // A software trigger with edge s at frame phase 1 for channel 0, which holds the two-segment table
+  // of test_apb_pulse_table and PULSE_DELAY 1. PULSE_STATE is polled every other clock from the
+  // accepting clock plus shift until the pulse has ended, so two pulses with shifts 0 and 1 see
+  // every clock of it.
+  task automatic apb_pulse(input logic [31:0] waiting, input int unsigned shift);
+    logic [31:0] value;
+    logic [31:0] expected;
+    longint done;
+    longint accept;
+    longint first_poll;
+    longint first_segment;
+    longint second_segment;
+    longint pulse_end;
+    int polls[5];
+
+    @(negedge clk);
+    while ((clock_count + 1) % 4 != 1) @(negedge clk);
+    timed_write(global_addr(REG_FF_TRIGGER), 32'h1 << FF_TRIGGER_BIT, done);
+    check((done - 1) % 4 == 1, $sformatf("trigger write completed in clock %0d, expected edge s at frame phase 1", done));
+    accept = done + 2;
+    first_segment = (done - 1) + 8 + 4;  // S0 = s + 8 + 4 D
+    second_segment = first_segment + 4;
+    pulse_end = first_segment + 4 * 3 - 1;
+
+    for (int phase = 0; phase < 5; phase++) polls[phase] = 0;
+    if (shift != 0) align_reads((accept + shift) % 2);
+    first_poll = -1;
+    do begin
+      timed_read(chan_addr(0, MAP_PULSE_STATE), value, done);
+      if (first_poll < 0) first_poll = done;
+      if (done <= accept) begin
+        expected = waiting;
+        polls[0]++;
+      end else if (done < first_segment) begin
+        expected = map_state_word(MAP_STATE_DELAY, 0, 1'b1, 1'b1, 1'b0);
+        polls[1]++;
+      end else if (done < second_segment) begin
+        expected = map_state_word(MAP_STATE_PLAYING, 0, 1'b1, 1'b1, 1'b0);
+        polls[2]++;
+      end else if (done <= pulse_end) begin
+        expected = map_state_word(MAP_STATE_PLAYING, 1, 1'b1, 1'b1, 1'b0);
+        polls[3]++;
+      end else begin
+        expected = map_state_word(0, 1, 1'b1, 1'b1, 1'b0);
+        polls[4]++;
+      end
+      check(value === expected, $sformatf("PULSE_STATE in clock %0d reads %h, expected %h (accepting clock %0d, S0 %0d, E %0d)",
+                                          done, value, expected, accept, first_segment, pulse_end));
+    end while (done <= pulse_end + 2);
+    check(first_poll == accept + shift && polls[1] > 0 && polls[2] > 0 && polls[3] > 0 && polls[4] > 0,
+          $sformatf({"PULSE_STATE polls from clock %0d, expected %0d: %0d before the trigger, %0d of the delay, ",
+                     "%0d %0d of the segments, %0d idle"},
+                    first_poll, accept + shift, polls[0], polls[1], polls[2], polls[3], polls[4]));
+
+    expect_read(chan_addr(0, REG_CH_STATUS), 32'h1 << MAP_PULSE_ENDED, "pulse_ended after the pulse");
+    check(irq === 1'b1, "irq_o from pulse_ended");
+    apb.write_ok(chan_addr(0, REG_CH_STATUS), 32'h1 << MAP_PULSE_ENDED);
+    wait_clocks(2);
+    expect_read(chan_addr(0, REG_CH_STATUS), 32'h0, "pulse_ended cleared");
+    check(irq === 1'b0, "irq_o low after the clear of pulse_ended");
+  endtask
+
+  // PULSE TABLE ACCESS AND THE CLEAR
+  task automatic test_apb_pulse_table();
+    logic [31:0] value;
+    bit err;
+    int unsigned waits;
+    longint access;
+    longint probe_clock;
+    longint done;
+    int last;
+    last = NUM_CHANNELS - 1;
+
+    // An access phase at the release without a setup phase is refused at once, also in a window.
+    rst_n = 1'b0;
+    repeat (2) @(posedge clk);
+    apb.drive_access(1'b0, map_pulse_addr(0, 1'b1, 0, 0), 32'h0, 4'h0);
+    #1;
+    rst_n = 1'b1;
+    apb.finish_access(map_pulse_addr(0, 1'b1, 0, 0), value, err);
+    check(err && apb.last_wait_states == 0 && value === 32'h0,
+          $sformatf("pulse window read in the first clock after the release: err %0d, %h after %0d wait states",
+                    err, value, apb.last_wait_states));
+
+    // Busy falls at the edge ending clock 510. Each probe, a PULSE_STATE read completing in the clock or a
+    // window write whose access phase starts in it, follows a reset of its own.
+    for (int probe = 0; probe < 4; probe++) begin
+      probe_clock = PULSE_CLEAR_LAST_CLOCK + probe % 2;
+      rst_n = 1'b0;
+      repeat (2) @(posedge clk);
+      #1;
+      rst_n = 1'b1;
+      if (probe == 0) begin
+        pulse_window_timed(1'b0, map_pulse_addr(0, 1'b1, 0, 0), 32'h0, 4'h0, value, err, waits, access);
+        check(access == 1 && !err && value === 32'h0 && waits == PULSE_HOST_WAITS,
+              $sformatf("pulse window read set up in clock 0: access phase from clock %0d, %h err %0d after %0d wait states",
+                        access, value, err, waits));
+      end
+      wait_clock(probe_clock - 2);
+      if (probe < 2) begin
+        expect_pulse_state(0, 32'h0, $sformatf("read completing in clock %0d", probe_clock));
+      end else begin
+        pulse_window_timed(1'b1, map_pulse_addr(0, 1'b1, 0, 0), 32'h0004_0000, 4'hF, value, err, waits, access);
+        check(access == probe_clock && err == (probe_clock <= PULSE_CLEAR_LAST_CLOCK) && waits == PULSE_HOST_WAITS,
+              $sformatf("pulse window write from clock %0d: err %0d after %0d wait states, expected from clock %0d",
+                        access, err, waits, probe_clock));
+      end
+    end
+
+    // Words 0 to 2 are held per channel and word 3 lands the segment in the shadow half only.
+    expect_pulse_write(0, 1'b1, 5, 0, 32'hFFFF_FFFF, 4'hF, 1'b0, "word 0");
+    expect_pulse_write(0, 1'b1, 5, 1, 32'hFFFF_FFFF, 4'hF, 1'b0, "word 1");
+    expect_pulse_write(0, 1'b1, 5, 2, 32'hFFFF_FFFF, 4'hF, 1'b0, "word 2");
+    for (int word = 0; word < 3; word++) expect_pulse_read(0, 1'b1, 5, word, 32'h0, "held word before the landing");
+    expect_pulse_write(0, 1'b1, 5, 3, 32'hFFFF_FFFF, 4'hF, 1'b0, "word 3");
+    for (int word = 0; word < 4; word++) begin
+      expect_pulse_read(0, 1'b1, 5, word, pulse_word_mask(word), "landed segment, unused bits zero");
+      expect_pulse_read(0, 1'b0, 5, word, 32'h0, "active half untouched by the landing");
+    end
+    expect_pulse_read(0, 1'b1, 4, 3, 32'h0, "segment below the landed one");
+    expect_pulse_read(0, 1'b1, 6, 0, 32'h0, "segment above the landed one");
+    expect_pulse_write(0, 1'b1, 6, 3, 32'h0001_2345, 4'hF, 1'b0, "word 3 alone after a landing");
+    expect_pulse_read(0, 1'b1, 6, 0, 32'hFFFF_FFFF, "held word 0 kept after a landing");
+    expect_pulse_read(0, 1'b1, 6, 1, 32'h07FF_FFFF, "held word 1 kept after a landing");
+    expect_pulse_read(0, 1'b1, 6, 3, 32'h0001_2345, "word 3 of the second landing");
+
+    // Refused writes change neither the RAM nor a held word.
+    expect_pulse_write(0, 1'b0, 7, 0, 32'h0000_0001, 4'hF, 1'b1, "word 0 to the active half");
+    expect_pulse_write(0, 1'b0, 7, 3, 32'h0000_0002, 4'hF, 1'b1, "word 3 to the active half");
+    expect_pulse_write(0, 1'b1, 7, 2, 32'h0000_1111, 4'h7, 1'b1, "word 2 with partial strobes");
+    expect_pulse_write(0, 1'b1, 7, 1, 32'h0000_2222, 4'h0, 1'b1, "word 1 without strobes");
+    expect_pulse_read(0, 1'b0, 7, 0, 32'h0, "active half after refused writes");
+    expect_pulse_read(0, 1'b0, 7, 3, 32'h0, "active half after refused writes");
+    expect_pulse_write(0, 1'b1, 7, 3, 32'h0000_0777, 4'hF, 1'b0, "word 3 after refused writes");
+    expect_pulse_read(0, 1'b1, 7, 0, 32'hFFFF_FFFF, "held word 0 after refused writes");
+    expect_pulse_read(0, 1'b1, 7, 1, 32'h07FF_FFFF, "held word 1 after refused writes");
+    expect_pulse_read(0, 1'b1, 7, 2, 32'h0003_FFFF, "held word 2 after refused writes");
+
+    // A zero duration in the held words refuses word 3. The high duration bits alone make it nonzero.
+    expect_pulse_write(0, 1'b1, 8, 0, 32'h0000_1234, 4'hF, 1'b0, "word 0 with zero duration");
+    expect_pulse_write(0, 1'b1, 8, 1, 32'hFF03_0042, 4'hF, 1'b0, "word 1 with flags, zero duration");
+    expect_pulse_write(0, 1'b1, 8, 3, 32'h0000_0055, 4'hF, 1'b1, "word 3 with zero duration");
+    expect_pulse_read(0, 1'b1, 8, 1, 32'h0, "segment after a zero-duration refusal");
+    expect_pulse_write(0, 1'b1, 8, 1, 32'h0504_0042, 4'hF, 1'b0, "word 1 with duration 2^14");
+    expect_pulse_write(0, 1'b1, 8, 3, 32'h0000_0055, 4'hF, 1'b0, "word 3 with duration 2^14");
+    expect_pulse_read(0, 1'b1, 8, 0, 32'h0000_1234, "segment with duration 2^14");
+    expect_pulse_read(0, 1'b1, 8, 1, 32'h0504_0042, "segment with duration 2^14");
+    expect_pulse_read(0, 1'b1, 8, 2, 32'h0003_FFFF, "segment with duration 2^14");
+    expect_pulse_read(0, 1'b1, 8, 3, 32'h0000_0055, "segment with duration 2^14");
+    expect_pulse_write(0, 1'b1, MAP_PULSE_SEGMENTS - 1, 3, 32'h0003_0000, 4'hF, 1'b0, "last segment of a half");
+    expect_pulse_read(0, 1'b1, MAP_PULSE_SEGMENTS - 1, 3, 32'h0003_0000, "last segment of a half");
+    expect_pulse_read(0, 1'b0, MAP_PULSE_SEGMENTS - 1, 3, 32'h0, "last segment of the active half");
+    expect_pulse_write(last, 1'b1, 0, 3, 32'h0000_0001, 4'hF, 1'b1, "word 3 with nothing held on this channel");
+    expect_pulse_read(last, 1'b1, MAP_PULSE_SEGMENTS - 1, 3, 32'h0, "last word of the last window");
+
+    // A swap command stays pending without a trigger, so the shadow half takes no writes.
+    expect_pulse_state(0, 32'h0, "before the swap command");
+    apb.write_ok(chan_addr(0, MAP_PULSE_CMD), 32'hFFFF_FFFE);
+    expect_pulse_state(0, 32'h0, "after a command write without the swap bit");
+    apb.write_ok(chan_addr(0, MAP_PULSE_CMD), 32'h1 << MAP_PULSE_SWAP);
+    expect_pulse_state(0, 32'h1 << MAP_STATE_PENDING, "swap pending");
+    expect_pulse_state(last, 32'h0, "swap command of another channel");
+    expect_read(chan_addr(0, MAP_PULSE_CMD), 32'h0, "PULSE_CMD reads zero");
+    expect_pulse_write(0, 1'b1, 9, 0, 32'hFFFF_FFFF, 4'hF, 1'b1, "word 0 while a swap is pending");
+    expect_pulse_write(0, 1'b1, 9, 3, 32'h0000_0009, 4'hF, 1'b1, "word 3 while a swap is pending");
+    expect_pulse_read(0, 1'b1, 9, 0, 32'h0, "segment after writes refused while pending");
+    expect_pulse_read(0, 1'b1, 5, 1, 32'h07FF_FFFF, "read while a swap is pending");
+    expect_pulse_read(0, 1'b0, 5, 1, 32'h0, "read of the active half while a swap is pending");
+    apb.write_ok(chan_addr(0, MAP_PULSE_CMD), 32'hFFFF_FFFF);
+    expect_pulse_state(0, 32'h1 << MAP_STATE_PENDING, "second swap command");
+    expect_read(chan_addr(0, MAP_PULSE_COUNT), 32'h0, "PULSE_COUNT without triggers");
+    expect_pulse_write(last, 1'b1, 0, 0, 32'h0004_0000, 4'hF, 1'b0, "word 0 of a channel without a pending swap");
+
+    // A reset drops the pending swap, the held words and both tables, and the clear runs again.
+    rst_n = 1'b0;
+    repeat (2) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    expect_pulse_state(0, 32'h0, "after reset");
+    expect_pulse_read(0, 1'b1, 5, 1, 32'h0, "landed segment read while clearing");
+    timed_write(chan_addr(last, MAP_PULSE_CMD), 32'h1 << MAP_PULSE_SWAP, done);
+    check(done < PULSE_CLEAR_LAST_CLOCK, $sformatf("swap command completed in clock %0d, after the clear", done));
+    expect_pulse_state(last, 32'h1 << MAP_STATE_PENDING, "swap command taken while busy");
+    wait_clock(PULSE_CLEAR_LAST_CLOCK + 1);
+    expect_pulse_state(0, 32'h0, "after the clear");
+    expect_pulse_state(last, 32'h1 << MAP_STATE_PENDING, "swap commanded during the clear");
+    expect_pulse_write(last, 1'b1, 0, 0, 32'h0004_0000, 4'hF, 1'b1, "word 0 with a swap commanded during the clear");
+    expect_pulse_read(0, 1'b1, 5, 1, 32'h0, "landed segment after reset");
+    expect_pulse_read(0, 1'b1, 8, 0, 32'h0, "landed segment after reset");
+    expect_pulse_write(0, 1'b1, 5, 3, 32'h0000_0001, 4'hF, 1'b1, "word 3 with the held words cleared by reset");
+    expect_pulse_write(0, 1'b1, 5, 0, 32'h0004_0003, 4'hF, 1'b0, "word 0 after reset");
+    expect_pulse_write(0, 1'b1, 5, 3, 32'h0000_0004, 4'hF, 1'b0, "word 3 after reset");
+    expect_pulse_read(0, 1'b1, 5, 0, 32'h0004_0003, "segment landed after reset");
+    expect_pulse_read(0, 1'b1, 5, 2, 32'h0, "held word 2 cleared by reset");
+    expect_pulse_write(1, 1'b1, 0, 3, 32'h0000_0001, 4'hF, 1'b1, "word 3 of another channel after reset");
+
+    // TWO PULSES
+    // Half 1 takes a table of a one-frame and a two-frame segment, which the first trigger swaps in
+    // and the second plays again. The halves then change roles in the window.
+    expect_pulse_write(0, 1'b1, 0, 0, 32'h0004_0100, 4'hF, 1'b0, "segment 0 word 0");
+    expect_pulse_write(0, 1'b1, 0, 1, 32'h0000_0200, 4'hF, 1'b0, "segment 0 word 1");
+    expect_pulse_write(0, 1'b1, 0, 2, 32'h0000_0010, 4'hF, 1'b0, "segment 0 word 2");
+    expect_pulse_write(0, 1'b1, 0, 3, 32'h0000_0020, 4'hF, 1'b0, "segment 0 word 3");
+    expect_pulse_write(0, 1'b1, 1, 0, 32'h0008_0180, 4'hF, 1'b0, "segment 1 word 0");
+    expect_pulse_write(0, 1'b1, 1, 1, (32'h1 << MAP_LAST_BIT) | 32'h0000_0300, 4'hF, 1'b0, "segment 1 word 1");
+    expect_pulse_write(0, 1'b1, 1, 2, 32'h0000_0030, 4'hF, 1'b0, "segment 1 word 2");
+    expect_pulse_write(0, 1'b1, 1, 3, 32'h0000_0040, 4'hF, 1'b0, "segment 1 word 3");
+    apb.write_ok(chan_addr(0, MAP_PULSE_DELAY), 32'd1);
+    apb.write_ok(chan_addr(0, MAP_PULSE_CTRL), 32'h1 << MAP_PULSE_ENABLE);
+    apb.write_ok(chan_addr(0, REG_CH_IRQ_ENABLE), 32'h1 << MAP_PULSE_ENDED);
+    apb.write_ok(global_addr(REG_COMMIT), 32'h1 << COMMIT_CHAN_BIT);
+    wait_commit_landed(32'h1 << COMMIT_CHAN_BIT, 40);
+    apb.write_ok(chan_addr(0, MAP_PULSE_CMD), 32'h1 << MAP_PULSE_SWAP);
+    expect_pulse_state(0, map_state_word(0, 0, 1'b0, 1'b0, 1'b1), "swap pending before the trigger");
+    expect_read(chan_addr(0, REG_CH_STATUS), 32'h0, "CH_STATUS before the trigger");
+
+    apb_pulse(map_state_word(0, 0, 1'b0, 1'b0, 1'b1), 0);
+    expect_read(chan_addr(0, MAP_PULSE_COUNT), 32'h1, "PULSE_COUNT after the first pulse");
+    apb_pulse(map_state_word(0, 1, 1'b1, 1'b1, 1'b0), 1);
+    expect_read(chan_addr(0, MAP_PULSE_COUNT), 32'h2, "PULSE_COUNT after the second pulse");
+    for (int ch = 1; ch < NUM_CHANNELS; ch++) begin
+      expect_read(chan_addr(ch, REG_CH_STATUS), 32'h0, "CH_STATUS of a channel outside pulsed operation");
+      expect_read(chan_addr(ch, MAP_PULSE_COUNT), 32'h0, "PULSE_COUNT of a channel outside pulsed operation");
+    end
+    expect_pulse_state(last, 32'h1 << MAP_STATE_PENDING, "swap kept by a channel outside pulsed operation");
+
+    // Half 1 is active now, so only half 0 takes writes.
+    expect_pulse_write(0, 1'b1, 2, 0, 32'h0004_0000, 4'hF, 1'b1, "word 0 to half 1 once active");
+    expect_pulse_write(0, 1'b1, 2, 3, 32'h0000_0001, 4'hF, 1'b1, "word 3 to half 1 once active");
+    expect_pulse_read(0, 1'b1, 0, 0, 32'h0004_0100, "segment 0 of the active half 1");
+    expect_pulse_read(0, 1'b1, 1, 1, (32'h1 << MAP_LAST_BIT) | 32'h0000_0300, "segment 1 of the active half 1");
+    expect_pulse_read(0, 1'b1, 1, 3, 32'h0000_0040, "segment 1 of the active half 1");
+    expect_pulse_read(0, 1'b1, 2, 0, 32'h0, "segment 2 of half 1 after refused writes");
+    expect_pulse_write(0, 1'b0, 3, 0, 32'hFFFC_0001, 4'hF, 1'b0, "word 0 to the shadow half 0");
+    expect_pulse_write(0, 1'b0, 3, 1, 32'h00FC_0002, 4'hF, 1'b0, "word 1 to the shadow half 0");
+    expect_pulse_write(0, 1'b0, 3, 2, 32'h0000_0003, 4'hF, 1'b0, "word 2 to the shadow half 0");
+    expect_pulse_write(0, 1'b0, 3, 3, 32'h0000_0004, 4'hF, 1'b0, "word 3 to the shadow half 0");
+    expect_pulse_read(0, 1'b0, 3, 0, 32'hFFFC_0001, "segment of the longest duration in half 0");
+    expect_pulse_read(0, 1'b0, 3, 1, 32'h00FC_0002, "segment of the longest duration in half 0");
+    expect_pulse_read(0, 1'b0, 3, 2, 32'h0000_0003, "segment of the longest duration in half 0");
+    expect_pulse_read(0, 1'b0, 3, 3, 32'h0000_0004, "segment of the longest duration in half 0");
+    expect_pulse_read(0, 1'b1, 3, 0, 32'h0, "same segment of the active half");
+    apb.write_ok(chan_addr(0, MAP_PULSE_CMD), 32'h1 << MAP_PULSE_SWAP);
+    expect_pulse_state(0, map_state_word(0, 1, 1'b1, 1'b1, 1'b1), "second swap pending");
+    expect_pulse_write(0, 1'b0, 4, 0, 32'h0004_0000, 4'hF, 1'b1, "word 0 to half 0 with the second swap pending");
+
+    apb.write_ok(chan_addr(0, REG_CH_IRQ_ENABLE), 32'h0);
+    apb.write_ok(chan_addr(0, MAP_PULSE_CTRL), 32'h0);
+    apb.write_ok(chan_addr(0, MAP_PULSE_DELAY), 32'h0);
+    apb.write_ok(global_addr(REG_COMMIT), 32'h1 << COMMIT_CHAN_BIT);
+    wait_commit_landed(32'h1 << COMMIT_CHAN_BIT, 40);
   endtask
 
   // RANDOM REGISTER TRAFFIC
@@ -362,6 +841,19 @@
   function automatic bit reg_out_of_range(input reg_entry_t entry, input logic [31:0] data);
     return (entry.ranged && (data < entry.range_low || data > entry.range_high))
         || (entry.leader && 32'(data[2:0]) >= NUM_CHANNELS);
+  endfunction
+
+  // Refusals for the written value: the reserved mode, a range or leader, and SEL against pulsed operation
+  function automatic bit reg_write_refused(input reg_entry_t entry, input logic [31:0] data);
+    logic [17:0] bank;
+    if (reg_out_of_range(entry, data)) return 1'b1;
+    if (entry.addr < CHAN_BASE) return 1'b0;
+    bank = {entry.addr[17:10], 10'h0};
+    case (entry.addr[9:0])
+      REG_CH_CTRL: return data[1:0] == 2'd3 || (data[1:0] == 2'd2 && reg_shadow[bank + MAP_PULSE_CTRL][0]);
+      MAP_PULSE_CTRL: return data[0] && reg_shadow[bank + REG_CH_CTRL][1:0] == 2'd2;
+      default: return 1'b0;
+    endcase
   endfunction
 
   function automatic void build_reg_table();
@@ -442,7 +934,9 @@
       add_reg(chan_addr(ch, REG_FF_ERR_LIMIT), 32'h3_FFFF, 0, 0, bit_chan);
       add_reg(chan_addr(ch, REG_VS_CTRL), 32'h37, 0, 32'(ch), bit_chan);
       reg_table[$].leader = 1'b1;
-      add_reg(chan_addr(ch, REG_CH_IRQ_ENABLE), 32'hFFF, 0, 0, -1);
+      add_reg(chan_addr(ch, MAP_PULSE_CTRL), 32'h3, 0, 0, bit_chan);
+      add_reg(chan_addr(ch, MAP_PULSE_DELAY), 32'hFFFF, 0, 0, bit_chan);
+      add_reg(chan_addr(ch, REG_CH_IRQ_ENABLE), 32'hFFFF, 0, 0, -1);
     end
   endfunction
 
@@ -561,6 +1055,134 @@
     random_busy_from[ch] = done + 2;
   endtask
 
+  // PULSE TABLE MODEL
+  // No trigger is ever accepted, so half 0 stays active and only half 1 takes writes. One swap
+  // command leaves its channel pending for the rest of the run.
+  logic [31:0] random_pulse_table[MAX_CHANNELS][2][MAP_PULSE_SEGMENTS][MAP_PULSE_WORDS];
+  logic [31:0] random_pulse_held[MAX_CHANNELS][3];
+  bit          random_pulse_written[MAX_CHANNELS][2][MAP_PULSE_SEGMENTS];
+  longint      random_pulse_pending_from[MAX_CHANNELS];  // first clock with the pending bit, -1 for none
+  int          random_pulse_accesses;
+  int          random_pulse_landed;
+  int          random_pulse_refused;
+
+  function automatic void random_pulse_reset();
+    for (int ch = 0; ch < MAX_CHANNELS; ch++) begin
+      for (int half = 0; half < 2; half++) begin
+        for (int segment = 0; segment < MAP_PULSE_SEGMENTS; segment++) begin
+          for (int word = 0; word < MAP_PULSE_WORDS; word++) random_pulse_table[ch][half][segment][word] = '0;
+          random_pulse_written[ch][half][segment] = 1'b0;
+        end
+      end
+      for (int word = 0; word < 3; word++) random_pulse_held[ch][word] = '0;
+      random_pulse_pending_from[ch] = -1;
+    end
+    random_pulse_accesses = 0;
+    random_pulse_landed = 0;
+    random_pulse_refused = 0;
+  endfunction
+
+  function automatic bit random_pulse_pending(input int ch, input longint clock);
+    return random_pulse_pending_from[ch] >= 0 && clock >= random_pulse_pending_from[ch];
+  endfunction
+
+  task automatic random_pulse_state(input int ch);
+    logic [31:0] value;
+    logic [31:0] expected;
+    longint done;
+    timed_read(chan_addr(ch, MAP_PULSE_STATE), value, done);
+    expected = (32'(done <= PULSE_CLEAR_LAST_CLOCK) << MAP_STATE_BUSY)
+               | (32'(random_pulse_pending(ch, done)) << MAP_STATE_PENDING);
+    check(value === expected, $sformatf("PULSE_STATE of channel %0d in clock %0d reads %h, expected %h", ch, done,
+                                        value, expected));
+  endtask
+
+  // The command acts in the clock after the write, so the pending bit shows from the clock after that.
+  task automatic random_pulse_command(input int ch, input logic [31:0] data);
+    longint done;
+    timed_write(chan_addr(ch, MAP_PULSE_CMD), data, done);
+    if (data[MAP_PULSE_SWAP] && random_pulse_pending_from[ch] < 0) begin
+      random_pulse_pending_from[ch] = done + 2;
+      note($sformatf("swap command of channel %0d in clock %0d", ch, done));
+    end
+  endtask
+
+  task automatic random_pulse_access(input int ch, input bit write, input bit half, input int segment, input int word);
+    logic [31:0] data;
+    logic [31:0] value;
+    logic [31:0] expected;
+    logic [17:0] addr;
+    logic [3:0] strb;
+    bit err;
+    bit accepted;
+    int unsigned waits;
+    longint access;
+    data = $urandom;
+    // One in three words 0 and 1 carries no duration bits.
+    if (word < 2 && $urandom_range(2, 0) == 0) data &= (word == 0) ? 32'h0003_FFFF : 32'hFF03_FFFF;
+    strb = !write ? 4'h0 : ($urandom_range(4, 0) == 0) ? 4'($urandom_range(14, 0)) : 4'hF;
+    addr = map_pulse_addr(ch, half, segment, word);
+    pulse_window_timed(write, addr, data, strb, value, err, waits, access);
+    random_pulse_accesses++;
+    check(waits == PULSE_HOST_WAITS, $sformatf("pulse window access %h took %0d wait states", addr, waits));
+    if (write) begin
+      accepted = strb == 4'hF && access > PULSE_CLEAR_LAST_CLOCK && half == 1'b1 && !random_pulse_pending(ch, access)
+                 && (word != 3 || pulse_held_duration(random_pulse_held[ch][0], random_pulse_held[ch][1]) != 0);
+      check(err == !accepted, $sformatf("pulse window write %h <- %h strobes %h from clock %0d: pslverr %0d", addr, data,
+                                        strb, access, err));
+      if (!accepted) begin
+        random_pulse_refused++;
+      end else if (word < 3) begin
+        random_pulse_held[ch][word] = data;
+      end else begin
+        for (int w = 0; w < 3; w++) random_pulse_table[ch][half][segment][w] = random_pulse_held[ch][w] & pulse_word_mask(w);
+        random_pulse_table[ch][half][segment][3] = data & pulse_word_mask(3);
+        random_pulse_written[ch][half][segment] = 1'b1;
+        random_pulse_landed++;
+      end
+    end else begin
+      expected = (access > PULSE_CLEAR_LAST_CLOCK) ? random_pulse_table[ch][half][segment][word] : 32'h0;
+      check(!err && value === expected, $sformatf("pulse window read %h from clock %0d gave %h err %0d, expected %h",
+                                                  addr, access, value, err, expected));
+    end
+  endtask
+
+  // A single access, or half the time for a write, the four writes of a segment in order
+  task automatic random_pulse_window(input int ch);
+    bit write;
+    bit half;
+    int segment;
+    write = $urandom_range(1, 0) == 1;
+    half = write ? $urandom_range(3, 0) != 0 : $urandom_range(1, 0) == 1;
+    segment = ($urandom_range(3, 0) == 0) ? $urandom_range(MAP_PULSE_SEGMENTS - 1, 0) : $urandom_range(7, 0);
+    if (write && $urandom_range(1, 0) == 0) begin
+      for (int word = 0; word < MAP_PULSE_WORDS; word++) random_pulse_access(ch, 1'b1, half, segment, word);
+    end else begin
+      random_pulse_access(ch, write, half, segment, $urandom_range(MAP_PULSE_WORDS - 1, 0));
+    end
+  endtask
+
+  // Words 1 and 2 reach both RAM words of every segment, so the sweep shows the clear in every
+  // word that no landing wrote. Landed segments are read whole.
+  task automatic random_pulse_sweep();
+    int reads;
+    reads = 0;
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      for (int half = 0; half < 2; half++) begin
+        for (int segment = 0; segment < MAP_PULSE_SEGMENTS; segment++) begin
+          for (int word = 0; word < MAP_PULSE_WORDS; word++) begin
+            if (word == 1 || word == 2 || random_pulse_written[ch][half][segment]) begin
+              expect_pulse_read(ch, half, segment, word, random_pulse_table[ch][half][segment][word],
+                                "pulse table after the random traffic");
+              reads++;
+            end
+          end
+        end
+      end
+    end
+    note($sformatf("pulse table sweep: %0d reads in clock %0d", reads, clock_count));
+  endtask
+
   task automatic test_apb_random();
     localparam int OPERATIONS = 4000;
     reg_entry_t entry;
@@ -576,14 +1198,23 @@
     int invalid_reads;
     int window_accesses;
     bit issued;
+    bit write;
     int ch;
 
+    check_map_figures();
     build_reg_table();
     random_ff_reset();
+    random_pulse_reset();
     window_accesses = 0;
     refused = 0;
     commits = 0;
     invalid_reads = 0;
+
+    // Pulse windows while the clear runs
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      random_pulse_state(ch);
+      repeat (3) random_pulse_window(ch);
+    end
 
     // Reset values of every register in the table
     foreach (reg_table[index]) begin
@@ -595,6 +1226,7 @@
       pick = $urandom_range(99, 0);
       entry = reg_table[$urandom_range(reg_table.size() - 1, 0)];
       if (op == OPERATIONS / 2) random_ff_clear($urandom_range(NUM_CHANNELS - 1, 0));
+      if (op == 3 * OPERATIONS / 4) random_pulse_command($urandom_range(NUM_CHANNELS - 1, 0), 32'h1 << MAP_PULSE_SWAP);
       if (pick < 42) begin
         // Write, one in five with partial strobes
         data = $urandom;
@@ -606,18 +1238,17 @@
         if (entry.leader && $urandom_range(3, 0) != 0) data[2:0] = 3'($urandom_range(NUM_CHANNELS - 1, 0));
         data = legal_data(entry, data);
         strb = ($urandom_range(4, 0) == 0) ? 4'($urandom_range(14, 0)) : 4'hF;
-        expect_err = strb != 4'hF || (entry.addr >= CHAN_BASE && entry.addr[9:0] == REG_CH_CTRL && data[1:0] == 2'd3)
-                     || reg_out_of_range(entry, data);
+        expect_err = strb != 4'hF || reg_write_refused(entry, data);
         apb.transfer(1'b1, entry.addr, data, strb, value, err);
         check(err == expect_err, $sformatf("write %h strobes %h: pslverr %0d", entry.addr, strb, err));
         if (!expect_err) reg_shadow[entry.addr] = data;
         else refused++;
-      end else if (pick < 80) begin
+      end else if (pick < 74) begin
         apb.read(entry.addr, value, err);
         check(!err && value === reg_read_value(entry, reg_shadow[entry.addr]),
               $sformatf("read %h gave %h err %0d, expected %h", entry.addr, value, err,
                         reg_read_value(entry, reg_shadow[entry.addr])));
-      end else if (pick < 88) begin
+      end else if (pick < 82) begin
         // Table windows, feedforward state and action writes that act on nothing
         ch = $urandom_range(NUM_CHANNELS - 1, 0);
         case ($urandom_range(5, 0))
@@ -627,6 +1258,8 @@
             read_chan(ch, REG_CH_STATUS, value);
             check((value & (32'h7 << CH_STATUS_FF_LEARNED)) == 0,
                   $sformatf("CH_STATUS %h of channel %0d with feedforward events", value, ch));
+            check((value & (32'hF << MAP_PULSE_ENDED)) == 0,
+                  $sformatf("CH_STATUS %h of channel %0d with pulse events", value, ch));
             expect_read(chan_addr(ch, REG_FF_CAUSE), 32'h0, "FF_CAUSE without triggers");
           end
           3: begin
@@ -640,21 +1273,46 @@
             if (issued) window_accesses++;
           end
         endcase
-      end else if (pick < 94) begin
+      end else if (pick < 90) begin
+        // Pulse windows, state and commands without triggers
+        ch = $urandom_range(NUM_CHANNELS - 1, 0);
+        case ($urandom_range(9, 0))
+          0: random_pulse_state(ch);
+          1: begin
+            expect_read(chan_addr(ch, MAP_PULSE_COUNT), 32'h0, "PULSE_COUNT without triggers");
+            expect_read(chan_addr(ch, MAP_PULSE_CMD), 32'h0, "PULSE_CMD reads zero");
+          end
+          2: random_pulse_command(ch, (random_pulse_pending_from[ch] >= 0) ? $urandom : $urandom & ~32'h1);
+          default: random_pulse_window(ch);
+        endcase
+      end else if (pick < 95) begin
         // Addresses outside the map
         case ($urandom_range(6, 0))
           0: data = 32'(global_addr(12'h04C + 12'(4 * $urandom_range(900, 0))));
           1: data = 32'(ctrl_addr(REG_FE_TRIM + 12'(4 * (NUM_INPUTS + $urandom_range(20, 0)))));
           2: data = 32'(chan_addr(NUM_CHANNELS + $urandom_range(MAX_CHANNELS - NUM_CHANNELS, 0) % 8, 10'($urandom_range(255, 0) * 4)));
-          3: data = 32'(chan_addr($urandom_range(NUM_CHANNELS - 1, 0), 10'h15C + 10'(4 * $urandom_range(40, 0))));
-          4: data = 32'(chan_addr($urandom_range(NUM_CHANNELS - 1, 0), 10'h0DC + 10'(4 * $urandom_range(8, 0))));
-          5: data = 32'(FF_TABLE_BASE + 18'(NUM_CHANNELS) * FF_TABLE_STRIDE + 18'(4 * $urandom_range(16383, 0)));
+          3: data = 32'(chan_addr($urandom_range(NUM_CHANNELS - 1, 0), 10'h168 + 10'(4 * $urandom_range(40, 0))));
+          4: data = 32'(chan_addr($urandom_range(NUM_CHANNELS - 1, 0), 10'h0E4 + 10'(4 * $urandom_range(6, 0))));
+          5: begin
+            // Table windows beyond the build, or the space past the pulse windows
+            data = 32'(MAP_WINDOWS_END + 18'(4 * $urandom_range(1023, 0)));
+            if (NUM_CHANNELS < MAX_CHANNELS && $urandom_range(2, 0) == 0) begin
+              data = 32'(FF_TABLE_BASE + 18'(NUM_CHANNELS) * FF_TABLE_STRIDE
+                         + 18'(4 * $urandom_range((MAX_CHANNELS - NUM_CHANNELS) * FF_TABLE_STRIDE / 4 - 1, 0)));
+            end else if (NUM_CHANNELS < MAX_CHANNELS && $urandom_range(1, 0) == 0) begin
+              data = 32'(MAP_PULSE_BASE + 18'(NUM_CHANNELS) * MAP_PULSE_STRIDE
+                         + 18'(4 * $urandom_range((MAX_CHANNELS - NUM_CHANNELS) * MAP_PULSE_STRIDE / 4 - 1, 0)));
+            end
+          end
           default: data = 32'(synth_addr(12'h018 + 12'(4 * $urandom_range(1000, 0))));
         endcase
-        if (data[17:0] >= chan_addr(MAX_CHANNELS, 0) && data[17:0] < FF_TABLE_BASE) data = 32'(18'h1_F000);
-        if (data[17:0] >= 18'h2_0000) data = 32'(18'h1_C000 + 18'(4 * $urandom_range(4095, 0)));
-        apb.transfer($urandom_range(1, 0) == 1, data[17:0], $urandom, 4'hF, value, err);
-        check(err, $sformatf("access to %h outside the map: no pslverr", data[17:0]));
+        if (data[17:0] >= chan_addr(MAX_CHANNELS, 0) && data[17:0] < FF_TABLE_BASE) data = 32'(MAP_WINDOWS_END);
+        if (data[17:0] >= 18'h2_0000) data = 32'(MAP_WINDOWS_END + 18'(4 * $urandom_range(1023, 0)));
+        write = $urandom_range(1, 0);
+        apb.transfer(write, data[17:0], $urandom, 4'hF, value, err);
+        check(err && apb.last_wait_states == 0 && (write || value === 32'h0),
+              $sformatf("%s %h outside the map: err %0d, read %h after %0d wait states", write ? "write" : "read",
+                        data[17:0], err, value, apb.last_wait_states));
         invalid_reads++;
       end else begin
         // Commit of the entry's bank, then wait for it to land
@@ -669,8 +1327,9 @@
         if (entry.bank_bit >= COMMIT_CHAN_BIT) begin
           int ch;
           ch = entry.bank_bit - COMMIT_CHAN_BIT;
-          note($sformatf("commit channel %0d in clock %0d: err %0d mode %0d ratio %h limits %h %h ap gains %h %h %h %h",
-                         ch, clock_count, err, reg_shadow[chan_addr(ch, REG_CH_CTRL)],
+          note($sformatf("commit channel %0d in clock %0d: err %0d mode %0d pulse %h tuner %h ratio %h limits %h %h ap gains %h %h %h %h",
+                         ch, clock_count, err, reg_shadow[chan_addr(ch, REG_CH_CTRL)][1:0],
+                         reg_shadow[chan_addr(ch, MAP_PULSE_CTRL)][1:0], reg_shadow[chan_addr(ch, REG_TUNER_CTRL)] & 32'hF1,
                          reg_shadow[chan_addr(ch, REG_RATIO)], reg_shadow[chan_addr(ch, REG_INT_LIMIT)],
                          reg_shadow[chan_addr(ch, REG_OUT_LIMIT)], reg_shadow[chan_addr(ch, REG_AP_KP_AMP)],
                          reg_shadow[chan_addr(ch, REG_AP_KP_PHASE)], reg_shadow[chan_addr(ch, REG_AP_KI_AMP)],
@@ -689,6 +1348,8 @@
           if (value & banks) begin
             data = legal_data(entry, ~reg_shadow[entry.addr]);
             apb.transfer(1'b1, entry.addr, data, 4'hF, value, err);
+            check(err || !reg_write_refused(entry, data),
+                  $sformatf("write %h <- %h accepted while pending, the value is refused", entry.addr, data));
             if (err) refused++;
             else reg_shadow[entry.addr] = data;
           end
@@ -701,8 +1362,14 @@
     end
     note($sformatf("random traffic: %0d operations, %0d refused writes, %0d commits, %0d accesses outside the map, %0d window accesses",
                    OPERATIONS, refused, commits, invalid_reads, window_accesses));
+    note($sformatf("pulse windows: %0d accesses, %0d segments landed, %0d writes refused", random_pulse_accesses,
+                   random_pulse_landed, random_pulse_refused));
     check(window_accesses > 50, "random traffic reached the table windows");
+    check(random_pulse_accesses > 50, "random traffic reached the pulse windows");
+    check(random_pulse_landed > 10, "random traffic landed pulse segments");
+    check(random_pulse_refused > 10, "random traffic had pulse window writes refused");
     check(commits > 10, "random traffic landed commits");
+    random_pulse_sweep();
   endtask
 
   // RATIO LOAD REFUSED
