@@ -300,11 +300,10 @@
 
   // Every DAC word from the pulse's accepting clock to 8 clocks past E against the setpoints
   // of the frames formed in the pulse, given from the first DAC edge first_edge on. Each
-  // frame's drive is the mean of its four words. In amplitude/phase mode only the magnitude
-  // is compared. A frame's drive tolerance covers the DAC words' rounding and the
-  // polar-to-I/Q conversion.
+  // frame's drive is the mean of its four words. A frame's drive tolerance covers the DAC
+  // words' rounding and the polar-to-I/Q conversion.
   task automatic pulse_check_sequence(input int unsigned ch, input longint t, input longint first_edge,
-                                      input longint last_edge, input int amps[$], input int phases[$], input bit ap_mode,
+                                      input longint last_edge, input int amps[$], input int phases[$],
                                       input string what, output real worst, output real rotation);
     real re;
     real im;
@@ -380,12 +379,8 @@
     bad = 0;
     for (int k = 0; k < frames; k++) begin
       tolerance = 8.0 + 0.001 * hypot(exp_re[k], exp_im[k]);
-      if (ap_mode) begin
-        error = abs_real(hypot(meas_re[k], meas_im[k]) - hypot(exp_re[k], exp_im[k]));
-      end else begin
-        error = hypot(meas_re[k] * cos_r + meas_im[k] * sin_r - exp_re[k],
-                      meas_im[k] * cos_r - meas_re[k] * sin_r - exp_im[k]);
-      end
+      error = hypot(meas_re[k] * cos_r + meas_im[k] * sin_r - exp_re[k],
+                    meas_im[k] * cos_r - meas_re[k] * sin_r - exp_im[k]);
       worst = max_real(worst, error);
       if (!(error <= tolerance)) begin
         bad++;

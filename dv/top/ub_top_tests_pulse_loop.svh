@@ -5,7 +5,7 @@
     longint period;
     period = 4 * longint'(PULSE_PERIOD_FRAMES);
     case (name)
-      "pulse-latency": budget = 4 * 3000 + 12 * (4 * longint'(PULSE_TIMING_LONG_DELAY) + 400) + 16 * 400 + 4000;
+      "pulse-latency": budget = 4 * 3000 + 16 * (4 * longint'(PULSE_TIMING_LONG_DELAY) + 400) + 16 * 400 + 4000;
       "pulse-loop-iq",
       "pulse-loop-ap": budget = PULSE_LOOP_END_CLOCK + 8000;
       "pulse-period":  budget = PULSE_PERIOD_FIRST_EDGE + period * (PULSE_PERIOD_PULSES + 2) + 2000;
@@ -73,12 +73,19 @@
                                       PULSE_OPEN_TABLE0_COLLAPSE[k], PULSE_OPEN_TABLE0_TUNER[k],
                                       PULSE_OPEN_TABLE0_LAST[k]));
       end
-    end else begin
+    end else if (index == 1) begin
       for (int k = 0; k < PULSE_OPEN_TABLE1_SEGMENTS; k++) begin
         segments.push_back(pulse_segment(PULSE_OPEN_TABLE1_AMP[k], PULSE_OPEN_TABLE1_PHASE[k], PULSE_OPEN_TABLE1_AMP_STEP[k],
                                       PULSE_OPEN_TABLE1_PHASE_STEP[k], PULSE_OPEN_TABLE1_DURATION[k],
                                       PULSE_OPEN_TABLE1_COLLAPSE[k], PULSE_OPEN_TABLE1_TUNER[k],
                                       PULSE_OPEN_TABLE1_LAST[k]));
+      end
+    end else begin
+      for (int k = 0; k < PULSE_OPEN_TABLE2_SEGMENTS; k++) begin
+        segments.push_back(pulse_segment(PULSE_OPEN_TABLE2_AMP[k], PULSE_OPEN_TABLE2_PHASE[k], PULSE_OPEN_TABLE2_AMP_STEP[k],
+                                      PULSE_OPEN_TABLE2_PHASE_STEP[k], PULSE_OPEN_TABLE2_DURATION[k],
+                                      PULSE_OPEN_TABLE2_COLLAPSE[k], PULSE_OPEN_TABLE2_TUNER[k],
+                                      PULSE_OPEN_TABLE2_LAST[k]));
       end
     end
     return segments;
@@ -159,18 +166,19 @@
   endfunction
 
   task automatic pulse_check_rows(input int unsigned ch, input longint t, input longint s0, input pulse_rows_t rows,
-                                  input bit ap_mode, input string what, output real worst, output real rotation);
-    pulse_check_sequence(ch, t, s0 + rows.first, s0 + rows.last, rows.amps, rows.phases, ap_mode, what, worst, rotation);
+                                  input string what, output real worst, output real rotation);
+    pulse_check_sequence(ch, t, s0 + rows.first, s0 + rows.last, rows.amps, rows.phases, what, worst, rotation);
   endtask
 
   // OPEN-LOOP SET-UP
   // With no cavity input, unity proportional gain and no integral gain, the I/Q drive of a
   // frame is the converted setpoint it takes: e = s - 0 and u = 1024 e / 2^10. In
-  // amplitude/phase mode a unity amplitude gain and no phase gain give a drive of the
-  // setpoint's amplitude at phase zero, whatever phase the detector gives a zero input.
+  // amplitude/phase mode unity amplitude and phase gains give the setpoint's amplitude and
+  // its phase less the detector phase of a zero input, a constant that the fitted rotation
+  // takes up. The latency pass keeps the phase gain at zero, as the CW latency test does.
   // Every step of a ramp moves the drive by far more than the tolerance of a frame, so a
   // setpoint taken one frame early or late, or one step off, is seen.
-  task automatic pulse_open_gains(input int unsigned ch, input bit ap_mode);
+  task automatic pulse_open_gains(input int unsigned ch, input bit ap_mode, input bit ap_phase = 1'b1);
     write_chan(ch, REG_CH_CTRL, 32'(ap_mode));
     write_chan(ch, REG_SP_AMP, 32'd0);
     write_chan(ch, REG_KP_RE, ap_mode ? 32'd0 : 32'd1024);
@@ -178,13 +186,14 @@
     write_chan(ch, REG_KI_RE, 32'd0);
     write_chan(ch, REG_KI_IM, 32'd0);
     write_chan(ch, REG_AP_KP_AMP, ap_mode ? 32'd1024 : 32'd0);
-    write_chan(ch, REG_AP_KP_PHASE, 32'd0);
+    write_chan(ch, REG_AP_KP_PHASE, (ap_mode && ap_phase) ? 32'd1024 : 32'd0);
     write_chan(ch, REG_AP_KI_AMP, 32'd0);
     write_chan(ch, REG_AP_KI_PHASE, 32'd0);
   endtask
 
   // Every channel in pulsed operation with the given delay and the table in half 1, swapped in
-  task automatic pulse_open_start(input bit ap_mode, input int delay, input pulse_table_t segments, input string what);
+  task automatic pulse_open_start(input bit ap_mode, input int delay, input pulse_table_t segments, input string what,
+                                  input bit ap_phase = 1'b1);
     longint command;
     plant_on = 1'b0;
     force_all_inputs(16'sd0);
@@ -193,7 +202,7 @@
     irq_log.delete();
     start_synth(HOLD_IQ_FREQ_WORD);
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
-      pulse_open_gains(ch, ap_mode);
+      pulse_open_gains(ch, ap_mode, ap_phase);
       pulse_write_bank(ch, 1'b1, 1'b0, delay);
     end
     pulse_commit(pulse_all_channels());
@@ -209,7 +218,7 @@
     longint s;
     longint s0;
     apply_reset(4);
-    pulse_open_start(ap_mode, PULSE_LAT_DELAY, pulse_lat_table(), "latency table");
+    pulse_open_start(ap_mode, PULSE_LAT_DELAY, pulse_lat_table(), "latency table", 1'b0);
     record_dac = 1'b1;
     s = PULSE_TIMING_FIRST_EDGE;
     pulse_trigger_input(s);
@@ -267,7 +276,7 @@
   // One pulse of the timing table: S0 by PULSE_STATE reads on one channel and E by irq_o, and
   // the DAC of every channel against the integer model from the accepting clock to past E
   task automatic pulse_timing_pulse(input bit ap_mode, input bit by_write, input int phase, input int delay, input int index,
-                                    input pulse_rows_t rows, inout real worst_all);
+                                    input bit early_read, input pulse_rows_t rows, inout real worst_all);
     logic [31:0] value0;
     logic [31:0] value1;
     logic [31:0] in_delay;
@@ -305,7 +314,7 @@
       pulse_read_at(chan_addr(reader, REG_PULSE_STATE), t + 2 * delay, value0);
       check(value0 === in_delay, $sformatf("%s: PULSE_STATE %h in the delay", what, value0));
     end
-    if (index % 2 == 0) begin
+    if (!early_read) begin
       pulse_read_pair(chan_addr(reader, REG_PULSE_STATE), s0 - 1, value0, value1);
       check(value0 === in_delay && value1 === in_segment,
             $sformatf("%s: channel %0d PULSE_STATE %h in clock S0 - 1 and %h in S0 + 1 (S0 %0d)", what, reader, value0,
@@ -324,7 +333,7 @@
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
       check(dac_log[ch].exists(dac_first) && dac_log[ch][dac_first - 1] === '0 && dac_log[ch][dac_first] !== '0,
             $sformatf("%s: channel %0d first DAC word of segment 0 at edge %0d", what, ch, dac_first));
-      pulse_check_rows(ch, t, s0, rows, ap_mode, what, worst, rotation);
+      pulse_check_rows(ch, t, s0, rows, what, worst, rotation);
       worst_all = max_real(worst_all, worst);
       pulse_expect_events(ch, 1'b1, 1'b0, 1'b0, what);
     end
@@ -332,15 +341,18 @@
                    dac_first - s, e_end));
   endtask
 
-  task automatic pulse_timing_run(input bit ap_mode, input int delay, input bit both_sources, input int phases,
-                                  inout int index, inout int pulses, inout real worst);
+  // Every frame phase from the input and by software. The state reads around S0 take the
+  // other pair of clocks for the other source.
+  task automatic pulse_timing_run(input bit ap_mode, input int delay, inout int index, inout int pulses,
+                                  inout int seen[4], inout real worst);
     pulse_rows_t rows;
     rows = pulse_timing_rows(ap_mode);
     for (int ch = 0; ch < NUM_CHANNELS; ch++) pulse_write_bank(ch, 1'b1, 1'b0, delay);
     pulse_commit(pulse_all_channels());
-    for (int source = 0; source < (both_sources ? 2 : 1); source++) begin
-      for (int phase = 0; phase < phases; phase++) begin
-        pulse_timing_pulse(ap_mode, source == 1, (phase + index) % 4, delay, index, rows, worst);
+    for (int source = 0; source < 2; source++) begin
+      for (int phase = 0; phase < 4; phase++) begin
+        pulse_timing_pulse(ap_mode, source == 1, phase, delay, index, (phase + source) % 2 == 1, rows, worst);
+        seen[phase]++;
         index++;
         pulses++;
       end
@@ -354,6 +366,7 @@
     int cw_ap;
     int index;
     int pulses;
+    int seen[4];
     real worst;
 
     if (!$value$plusargs("latency_iq=%d", cw_iq) || !$value$plusargs("latency_ap=%d", cw_ap) || cw_iq <= 0 || cw_ap <= 0) begin
@@ -374,18 +387,20 @@
     record_dac = 1'b1;
     index = 0;
     pulses = 0;
+    seen = '{0, 0, 0, 0};
     worst = 0.0;
-    pulse_timing_run(1'b0, 0, 1'b1, 4, index, pulses, worst);
-    pulse_timing_run(1'b0, PULSE_TIMING_LONG_DELAY, 1'b1, 4, index, pulses, worst);
+    pulse_timing_run(1'b0, 0, index, pulses, seen, worst);
+    pulse_timing_run(1'b0, PULSE_TIMING_LONG_DELAY, index, pulses, seen, worst);
     for (int ch = 0; ch < NUM_CHANNELS; ch++) pulse_open_gains(ch, 1'b1);
     pulse_commit(pulse_all_channels());
-    pulse_timing_run(1'b1, 0, 1'b1, 4, index, pulses, worst);
-    pulse_timing_run(1'b1, PULSE_TIMING_LONG_DELAY, 1'b1, 1, index, pulses, worst);
+    pulse_timing_run(1'b1, 0, index, pulses, seen, worst);
+    pulse_timing_run(1'b1, PULSE_TIMING_LONG_DELAY, index, pulses, seen, worst);
     record_dac = 1'b0;
     for (int ch = 0; ch < NUM_CHANNELS; ch++) pulse_expect_count(ch, pulses, "timing pulses");
     note($sformatf({"pulse-latency: feedback latency in a pulse I/Q %0d (CW %0d), A/P %0d (CW %0d) clocks; ",
-                    "%0d pulses with S0 and the first DAC word as the pulse timing table, worst drive error %.1f LSB"},
-                   iq_latency, cw_iq, ap_latency, cw_ap, pulses, worst));
+                    "%0d pulses (%0d, %0d, %0d and %0d at frame phases 0 to 3) with S0 and the first DAC word as the ",
+                    "pulse timing table, worst drive error %.1f LSB"},
+                   iq_latency, cw_iq, ap_latency, cw_ap, pulses, seen[0], seen[1], seen[2], seen[3], worst));
   endtask
 
   // CLOSED LOOP OVER WHOLE PULSES
@@ -520,7 +535,8 @@
   endtask
 
   // Setpoint sequences in an open loop against the integer model: a table that ends on its
-  // last flag, a table that ends on the cleared segment after it, and that table again
+  // last flag, a table that ends on the cleared segment after it, that table again, and the
+  // model's random table
   task automatic pulse_loop_open(input bit ap_mode);
     pulse_rows_t rows;
     longint s;
@@ -529,17 +545,17 @@
     real worst;
     real worst_all;
     real rotation;
-    int tables[3];
+    int tables[4];
     string what;
-    tables = '{0, 1, 1};
+    tables = '{0, 1, 1, 2};
     apply_reset(4);
     pulse_open_start(ap_mode, PULSE_OPEN_DELAY, pulse_open_table(0), "open-loop table 0");
     record_dac = 1'b1;
     worst_all = 0.0;
-    for (int j = 0; j < 3; j++) begin
-      if (j == 1) begin
+    for (int j = 0; j < 4; j++) begin
+      if (j == 1 || j == 3) begin
         for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
-          pulse_write_table(ch, 1'b0, pulse_open_table(1), "open-loop table 1");
+          pulse_write_table(ch, 1'(j == 3), pulse_open_table(tables[j]), $sformatf("open-loop table %0d", tables[j]));
           pulse_swap(ch, command);
         end
       end
@@ -550,19 +566,19 @@
       wait_clock(s0 + rows.last + 16);
       what = $sformatf("open-loop pulse %0d, table %0d", j + 1, tables[j]);
       for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
-        pulse_check_rows(ch, pulse_accept(s), s0, rows, ap_mode, what, worst, rotation);
+        pulse_check_rows(ch, pulse_accept(s), s0, rows, what, worst, rotation);
         worst_all = max_real(worst_all, worst);
       end
     end
     record_dac = 1'b0;
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
-      pulse_expect_state(ch, pulse_state_word(PULSE_IDLE, PULSE_OPEN_TABLE1_SEGMENTS - 1, 1'b0, 1'b1, 1'b0, 1'b0),
+      pulse_expect_state(ch, pulse_state_word(PULSE_IDLE, PULSE_OPEN_TABLE2_SEGMENTS - 1, 1'b1, 1'b1, 1'b0, 1'b0),
                          "after the open-loop pulses");
-      pulse_expect_count(ch, 3, "open-loop pulses");
+      pulse_expect_count(ch, 4, "open-loop pulses");
       pulse_expect_events(ch, 1'b1, 1'b0, 1'b0, "open-loop pulses");
     end
-    note($sformatf("pulse-loop-%s: open-loop setpoints of 3 pulses as the integer model, worst drive error %.1f LSB",
-                   ap_mode ? "ap" : "iq", worst_all));
+    note($sformatf("pulse-loop-%s: open-loop setpoints of 4 pulses of 3 tables, one random, as the integer model, %s %.1f LSB",
+                   ap_mode ? "ap" : "iq", "worst drive error", worst_all));
   endtask
 
   task automatic test_pulse_loop(input bit ap_mode);
@@ -581,13 +597,27 @@
     real rotation;
     real first_rotation[NUM_CHANNELS];
     real spread;
+    real re;
+    real im;
+    real first_re;
+    real first_im;
+    real frame_re;
+    real frame_im;
+    real apart;
     int period;
 
     pulse_open_start(1'b0, PULSE_PERIOD_DELAY, pulse_period_table(), "period table");
     rows = pulse_period_rows();
     period = 4 * PULSE_PERIOD_FRAMES;
-    check(PULSE_PERIOD_FRAMES == PULSE_PERIOD_DELAY + pulse_frames(pulse_period_table()) + 2,
-          "shortest period N = PULSE_DELAY + sum(d) + 2 frames");
+
+    // Edges of frame phase 2 leave no slack: each trigger is accepted in clock E + 1 of the
+    // pulse before, the first clock in which it is idle.
+    if (PULSE_PERIOD_FRAMES != PULSE_PERIOD_DELAY + pulse_frames(pulse_period_table()) + 2
+        || pulse_accept(PULSE_PERIOD_FIRST_EDGE + period)
+           != pulse_end(pulse_s0(PULSE_PERIOD_FIRST_EDGE, PULSE_PERIOD_DELAY), pulse_frames(pulse_period_table())) + 1) begin
+      $fatal(1, "period of %0d frames from edge %0d is not the tightest shortest period", PULSE_PERIOD_FRAMES,
+             PULSE_PERIOD_FIRST_EDGE);
+    end
     record_dac = 1'b1;
     for (int j = 0; j < PULSE_PERIOD_PULSES; j++) begin
       edges.push_back(PULSE_PERIOD_FIRST_EDGE + longint'(period) * j);
@@ -612,27 +642,45 @@
                          "after the last pulse");
     end
 
-    // Every pulse's drive, the last one through the refused trigger, against the model and the first
+    // Every pulse's drive, the last one through the refused trigger, against the model, and
+    // every frame's drive, the mean of its four DAC word pairs, against the first pulse's
+    // within two DAC steps (8 drive LSB), one for the rounding of the words of each
     worst_all = 0.0;
     spread = 0.0;
+    apart = 0.0;
     for (int j = 0; j < PULSE_PERIOD_PULSES; j++) begin
       for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
-        pulse_check_rows(ch, pulse_accept(edges[j]), pulse_s0(edges[j], PULSE_PERIOD_DELAY), rows, 1'b0,
+        pulse_check_rows(ch, pulse_accept(edges[j]), pulse_s0(edges[j], PULSE_PERIOD_DELAY), rows,
                          $sformatf("pulse %0d at the shortest period", j + 1), worst, rotation);
         worst_all = max_real(worst_all, worst);
         if (j == 0) first_rotation[ch] = rotation;
         spread = max_real(spread, abs_real(wrap_deg((rotation - first_rotation[ch]) * 180.0 / PI)));
+        for (longint k = rows.first; k + 3 <= rows.last; k += 4) begin
+          frame_re = 0.0;
+          frame_im = 0.0;
+          for (int w = 0; w < 4; w++) begin
+            pulse_dac_drive(ch, pulse_s0(edges[j], PULSE_PERIOD_DELAY) + k + w, re, im);
+            pulse_dac_drive(ch, pulse_s0(edges[0], PULSE_PERIOD_DELAY) + k + w, first_re, first_im);
+            frame_re += (re - first_re) / 4.0;
+            frame_im += (im - first_im) / 4.0;
+          end
+          apart = max_real(apart, hypot(frame_re, frame_im));
+        end
       end
     end
     check(spread < 0.2, $sformatf("every pulse's drive sequence identical: rotation spread %.3f degrees", spread));
-    note($sformatf({"pulse-period: %0d pulses every %0d frames accepted, one a frame early refused; ",
-                    "worst drive error %.1f LSB, rotation spread %.3f degrees"},
-                   PULSE_PERIOD_PULSES, PULSE_PERIOD_FRAMES, worst_all, spread));
+    check(apart <= 2.0 / DAC_SCALE, $sformatf("every pulse's drive within %.1f LSB of the first pulse's", apart));
+    note($sformatf({"pulse-period: %0d pulses every %0d frames from frame phase %0d, each accepted in clock E + 1 of ",
+                    "the one before, one a frame early refused; worst drive error %.1f LSB, rotation spread %.3f degrees, ",
+                    "largest drive difference from the first pulse %.1f LSB"},
+                   PULSE_PERIOD_PULSES, PULSE_PERIOD_FRAMES, PULSE_PERIOD_FIRST_EDGE % 4, worst_all, spread, apart));
   endtask
 
   // SWAPS DURING RUNNING PULSES
-  // Channel 0 swaps a new table in during every pulse at the shortest period of the table
-  // that plays, and the others keep table 0, so every channel must play one table whole.
+  // Channel 0 swaps the next table in during every pulse but the last, at the shortest period
+  // of the table that plays, ending on table 0 again. The others keep table 0, so every
+  // channel must play one table whole. Only channel 0 swaps, because writing a table in every
+  // channel takes longer than the shortest period.
   task automatic test_pulse_swap();
     pulse_table_t tables[$];
     longint edges[$];
@@ -652,7 +700,7 @@
     end
     pulse_open_start(1'b0, PULSE_SWAP_DELAY, tables[0], "swap table 0");
     pulses = PULSE_SWAP_TABLES + 1;
-    for (int j = 0; j < pulses; j++) plays.push_back(j < PULSE_SWAP_TABLES ? j : PULSE_SWAP_TABLES - 1);
+    for (int j = 0; j < pulses; j++) plays.push_back(j % PULSE_SWAP_TABLES);
     edges.push_back(PULSE_SWAP_FIRST_EDGE);
     for (int j = 1; j < pulses; j++) edges.push_back(edges[j - 1] + 4 * longint'(PULSE_SWAP_PERIOD[plays[j - 1]]));
     record_dac = 1'b1;
@@ -660,23 +708,23 @@
       for (int j = 0; j < pulses; j++) pulse_trigger_input(edges[j]);
     join_none
 
-    for (int j = 0; j + 1 < PULSE_SWAP_TABLES; j++) begin
+    for (int j = 0; j + 1 < pulses; j++) begin
       wait_clock(pulse_accept(edges[j]) + 2);
       half = 1'((j + 1) % 2);
       pulse_expect_refused(0, half, 0, j % 4, 32'h0000_0001, $sformatf("pulse %0d, active half", j + 1));
       pulse_read_word(0, half, 0, j % 4, value, "active half after the refusal");
-      check(value === pulse_host_word(tables[j][0], j % 4),
+      check(value === pulse_host_word(tables[plays[j]][0], j % 4),
             $sformatf("pulse %0d: refused write left the active half %h, expected %h", j + 1, value,
-                      pulse_host_word(tables[j][0], j % 4)));
-      pulse_write_table(0, !half, tables[j + 1], $sformatf("table %0d during pulse %0d", j + 1, j + 1));
+                      pulse_host_word(tables[plays[j]][0], j % 4)));
+      pulse_write_table(0, !half, tables[plays[j + 1]], $sformatf("table %0d during pulse %0d", plays[j + 1], j + 1));
       pulse_swap(0, command);
       check(command <= pulse_end(pulse_s0(edges[j], PULSE_SWAP_DELAY), PULSE_SWAP_PERIOD[plays[j]] - PULSE_SWAP_DELAY - 2),
             $sformatf("pulse %0d: swap command in clock %0d while the pulse runs", j + 1, command));
       pulse_expect_refused(0, !half, 1, 3, 32'h0000_0002, $sformatf("pulse %0d, swap pending", j + 1));
       pulse_read_word(0, !half, 0, 0, value, "shadow half while pending");
-      check(value === pulse_host_word(tables[j + 1][0], 0),
+      check(value === pulse_host_word(tables[plays[j + 1]][0], 0),
             $sformatf("pulse %0d: shadow word 0 reads %h after the refusal, expected %h", j + 1, value,
-                      pulse_host_word(tables[j + 1][0], 0)));
+                      pulse_host_word(tables[plays[j + 1]][0], 0)));
       pulse_read_state(0, state);
       check(state.pending && state.active_half == half && state.valid,
             $sformatf("pulse %0d: PULSE_STATE with the swap pending %0b, half %0d active", j + 1, state.pending,
@@ -692,13 +740,13 @@
     for (int j = 0; j < pulses; j++) begin
       for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
         pulse_check_rows(ch, pulse_accept(edges[j]), pulse_s0(edges[j], PULSE_SWAP_DELAY),
-                         pulse_swap_rows(ch == 0 ? plays[j] : 0), 1'b0,
+                         pulse_swap_rows(ch == 0 ? plays[j] : 0),
                          $sformatf("pulse %0d, table %0d", j + 1, ch == 0 ? plays[j] : 0), worst, rotation);
         worst_all = max_real(worst_all, worst);
       end
     end
-    pulse_expect_state(0, pulse_state_word(PULSE_IDLE, PULSE_SWAP_COUNT[PULSE_SWAP_TABLES - 1] - 1,
-                                           1'(PULSE_SWAP_TABLES % 2), 1'b1, 1'b0, 1'b0), "after the swaps");
+    pulse_expect_state(0, pulse_state_word(PULSE_IDLE, PULSE_SWAP_COUNT[plays[pulses - 1]] - 1, 1'(pulses % 2), 1'b1, 1'b0,
+                                           1'b0), "after the swaps");
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
       if (ch > 0) begin
         pulse_expect_state(ch, pulse_state_word(PULSE_IDLE, PULSE_SWAP_COUNT[0] - 1, 1'b1, 1'b1, 1'b0, 1'b0),
@@ -709,10 +757,11 @@
     end
     note($sformatf({"pulse-swap: %0d pulses at the shortest period, %0d tables swapped in during running pulses, ",
                     "each played whole; writes to the active half and while pending refused; worst drive error %.1f LSB"},
-                   pulses, PULSE_SWAP_TABLES - 1, worst_all));
+                   pulses, pulses - 1, worst_all));
   endtask
 
   // MODE CHANGES, SEL REFUSAL, DROPOUT AND RESET
+  localparam int PULSE_MODE_HELD_DELAY = 200;  // frames, so that a commit lands in the delay
   task automatic pulse_mode_loop_start();
     plant_on = 1'b1;
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
@@ -776,8 +825,119 @@
     expect_read(chan_addr(0, REG_COMMIT), 32'h0, "no commit pending after the refusals");
   endtask
 
+  // Largest proportional term of every channel over a few detector reads on the flat top,
+  // whose ramped setpoint is the table's, in drive LSB
+  task automatic pulse_mode_proportional(input bit ap_mode, input longint until_clock, output real term[NUM_CHANNELS]);
+    logic [31:0] value;
+    real amp;
+    real phase_rad;
+    real setpoint_amp;
+    real setpoint_phase;
+    real error_phase;
+    real kp;
+    setpoint_amp = real'(PULSE_LOOP_TABLE_AMP[1]);
+    setpoint_phase = 2.0 * PI * real'(PULSE_LOOP_TABLE_PHASE[1]) / 262144.0;
+    kp = hypot(real'(HOLD_IQ_KP_RE), real'(HOLD_IQ_KP_IM)) / 1024.0;
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) term[ch] = 0.0;
+    while (clock_count + 10 * NUM_CHANNELS < until_clock) begin
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        read_chan(ch, REG_CAV_AMP, value);
+        amp = real'(value[17:0]);
+        read_chan(ch, REG_CAV_PHASE, value);
+        phase_rad = 2.0 * PI * real'(value[17:0]) / 262144.0;
+        if (ap_mode) begin
+          error_phase = wrap_deg((setpoint_phase - phase_rad) * 180.0 / PI) * PI / 180.0;
+          term[ch] = max_real(term[ch], hypot(real'(PULSE_AP_KP_AMP) / 1024.0 * (setpoint_amp - amp) / CORDIC_GAIN,
+                                              real'(PULSE_AP_KP_PHASE) / 1024.0 * error_phase * setpoint_amp / CORDIC_GAIN));
+        end else begin
+          term[ch] = max_real(term[ch], kp / CORDIC_GAIN * hypot(setpoint_amp * $cos(setpoint_phase) - amp * $cos(phase_rad),
+                                                                 setpoint_amp * $sin(setpoint_phase) - amp * $sin(phase_rad)));
+        end
+      end
+    end
+  endtask
+
+  // Largest drive step of one channel within 250 clocks of the switch, against the mode
+  // switch bound, with the same slack for the sampled proportional term as the CW test
+  task automatic pulse_mode_bumpless(input int unsigned ch, input longint switch_clock, input real proportional,
+                                     input string what);
+    real re;
+    real im;
+    real last_re;
+    real last_im;
+    real jump;
+    real worst;
+    real worst_before;
+    real bound;
+    longint worst_edge;
+    bound = 1.1 * proportional + 0.001 * 131072.0 + 20.0;
+    worst = 0.0;
+    worst_before = 0.0;
+    worst_edge = -1;
+    for (longint e = switch_clock - 250; e < switch_clock + 250; e++) begin
+      if (!dac_log[ch].exists(e)) begin
+        check(1'b0, $sformatf("%s: channel %0d no DAC record at edge %0d", what, ch, e));
+        return;
+      end
+      pulse_dac_drive(ch, e, re, im);
+      if (e > switch_clock - 250) begin
+        jump = hypot(re - last_re, im - last_im);
+        if (e < switch_clock) worst_before = max_real(worst_before, jump);
+        if (jump > worst) begin
+          worst = jump;
+          worst_edge = e;
+        end
+      end
+      last_re = re;
+      last_im = im;
+    end
+    note($sformatf("%s: channel %0d largest drive step %.1f at edge %0d, %.1f before the switch, bound %.1f", what, ch, worst,
+                   worst_edge, worst_before, bound));
+    check(worst <= bound, $sformatf("%s: channel %0d drive step within the mode switch bound", what, ch));
+    check(worst_before < 0.001 * 131072.0, $sformatf("%s: channel %0d settled drive before the switch", what, ch));
+  endtask
+
+  // A pulse of the loop table whose enable is cleared on its flat top: the pulse stops, and
+  // every channel runs on in CW without a trip and within the mode switch bound.
+  task automatic pulse_mode_off_on_top(input bit ap_mode);
+    real proportional[NUM_CHANNELS];
+    longint boundary;
+    longint s;
+    longint s0;
+    logic [31:0] value;
+    real re;
+    real im;
+    string what;
+    what = $sformatf("%s enable cleared on the flat top", ap_mode ? "A/P" : "I/Q");
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) pulse_clear_events(ch);
+    s = pulse_next_edge(1, 8);
+    pulse_trigger_input(s);
+    s0 = pulse_s0(s, PULSE_LOOP_DELAY);
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) pulse_write_bank(ch, 1'b0, 1'b0, PULSE_LOOP_DELAY);
+    boundary = ((s0 + 4 * longint'(PULSE_MODE_OFF_FRAME)) / SLOT_CLOCKS) * SLOT_CLOCKS;
+    wait_clock(boundary - 40 - 20 * NUM_CHANNELS);
+    pulse_mode_proportional(ap_mode, boundary - 8, proportional);
+    commit_at(pulse_commit_bits(pulse_all_channels()), boundary);
+    wait_clock(boundary + 300);
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      pulse_mode_bumpless(ch, boundary, proportional[ch], what);
+      pulse_expect_events(ch, 1'b0, 1'b1, 1'b0, what);
+    end
+    wait_clock(pulse_end(s0, PULSE_LOOP_FRAMES) + 200);
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      pulse_dac_drive(ch, pulse_end(s0, PULSE_LOOP_FRAMES) + 100, re, im);
+      check(hypot(re, im) > 0.5 * real'(HOLD_IQ_SP_AMP) / CORDIC_GAIN * 0.5,
+            $sformatf("%s: channel %0d runs on in CW past the pulse's end, drive %.0f", what, ch, hypot(re, im)));
+      read_chan(ch, REG_CAV_AMP, value);
+      check(real'(value[17:0]) > 0.95 * HOLD_IQ_SP_AMP && real'(value[17:0]) < 1.05 * HOLD_IQ_SP_AMP,
+            $sformatf("%s: channel %0d CW field %0d after the enable fell in the pulse", what, ch, value[17:0]));
+    end
+    pulse_expect_no_trip(what);
+  endtask
+
   // Pulsed operation on from a CW field, a pulse cut short by clearing the enable on its flat
-  // top, then a mode change in a pulse, and the enable cleared in idle
+  // top, then a mode change in a pulse, the enable cleared in idle and in a pulse's delay, and
+  // the enable cleared on a flat top in amplitude/phase mode
   task automatic pulse_mode_changes();
     pulse_table_t segments;
     longint boundary;
@@ -785,7 +945,6 @@
     longint s0;
     longint command;
     logic [31:0] value;
-    real proportional;
     real re;
     real im;
 
@@ -809,31 +968,10 @@
     // A pulse, then the enable cleared on its flat top: the loop runs on bumplessly
     segments = pulse_loop_table();
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
-      pulse_clear_events(ch);
       pulse_write_table(ch, 1'b1, segments, "mode table");
       pulse_swap(ch, command);
     end
-    s = pulse_next_edge(1, 8);
-    pulse_trigger_input(s);
-    s0 = pulse_s0(s, PULSE_LOOP_DELAY);
-    for (int ch = 0; ch < NUM_CHANNELS; ch++) pulse_write_bank(ch, 1'b0, 1'b0, PULSE_LOOP_DELAY);
-    boundary = ((s0 + 4 * longint'(PULSE_MODE_OFF_FRAME)) / SLOT_CLOCKS) * SLOT_CLOCKS;
-    wait_clock(boundary - 40);
-    proportional_term(1'b0, boundary - 12, proportional);
-    commit_at(pulse_commit_bits(pulse_all_channels()), boundary);
-    wait_clock(boundary + 300);
-    check_bumpless(boundary, proportional);
-    for (int ch = 0; ch < NUM_CHANNELS; ch++) pulse_expect_events(ch, 1'b0, 1'b1, 1'b0, "enable cleared on the flat top");
-    wait_clock(pulse_end(s0, PULSE_LOOP_FRAMES) + 200);
-    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
-      pulse_dac_drive(ch, pulse_end(s0, PULSE_LOOP_FRAMES) + 100, re, im);
-      check(hypot(re, im) > 0.5 * real'(HOLD_IQ_SP_AMP) / CORDIC_GAIN * 0.5,
-            $sformatf("channel %0d runs on in CW past the pulse's end, drive %.0f", ch, hypot(re, im)));
-      read_chan(ch, REG_CAV_AMP, value);
-      check(real'(value[17:0]) > 0.95 * HOLD_IQ_SP_AMP && real'(value[17:0]) < 1.05 * HOLD_IQ_SP_AMP,
-            $sformatf("channel %0d CW field %0d after the enable fell in the pulse", ch, value[17:0]));
-    end
-    pulse_expect_no_trip("enable cleared on the flat top");
+    pulse_mode_off_on_top(1'b0);
 
     // On again, a pulse, and a mode change in it: the pulse stops and the loop is held
     for (int ch = 0; ch < NUM_CHANNELS; ch++) pulse_write_bank(ch, 1'b1, 1'b0, PULSE_LOOP_DELAY);
@@ -873,11 +1011,55 @@
             $sformatf("channel %0d CW field %0d after the enable fell in idle", ch, value[17:0]));
     end
     pulse_expect_no_trip("enable cleared in idle");
+
+    // OFF IN THE DELAY: the pulse stops before S0 and the loop starts as after a re-arm
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) pulse_write_bank(ch, 1'b1, 1'b0, PULSE_MODE_HELD_DELAY);
+    pulse_commit(pulse_all_channels());
+    wait_clocks(1200);
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      pulse_clear_events(ch);
+      pulse_write_bank(ch, 1'b0, 1'b0, PULSE_LOOP_DELAY);
+    end
+    s = pulse_next_edge(3, 8);
+    pulse_trigger_input(s);
+    s0 = pulse_s0(s, PULSE_MODE_HELD_DELAY);
+    boundary = ((pulse_accept(s) + 2 * PULSE_MODE_HELD_DELAY) / SLOT_CLOCKS) * SLOT_CLOCKS;
+    if (boundary < pulse_accept(s) + 40 || boundary + 40 > s0) $fatal(1, "commit at %0d outside the delay", boundary);
+    commit_at(pulse_commit_bits(pulse_all_channels()), boundary);
+    wait_clock(boundary + 1600);
+    pulse_expect_quiet(pulse_accept(s), boundary + 12, "enable cleared in the delay, before the first drive");
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      pulse_dac_drive(ch, boundary + 28, re, im);
+      check(hypot(re, im) > 0.5 * real'(HOLD_IQ_SP_AMP) / CORDIC_GAIN,
+            $sformatf("channel %0d drive %.0f from the setpoint after the enable fell in the delay", ch, hypot(re, im)));
+      read_chan(ch, REG_CAV_AMP, value);
+      check(real'(value[17:0]) > 0.95 * HOLD_IQ_SP_AMP && real'(value[17:0]) < 1.05 * HOLD_IQ_SP_AMP,
+            $sformatf("channel %0d CW field %0d after the enable fell in the delay", ch, value[17:0]));
+      pulse_expect_events(ch, 1'b0, 1'b1, 1'b0, "enable cleared in the delay");
+      pulse_expect_state(ch, pulse_state_word(PULSE_IDLE, 0, 1'b1, 1'b1, 1'b0, 1'b0), "after the enable fell in the delay");
+    end
+    pulse_expect_no_trip("enable cleared in the delay");
+
+    // AMPLITUDE/PHASE MODE: on in idle, then the enable cleared on a flat top
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      write_chan(ch, REG_CH_CTRL, 32'(MODE_AP));
+      write_chan(ch, REG_AP_KP_AMP, 32'(PULSE_AP_KP_AMP));
+      write_chan(ch, REG_AP_KP_PHASE, 32'(PULSE_AP_KP_PHASE));
+      write_chan(ch, REG_AP_KI_AMP, 32'(PULSE_AP_KI));
+      write_chan(ch, REG_AP_KI_PHASE, 32'(PULSE_AP_KI));
+      write_chan(ch, REG_INT_LIMIT, 32'(PULSE_AP_LIMIT));
+      write_chan(ch, REG_OUT_LIMIT, 32'(PULSE_AP_LIMIT));
+      pulse_write_bank(ch, 1'b1, 1'b0, PULSE_LOOP_DELAY);
+    end
+    pulse_commit(pulse_all_channels());
+    wait_clocks(1200);
+    pulse_mode_off_on_top(1'b1);
     record_dac = 1'b0;
   endtask
 
-  // A reset in a pulse ends it and clears both tables, and a window access in the first clock
-  // after the release takes its wait states, a write refused and a read returning zero.
+  // A reset in a pulse with a swap pending ends both and clears both tables, and a window
+  // access in the first clock after the release takes its wait states, a write refused and a
+  // read returning zero.
   task automatic pulse_mode_reset();
     pulse_table_t segments;
     logic [31:0] value;
@@ -887,6 +1069,7 @@
     longint done;
     longint s;
     longint s0;
+    longint command;
 
     segments = pulse_loop_table();
     for (int ch = 0; ch < NUM_CHANNELS; ch++) pulse_write_bank(ch, 1'b1, 1'b0, PULSE_LOOP_DELAY);
@@ -896,6 +1079,8 @@
     s0 = pulse_s0(s, PULSE_LOOP_DELAY);
     wait_clock(s0 + 4 * longint'(PULSE_MODE_RESET_FRAME));
     pulse_expect_state(0, pulse_state_word(PULSE_SEGMENT, 1, 1'b1, 1'b1, 1'b0, 1'b0), "before the reset in a pulse");
+    pulse_swap(0, command);
+    pulse_expect_state(0, pulse_state_word(PULSE_SEGMENT, 1, 1'b1, 1'b1, 1'b1, 1'b0), "swap pending before the reset");
     record_dac = 1'b1;
     apply_reset(3);
     pulse_window_transfer(1'b1, 0, 1'b1, 0, 3, 32'h1, value, err, waits, done);
@@ -917,7 +1102,7 @@
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
       for (int half = 0; half < 2; half++) begin
         for (int k = 0; k < segments.size(); k++) begin
-          for (int word = 0; word < PULSE_WORDS; word += 3) begin
+          for (int word = 0; word < PULSE_WORDS; word++) begin
             pulse_read_word(ch, 1'(half), k, word, value, "after the clear");
             check(value === 32'h0, $sformatf("channel %0d half %0d segment %0d word %0d reads %h after the clear", ch, half,
                                              k, word, value));
@@ -992,5 +1177,7 @@
     pulse_mode_changes();
     pulse_mode_reset();
     pulse_mode_dropout();
-    note("pulse-mode: SEL refused with pulsed operation in both orders, enable set and cleared in idle and cleared on a flat top within the mode switch bound, a mode change in a pulse held, a reset in a pulse, first accesses after reset and a dropout in a pulse");
+    note({"pulse-mode: SEL refused with pulsed operation in both orders, enable set and cleared in idle, cleared in a ",
+          "pulse's delay and cleared on a flat top in both modes within the mode switch bound, a mode change in a pulse ",
+          "held, a reset in a pulse with a swap pending, first accesses after reset and a dropout in a pulse"});
   endtask

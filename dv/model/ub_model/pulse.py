@@ -70,6 +70,21 @@ def table_of(rows):
     return [Segment(**row) for row in rows]
 
 
+def random_table(spec):
+    """Random targets, steps and durations, each step 0 (to the target at once) in a third of
+    the segments, ending on the last segment's flag."""
+    rng = np.random.default_rng(spec["seed"])
+    table = []
+    for k in range(spec["segments"]):
+        ramped = rng.random() < 2 / 3
+        table.append(Segment(amp=int(rng.integers(0, spec["amp_max"] + 1)), phase=int(rng.integers(0, 1 << 18)),
+                             amp_step=int(rng.integers(1, spec["step_max"] + 1)) if ramped else 0,
+                             phase_step=int(rng.integers(1, spec["step_max"] + 1)) if ramped else 0,
+                             duration=int(rng.integers(1, spec["duration_max"] + 1)),
+                             last=int(k == spec["segments"] - 1)))
+    return table
+
+
 # SETPOINT SEQUENCE
 
 def setpoint_run(table, triggers, delay, last=None):
@@ -674,9 +689,9 @@ def top_lines(path=CASES):
               f"localparam int PULSE_LAT_STEP_FRAME = {lat['step_frame']};"]
     lines += table_lines("PULSE_LAT_TABLE", table_of(lat["table"]))
 
-    # Open-loop setpoint sequences
+    # Open-loop setpoint sequences, the last table random
     open_spec = spec["open_loop"]
-    tables = [table_of(rows) for rows in open_spec["tables"]]
+    tables = [table_of(rows) for rows in open_spec["tables"]] + [random_table(spec["open_random"])]
     lines += [f"localparam int PULSE_OPEN_DELAY = {open_spec['delay']};",
               f"localparam int PULSE_OPEN_TABLES = {len(tables)};",
               f"localparam int PULSE_OPEN_SEGMENTS_MAX = {max(len(t) for t in tables)};"]
