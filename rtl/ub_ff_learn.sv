@@ -183,6 +183,7 @@ module ub_ff_learn
   // write phase. Entry 0 also stands in for entry -1.
   error_t error_part[PARTS];
   error_t smoothed_q[PARTS];
+  error_t smoothed_d[PARTS];  // written in the write phase
   logic done_q;
   logic done_first_q;
 
@@ -211,6 +212,7 @@ module ub_ff_learn
     assign added = error_valid_i ? sum_t'(error_part[part]) : sum_t'(0);
     assign average = error_t'(sum_q >>> bank_i.entry_log2);
     assign window_sum = SMOOTH_W'(oldest_q) + (SMOOTH_W'(middle_q) <<< 1) + SMOOTH_W'(newest_q);
+    assign smoothed_d[part] = bank_i.smooth ? error_t'(window_sum >>> 2) : middle_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -231,7 +233,7 @@ module ub_ff_learn
         end
 
         if (phase_i == WRITE_PHASE) begin
-          smoothed_q[part] <= bank_i.smooth ? error_t'(window_sum >>> 2) : middle_q;
+          smoothed_q[part] <= smoothed_d[part];
         end
       end
     end
@@ -257,16 +259,37 @@ module ub_ff_learn
   // The error is multiplied in the last phase for I and in the error phase
   // for Q, against FF_GAIN_RE in one multiplier and FF_GAIN_IM in the other.
   // The products come three clocks later, in phases 2 and 3.
-  logic                        q_operands;
-  error_t                      value_re;
-  error_t                      value_im;
+  error_t                      value_re_q;
+  error_t                      value_im_q;
   logic signed [PRODUCT_W-1:0] product_re;
   logic signed [PRODUCT_W-1:0] product_im;
   logic signed [   TERM_W-1:0] term_q     [PARTS];
 
-  assign q_operands = phase_i == ERROR_PHASE;
-  assign value_re   = q_operands ? smoothed_q[1] : smoothed_q[0];
-  assign value_im   = q_operands ? smoothed_q[0] : smoothed_q[1];
+  // The operands are registered a clock ahead, so the multiplies start from
+  // flops. The select by frame phase came through long buffer trees and left
+  // the large build's multiplies short. Ahead of the last phase the operands
+  // take the smoothed error as it is written.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      value_re_q <= '0;
+      value_im_q <= '0;
+    end else begin
+      unique case (phase_i)
+        WRITE_PHASE: begin
+          value_re_q <= smoothed_d[0];
+          value_im_q <= smoothed_d[1];
+        end
+        LAST_PHASE: begin
+          value_re_q <= smoothed_q[1];
+          value_im_q <= smoothed_q[0];
+        end
+        default: begin
+          value_re_q <= smoothed_q[0];
+          value_im_q <= smoothed_q[1];
+        end
+      endcase
+    end
+  end
 
   ub_pll_mult #(
       .A_W(ERROR_W),
@@ -274,7 +297,7 @@ module ub_ff_learn
   ) u_mult_re (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .a_i      (value_re),
+      .a_i      (value_re_q),
       .b_i      (bank_i.gain_re),
       .product_o(product_re)
   );
@@ -285,7 +308,7 @@ module ub_ff_learn
   ) u_mult_im (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .a_i      (value_im),
+      .a_i      (value_im_q),
       .b_i      (bank_i.gain_im),
       .product_o(product_im)
   );
@@ -430,6 +453,8 @@ module ub_ff_learn
   `UB_ASSERT(a_error_phase, error_valid_i |-> phase_i == ERROR_PHASE)
   `UB_ASSERT(a_clamp_phase, clamp_valid_i |-> phase_i == ERROR_PHASE)
   `UB_ASSERT(a_phase_steps, $past(rst_ni) |-> phase_i == $past(phase_i) + 2'd1)
+  `UB_ASSERT(a_operands, value_re_q == (phase_i == ERROR_PHASE ? smoothed_q[1] : smoothed_q[0])
+                        && value_im_q == (phase_i == ERROR_PHASE ? smoothed_q[0] : smoothed_q[1]))
   `UB_ASSERT(a_one_update_per_frame, phase_i != ERROR_PHASE |=> $stable(valid_q) || $past
                                      (stop_i || start_i))
   `UB_ASSERT(a_update_in_range, issue |-> update_entry < FF_LENGTH_W'(bank_i.length))
