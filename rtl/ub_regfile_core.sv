@@ -396,8 +396,11 @@ module ub_regfile_core
     end
   end
 
-  assign write_ok  = rst_ni & access & complete & write_q & ~error;
-  assign read_ok   = rst_ni & access & complete & ~write_q & armed_q & hit;
+  // Reads, writes and window requests take the reset through armed_q, which it
+  // clears, and only pready_o takes the port. Used as data, the port came
+  // through the reset buffers of the whole build into the table's trigger.
+  assign write_ok  = access & complete & write_q & ~error;
+  assign read_ok   = access & complete & ~write_q & armed_q & hit;
 
   assign pready_o  = rst_ni & access & complete;
   assign pslverr_o = pready_o & error;
@@ -405,7 +408,7 @@ module ub_regfile_core
 
   // CAPTURE READ REQUEST
   for (genvar k = 0; k < NUM_CHANNELS; k++) begin : g_capture
-    assign capture_request[k]     = rst_ni & access & armed_q & ~write_q & window_sel[k]
+    assign capture_request[k]     = access & armed_q & ~write_q & window_sel[k]
                                   & (wait_q == '0);
     assign capture_read_o[k].req = capture_request[k];
     assign capture_read_o[k].addr = address_q[CAPTURE_ADDR_W+1:2];
@@ -415,7 +418,7 @@ module ub_regfile_core
   // A write without all four strobes is refused here and never reaches the
   // channel, though it still takes the window's wait states.
   for (genvar k = 0; k < NUM_CHANNELS; k++) begin : g_table
-    assign table_request[k]      = rst_ni & access & armed_q & table_sel[k] & (wait_q == '0)
+    assign table_request[k]      = access & armed_q & table_sel[k] & (wait_q == '0)
                                  & (~write_q | full_strobe_q);
     assign ff_access_o[k].req    = table_request[k];
     assign ff_access_o[k].write  = write_q;
@@ -427,7 +430,7 @@ module ub_regfile_core
   // PULSE TABLE REQUEST
   // As for the feedforward table, a write without all four strobes stays here.
   for (genvar k = 0; k < NUM_CHANNELS; k++) begin : g_pulse
-    assign pulse_request[k]          = rst_ni & access & armed_q & pulse_sel[k] & (wait_q == '0)
+    assign pulse_request[k]          = access & armed_q & pulse_sel[k] & (wait_q == '0)
                                      & (~write_q | full_strobe_q);
     assign pulse_access_o[k].req     = pulse_request[k];
     assign pulse_access_o[k].write   = write_q;
