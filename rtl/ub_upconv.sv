@@ -20,6 +20,8 @@ module ub_upconv
   localparam int unsigned PRODUCT_W = IQ_W + TRIG_W;
   localparam int unsigned SUM_W = PRODUCT_W + 1;
   localparam int unsigned DROP_W = 19;
+  localparam int unsigned LOWER_W = DROP_W - 1;  // lower product part, below the rounding bias
+  localparam int unsigned UPPER_W = PRODUCT_W - LOWER_W;
   localparam int unsigned ROUNDED_W = SUM_W - DROP_W;
   localparam int unsigned SAMPLE_MAX = 2 ** (SAMPLE_W - 1) - 1;
 
@@ -86,12 +88,31 @@ module ub_upconv
     logic signed [PARTIAL_W-1:0] sin_low_q;
     logic signed [PARTIAL_W-1:0] sin_mid_q;
     logic signed [PARTIAL_W-1:0] sin_high_q;
-    logic signed [PRODUCT_W-1:0] cos_product_q;
-    logic signed [PRODUCT_W-1:0] sin_product_q;
+    logic        [  LOWER_W-1:0] cos_lower_q;
+    logic        [  LOWER_W-1:0] sin_lower_q;
+    logic signed [  UPPER_W-1:0] cos_upper_q;
+    logic signed [  UPPER_W-1:0] sin_upper_q;
+    logic        [          1:0] cos_carry_q;
+    logic        [          1:0] sin_carry_q;
+    logic        [  LOWER_W+1:0] cos_lower_sum;
+    logic        [  LOWER_W+1:0] sin_lower_sum;
+    logic signed [          2:0] carry_term;
     logic signed [    SUM_W-1:0] sum_q;
     logic signed [ROUNDED_W-1:0] rounded;
 
     assign trig = (slot == 0) ? carrier_q.s0 : carrier_q.s1;
+
+    // Lower product parts, with up to two carries out
+    assign cos_lower_sum = (LOWER_W + 2)'(cos_low_q[LOWER_W-1:0])
+                         + (LOWER_W + 2)'({cos_mid_q[LOWER_W-SLICE_W-1:0], SLICE_W'(0)})
+                         + (LOWER_W + 2)'({cos_high_q[LOWER_W-2*SLICE_W-1:0], (2 * SLICE_W)'(0)});
+    assign sin_lower_sum = (LOWER_W + 2)'(sin_low_q[LOWER_W-1:0])
+                         + (LOWER_W + 2)'({sin_mid_q[LOWER_W-SLICE_W-1:0], SLICE_W'(0)})
+                         + (LOWER_W + 2)'({sin_high_q[LOWER_W-2*SLICE_W-1:0], (2 * SLICE_W)'(0)});
+
+    // The carries of both products join the rounding bias, which sits at the
+    // lowest bit of the upper part
+    assign carry_term = 3'sd1 + $signed({1'b0, cos_carry_q}) - $signed({1'b0, sin_carry_q});
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -101,8 +122,12 @@ module ub_upconv
         sin_low_q     <= '0;
         sin_mid_q     <= '0;
         sin_high_q    <= '0;
-        cos_product_q <= '0;
-        sin_product_q <= '0;
+        cos_lower_q   <= '0;
+        sin_lower_q   <= '0;
+        cos_upper_q   <= '0;
+        sin_upper_q   <= '0;
+        cos_carry_q   <= '0;
+        sin_carry_q   <= '0;
         sum_q         <= '0;
       end else begin
         // Slice products, the two lower slices unsigned
@@ -113,16 +138,32 @@ module ub_upconv
         sin_mid_q     <= drive_q.q * $signed({1'b0, trig.sin[2*SLICE_W-1:SLICE_W]});
         sin_high_q    <= drive_q.q * $signed(trig.sin[TRIG_W-1:2*SLICE_W]);
 
-        // Products
-        cos_product_q <= (PRODUCT_W'(cos_high_q) <<< (2 * SLICE_W)) +
-                         (PRODUCT_W'(cos_mid_q) <<< SLICE_W) + PRODUCT_W'(cos_low_q);
-        sin_product_q <= (PRODUCT_W'(sin_high_q) <<< (2 * SLICE_W)) +
-                         (PRODUCT_W'(sin_mid_q) <<< SLICE_W) + PRODUCT_W'(sin_low_q);
+        // Products in two parts. The upper part leaves out the carries of the
+        // lower part, so that the two adds run side by side.
+        cos_lower_q   <= cos_lower_sum[LOWER_W-1:0];
+        sin_lower_q   <= sin_lower_sum[LOWER_W-1:0];
+        cos_carry_q   <= cos_lower_sum[LOWER_W+:2];
+        sin_carry_q   <= sin_lower_sum[LOWER_W+:2];
+        cos_upper_q   <= UPPER_W'(cos_high_q >>> (LOWER_W - 2 * SLICE_W))
+                       + UPPER_W'(cos_mid_q >>> (LOWER_W - SLICE_W)) + UPPER_W'(cos_low_q >>> LOWER_W);
+        sin_upper_q   <= UPPER_W'(sin_high_q >>> (LOWER_W - 2 * SLICE_W))
+                       + UPPER_W'(sin_mid_q >>> (LOWER_W - SLICE_W)) + UPPER_W'(sin_low_q >>> LOWER_W);
 
         // Difference with the half-LSB bias
-        sum_q         <= SUM_W'(cos_product_q) - SUM_W'(sin_product_q) + SUM_W'(2 ** (DROP_W - 1));
+        sum_q         <= SUM_W'($signed({cos_upper_q, cos_lower_q}))
+                       - SUM_W'($signed({sin_upper_q, sin_lower_q}))
+                       + (SUM_W'(carry_term) <<< LOWER_W);
       end
     end
+
+    `UB_ASSERT(a_cos_parts, $past(rst_ni) |-> PRODUCT_W'($signed({cos_upper_q, cos_lower_q}))
+                            + (PRODUCT_W'(cos_carry_q) << LOWER_W) == $past(
+                            (PRODUCT_W'(cos_high_q) <<< (2 * SLICE_W))
+                            + (PRODUCT_W'(cos_mid_q) <<< SLICE_W) + PRODUCT_W'(cos_low_q)))
+    `UB_ASSERT(a_sin_parts, $past(rst_ni) |-> PRODUCT_W'($signed({sin_upper_q, sin_lower_q}))
+                            + (PRODUCT_W'(sin_carry_q) << LOWER_W) == $past(
+                            (PRODUCT_W'(sin_high_q) <<< (2 * SLICE_W))
+                            + (PRODUCT_W'(sin_mid_q) <<< SLICE_W) + PRODUCT_W'(sin_low_q)))
 
     // Saturate to the converter word
     assign rounded = sum_q[SUM_W-1:DROP_W];
@@ -155,6 +196,7 @@ module ub_upconv
   // ASSERTIONS
   `UB_STATIC_ASSERT(s_depth, UPCONV_DEPTH == 4)
   `UB_STATIC_ASSERT(s_slices, TOP_W >= SLICE_W)
+  `UB_STATIC_ASSERT(s_lower, LOWER_W >= 2 * SLICE_W && LOWER_W < PARTIAL_W)
   `UB_ASSERT_KNOWN(a_valid_known, drive_valid_i)
   `UB_ASSERT_KNOWN(a_trip_known, trip_i)
   `UB_ASSERT(a_drive_known, drive_valid_i |-> !$isunknown(drive_i))
