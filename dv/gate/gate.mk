@@ -51,12 +51,12 @@ equiv-probe: equiv-$(EQ_PROBE_UNIT)
 	$(call ub_equiv,$(call eq_list,$(EQ_PROBE_UNIT)),$(EQ_PROBE_UNIT),$(EQ_PROBE_NETLIST),$(GATE_LAYOUT_DIR)/$(EQ_PROBE_UNIT)/synth,$(EQ_BUILD)/probe,0,1)
 
 # GATE-LEVEL TESTS
-# Seven tests of the top-level bench run on the synthesized netlist of each build
+# Eight tests of the top-level bench run on the synthesized netlist of each build
 # with the same checks as in RTL. The latency tests also require the latencies
 # that the RTL of the same build measured, so the RTL tests run first. The
-# feedforward latency test takes the I/Q latency of the RTL latency test, as
-# it does in RTL.
-GATE_SIM_TESTS := latency pll-lock sel-latency ff-latency ff-trigger vs-latency vs-trip
+# feedforward and pulse latency tests take the latencies of the RTL latency
+# test, as they do in RTL.
+GATE_SIM_TESTS := latency pll-lock sel-latency ff-latency ff-trigger vs-latency vs-trip pulse-latency
 GATE_SIM_BUILDS := small large
 GATE_SIM_TARGETS := $(foreach build,$(GATE_SIM_BUILDS),$(foreach test,$(GATE_SIM_TESTS),gate-sim-$(test)-$(build)))
 gate_netlist = $(BUILD)/syn/ub_llrf_$(1)/ub_llrf_$(1).v
@@ -67,6 +67,7 @@ gate_rtl_latency := latency
 gate_rtl_sel-latency := sel-latency
 gate_rtl_ff-latency := latency
 gate_rtl_vs-latency := vs-latency
+gate_rtl_pulse-latency := latency
 
 gate_args_latency = +latency_out=$(call gate_sim_dir,$(1))/latency.txt \
   +expect_latency_iq=$(word 1,$(file < $(call top_latency_file,$(1)))) \
@@ -74,6 +75,8 @@ gate_args_latency = +latency_out=$(call gate_sim_dir,$(1))/latency.txt \
 gate_args_sel-latency = +sel_latency_out=$(call gate_sim_dir,$(1))/sel_latency.txt \
   +expect_latency_sel=$(word 1,$(file < $(call sel_latency_file,$(1))))
 gate_args_ff-latency = +latency_iq=$(word 1,$(file < $(call top_latency_file,$(1)))) \
+  +latency_ap=$(word 2,$(file < $(call top_latency_file,$(1))))
+gate_args_pulse-latency = +latency_iq=$(word 1,$(file < $(call top_latency_file,$(1)))) \
   +latency_ap=$(word 2,$(file < $(call top_latency_file,$(1))))
 gate_args_vs-latency = +vs_latency_out=$(call gate_sim_dir,$(1))/vs_latency.txt \
   +expect_latency_iq=$(word 1,$(file < $(call vs_latency_file,$(1)))) \
@@ -85,6 +88,7 @@ gate_require_sel-latency = @read -r sel rest < $(call sel_latency_file,$(1)) \
   && [[ "$$sel" =~ ^[0-9]+$$ ]] \
   || { echo "FAIL: $(2): no SEL latency in $(call sel_latency_file,$(1))"; exit 1; }
 gate_require_ff-latency = $(call top_require_latency,$(1),$(2))
+gate_require_pulse-latency = $(call top_require_latency,$(1),$(2))
 gate_require_vs-latency = @read -r iq ap sel rest < $(call vs_latency_file,$(1)) \
   && [[ "$$iq" =~ ^[0-9]+$$ && "$$ap" =~ ^[0-9]+$$ && "$$sel" =~ ^[0-9]+$$ ]] \
   || { echo "FAIL: $(2): no vector-sum latencies in $(call vs_latency_file,$(1))"; exit 1; }
