@@ -5,7 +5,7 @@ We sign off the netlists with three checks, all outside CI:
 
 - ``make equiv`` proves the routed netlist of every laid-out unit equal to
   its RTL, and then shows on a planted difference that the proof can fail.
-- ``make gate-sim`` runs seven tests of the top-level testbench on the
+- ``make gate-sim`` runs eight tests of the top-level testbench on the
   synthesized netlists of both builds.
 - ``make gate-xcheck`` releases the synthesized netlist of each build from
   reset after starting every register and memory at an unknown value, and
@@ -23,10 +23,10 @@ Every unit that ``make pnr`` lays out on its own is checked by
 ``make equiv-<unit>``. The reference is written from the RTL as synthesis
 reads it, with the assertions dropped. The candidate is the router's netlist
 (``build/pnr/<unit>/final.v``), and the stages of the synthesis run whose
-netlist the router got guide the search. The capture unit and the
-feedforward table are read with ``UB_SRAM_MACROS`` defined, and their SRAM
-macros (two in the capture unit, one in the table) are compared at their pins
-in both designs.
+netlist the router got guide the search. The capture unit, the feedforward
+table and the pulse sequencer are read with ``UB_SRAM_MACROS`` defined, and
+their SRAM macros (two in the capture unit, one in each of the others) are
+compared at their pins in both designs.
 
 The proof claims that the netlist can replace the RTL, with one clock
 (``clk_i``):
@@ -60,8 +60,8 @@ Gate-level tests
 ----------------
 
 ``make gate-sim`` runs the ``latency``, ``pll-lock``, ``sel-latency``,
-``ff-latency``, ``ff-trigger``, ``vs-latency`` and ``vs-trip`` tests of
-``dv/top/ub_top_tb.sv`` on
+``ff-latency``, ``ff-trigger``, ``vs-latency``, ``vs-trip`` and
+``pulse-latency`` tests of ``dv/top/ub_top_tb.sv`` on
 ``build/syn/ub_llrf_small/ub_llrf_small.v`` and
 ``build/syn/ub_llrf_large/ub_llrf_large.v``, one target per test and build
 (``make gate-sim-<test>-<build>``). The standard cells run from the kit's
@@ -80,8 +80,11 @@ so ``make gate-sim-ff-latency-<build>`` also runs
 ``make test-top-latency-<build>`` first and takes its figures, as the RTL
 test does. ``make gate-sim-vs-latency-<build>`` first runs
 ``make test-top-vs-latency-<build>`` and requires its I/Q, A/P and SEL
-figures in every group configuration. A missing or unreadable RTL figure
-fails the gate test.
+figures in every group configuration. The pulse latency test checks that
+the loops keep their latencies inside a pulse, so
+``make gate-sim-pulse-latency-<build>`` also runs
+``make test-top-latency-<build>`` first and takes its figures, as the RTL
+test does. A missing or unreadable RTL figure fails the gate test.
 ``make gate-sim`` runs every target even after one fails and lists each
 one's result.
 
@@ -113,7 +116,8 @@ only these reads show it. The feedforward registers lie among the words
 read. The capture windows are not read, because capture words never written
 since power-up are unknown. The feedforward table windows are not read
 either, although the clear that follows reset leaves every entry zero within
-683 frames.
+683 frames, and neither are the pulse table windows, which the clear after
+reset leaves zero by clock 511.
 
 For release 1.0, faults were planted by hand in copies of the netlists to
 see the check fail. A DAC output pin left unconnected failed at once in both
@@ -165,6 +169,14 @@ unchanged.
      - ``make equiv-probe``
      - not equivalent, as required
      - 2 s
+   * - routed units, release 1.4
+     - ``make equiv-<unit>``
+     - 12 of 12 units laid out for release 1.4 proved
+     - 1 s to 44 s each
+   * - planted difference, release 1.4
+     - ``make equiv-probe``
+     - not equivalent, as required
+     - 55 s
    * - seven tests, small build
      - ``make gate-sim-<test>-small``
      - passed; 30 and 51 clocks in ``latency``, 51 in ``sel-latency``, 30
@@ -183,6 +195,24 @@ unchanged.
      - ``make gate-xcheck``
      - passed, 6,020 clocks checked
      - 7 s
+   * - eight tests, small build, release 1.4
+     - ``make gate-sim-<test>-small``
+     - passed; the figures of release 1.3, and in ``pulse-latency`` 30 and
+       51 clocks inside a pulse and the clocks of segment 0 and of the first
+       DAC word of RTL for all 32 triggers
+     - 10 to 34 s each
+   * - eight tests, large build, release 1.4
+     - ``make gate-sim-<test>-large``
+     - passed, the same figures
+     - 19 to 44 s each
+   * - small build from unknown state, release 1.4
+     - ``make gate-xcheck``
+     - passed, 5,252 clocks checked
+     - 6 s
+   * - large build from unknown state, release 1.4
+     - ``make gate-xcheck``
+     - passed, 6,020 clocks checked
+     - 10 s
 
 The gate-level ``vs-trip`` test passed 274 checks on the small build and 566
 on the large one, with every member's interlock, collapse and forward source
@@ -203,9 +233,39 @@ gate-level tests and the reset check ran on the netlists of the final
 gave the figures of the table, the same as in RTL. The gate-level
 ``vs-trip`` test passed the same 274 and 566 checks as at release 1.3.
 
+For release 1.4 the eight gate-level tests and the reset check ran with
+``BUILD=build/timing`` on the netlists of the final ``make synth`` runs,
+which hold the pulse sequencers and the changes for timing of this release
+(see "Timing at the slow corner"). The machine was shared with layout,
+coverage and mutant jobs, and the simulator ran on three threads. All
+sixteen targets of ``make gate-sim`` and both reset checks passed. The
+latency tests gave 30 and 51 clocks, 51 for SEL and 30 / 51 / 51 in every
+group configuration, the same as in RTL. ``pulse-latency`` played 32 pulses
+in each build, from the input and from software, in I/Q and
+amplitude/phase mode, with ``PULSE_DELAY`` 0 and 1,000 and eight from each
+frame phase. Each started segment 0 and gave its first DAC word in the
+same clocks as ``make test-top-pulse-latency-<build>`` in RTL, and the
+loops kept 30 and 51 clocks inside the pulse, in 648 checks on the small
+build and 1,113 on the large one. ``vs-trip`` passed the same 274 and 566
+checks as before. The reset check read 576 register words of the small
+build and 960 of the large one, the pulse registers among them, and none
+returned an unknown bit.
+
+For release 1.4 the twelve units that were laid out again (see "Timing at
+the slow corner", section Layout) were proved with ``make equiv-<unit>``
+after their layouts on the final RTL, with ``BUILD=build/layout``, and then
+``make equiv-probe`` ran on the new fault manager. All twelve were proved
+equivalent, the pulse sequencer with its 256 x 64 macro compared at its pins,
+and the probe was found not equivalent as required. ``make equiv`` itself
+was not run. The other seven units did not change, so their proofs of
+earlier releases still stand.
+
 Each unit with the cell instances of its routed netlist (the SRAM macros
 included) and the checker's run time, from ``make equiv-<unit>``. Rows of
-earlier releases are carried from those releases.
+earlier releases are carried from those releases. The routed netlist leaves
+out the antenna diodes that the router placed, so a unit with diodes has
+fewer cells here than in the layout table, from one in ``ub_tuner`` to 18 in
+``ub_regfile_core_large``.
 
 .. list-table::
    :header-rows: 1
@@ -256,59 +316,64 @@ earlier releases are carried from those releases.
      - 61 s
      - proved
    * - ``ub_chan_ctrl``
-     - 1.3.1
-     - 23,728
-     - 52 s
+     - 1.4
+     - 24,348
+     - 44 s
      - proved
    * - ``ub_upconv``
-     - 1.1
-     - 7,225
-     - 2 s
+     - 1.4
+     - 7,290
+     - 9 s
      - proved
    * - ``ub_tuner``
-     - 1.3
-     - 2,553
-     - 1 s
+     - 1.4
+     - 2,716
+     - 2 s
      - proved
    * - ``ub_fault_mgr``
-     - 1.3
-     - 1,045
+     - 1.4
+     - 1,142
      - 1 s
      - proved
    * - ``ub_freq_track``
-     - 1.3.1
-     - 1,504
-     - 3 s
+     - 1.4
+     - 1,528
+     - 1 s
      - proved
    * - ``ub_regfile_bank_chan``
-     - 1.3
-     - 12,408
-     - 4 s
+     - 1.4
+     - 13,251
+     - 8 s
      - proved
    * - ``ub_regfile_core_large``
-     - 1.3
-     - 12,994
-     - 3 s
+     - 1.4
+     - 13,777
+     - 7 s
      - proved
    * - ``ub_capture``
-     - 1.3
-     - 1,260
-     - 1 s
+     - 1.4
+     - 1,285
+     - 2 s
      - proved, SRAM macros compared at their pins
    * - ``ub_ff_table``
-     - 1.2
-     - 15,684
-     - 13 s
+     - 1.4
+     - 15,858
+     - 10 s
+     - proved, SRAM macro compared at its pins
+   * - ``ub_pulse_seq``
+     - 1.4
+     - 3,012
+     - 2 s
      - proved, SRAM macro compared at its pins
    * - ``ub_vsum``
-     - 1.3
-     - 13,482
-     - 5 s
+     - 1.4
+     - 13,718
+     - 7 s
      - proved
 
-The channel controller took 52 s, against 55 s at release 1.3, 108 s at
-release 1.2 and 16 s at release 1.1, each on a machine that was also running
-other jobs.
+The channel controller took 44 s, against 52 s at release 1.3.1, 55 s at
+release 1.3, 108 s at release 1.2 and 16 s at release 1.1, each on a machine
+that was also running other jobs.
 
 Limits
 ------
@@ -323,7 +388,9 @@ Limits
   not proved. The channel bank of the register file is proved as channel 0;
   its ``CHANNEL`` parameter sets only the reset value of ``VS_LEADER``, and
   the other values are not proved. The feedforward table has no parameters,
-  so its one proof stands for every channel of both builds. ``ub_vsum`` is
+  so its one proof stands for every channel of both builds. The pulse
+  sequencer keeps its default parameters in every channel of both builds, so
+  its one proof stands for all of them as well. ``ub_vsum`` is
   proved at six channels, the large build's, and not at three.
 - A proof of the whole small build's synthesized netlist was tried by hand
   for release 1.0 (about 350,000 cells then). It stayed undecided after 31

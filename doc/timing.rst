@@ -175,6 +175,22 @@ half a minute and one to two minutes on eight threads of a loaded machine.
      - 0.287
      - 0.0
      - ``u_ref_pll.limit_q[8]`` to ``u_ref_pll.u_filter.limit_neg_q[39]``
+   * - ``ub_llrf_small`` release 1.4
+     - 458,759
+     - 9,857,858
+     - 2.11
+     - 0.694
+     - 0.0
+     - ``u_cav_ddc.u_cic_cos.history_q[2][0]`` to
+       ``u_cav_ddc.u_cic_cos.oldest_q[29]`` in channel 0
+   * - ``ub_llrf_large`` release 1.4
+     - 865,877
+     - 18,983,305
+     - 0.50
+     - 0.305
+     - 0.0
+     - ``u_ref_ddc.u_cic_cos.history_q[2][0]`` to
+       ``u_ref_ddc.u_cic_cos.oldest_q[29]``
 
 The release 1.1 rows add the self-excited mode (the frequency tracker, the
 controller's SEL path, the tuner's SEL mode and the new registers) and the
@@ -508,8 +524,75 @@ The estimate meets the clock in both builds, by 2.00 ns in the small and
 0.69 ns in the large one. Its latest paths are the feedforward table
 macro's output and the register file's read path, as in release 1.3.
 
-The ten latest endpoints of each build's netlist in the final runs, as
-``paths.txt`` of each run lists them:
+Release 1.4
+-----------
+
+The release 1.4 rows add pulsed operation: the pulse sequencer of every
+channel (``ub_pulse_seq``) with its 256 x 64 table macro, the pulsed source
+of the controller and the setpoint ramp, the pulse rules of the fault
+manager, the tuner, the capture unit, the feedforward table and the vector
+sum, and the new registers. Both come from ``make synth-ub_llrf_small`` and
+``make synth-ub_llrf_large`` on the final RTL, on four threads of an
+eight-core machine shared with simulation, layout and mutant jobs, and took
+50 s and 83 s. The builds hold 56,509 and 106,121 registers. Against release
+1.3.1 the small build grew by 1.9% in cells and 4.3% in area, and the large
+one by 1.8% and 4.5%. The pulse table macros take 279,542 um² in the small
+build and 559,083 um² in the large one. Without them the area grew by 1.3%
+and 1.4%.
+
+Two changes for timing were already in the RTL of the first run. We have no
+run of this release without them, so their effect is not measured here:
+
+- The feedforward learning registers the operands of its two gain
+  multiplies a clock ahead, so the multiplies start from flops instead of
+  from the select by frame phase. Ahead of the last phase the registers take
+  the smoothed error as it is written. An assertion checks in every clock
+  that the registers hold the operands that the select gave, so the products
+  come in the same clocks as before.
+- The register file leaves ``rst_ni`` out of its read, write and window
+  request terms. Reset reaches them through ``armed_q``, which it clears, and
+  only ``pready_o`` still takes the port, so the reset net of the whole
+  build no longer drives those terms as data.
+
+The first run met the clock in both builds, the small one by 0.701 ns and
+the large one by 0.039 ns. The large build's latest endpoint was the
+upconverter's product sum (``u_upconv.g_sample[1].sin_mid_q[1]`` to
+``sin_product_q[35]`` in channel 5), which synthesis had built as one ripple
+chain through the three slice products. The next was the SEL delay multiply
+(``u_ctrl_sel.freq_q[1]`` to ``slice_q[3][27]`` in channel 0) at 0.102 ns.
+The upconverter did not change in this release, and in release 1.3.1 it was
+not among the ten latest endpoints of the large build.
+
+The upconverter now adds each product in two parts, in the same clock as
+before. The lower 18 bits of the three slice products are added with up to
+two carries out, which are registered apart, and the upper part is added
+without them. The difference stage takes both carries together with the
+rounding bias, which sits at the lowest bit of the upper part, so it stays
+one add of three words. ``sum_q`` holds the same value in every clock, and
+the DAC register still loads ``UPCONV_DEPTH`` edges after the drive and the
+carrier. Assertions check in every clock that the parts make up the full
+product. ``make test-ctrl`` and ``make test-ctrl-phase-wrap``, whose dumps
+hold every DAC word, wrote the same dumps, byte for byte, with the RTL
+before and after the change. The carries cost 24 registers in the small
+build and 48 in the large one, and the change 0.02% and 0.07% of area.
+
+This is the final run: +0.305 ns in the large build, on the CIC stages of
+the DDCs (``u_ref_ddc.u_cic_cos.history_q[2][0]`` to ``oldest_q[29]``), and
++0.694 ns in the small one, on the cavity DDC's CIC stage in channel 0. No
+endpoint of either build has less than +0.1 ns. We timed the large build's
+netlist again with synthesis outside the make targets, with the same SDC
+and with the paths from ``rst_ni`` left out. Its upconverters had 0.87 ns on
+the slice products, over 3 ns on the product parts and 1.86 ns on the
+difference. The SEL delay multiply had 0.43 ns, and the feedforward
+learning 0.35 ns on its entry sums and over 3 ns on its multiplies.
+
+The estimate meets the clock in both builds, by 2.11 ns in the small and
+0.50 ns in the large one. Its latest paths are the feedforward table
+macro's output in the small build and the register file's read path in the
+large one.
+
+The ten latest endpoints of each build's netlist in the final runs of
+release 1.4, as ``paths.txt`` of each run lists them:
 
 .. list-table:: Latest netlist paths of ``ub_llrf_small`` (``make synth-ub_llrf_small``)
    :header-rows: 1
@@ -517,36 +600,36 @@ The ten latest endpoints of each build's netlist in the final runs, as
    * - endpoint
      - startpoint
      - slack (ns)
-   * - ``u_ff_table.position_q[16]`` in channel 2
-     - ``rst_ni``
-     - 0.702
-   * - ``u_ref_ddc.u_cic_sin.oldest_q[29]``
-     - ``u_ref_ddc.u_cic_sin.history_q[2][0]``
-     - 0.726
-   * - ``u_cav_ddc.u_cic_cos.oldest_q[29]`` in channel 2
-     - ``u_cav_ddc.u_cic_cos.history_q[2][0]``
-     - 0.732
-   * - ``u_fwd_ddc.u_cic_cos.oldest_q[29]`` in channel 2
-     - ``u_fwd_ddc.u_cic_cos.history_q[2][0]``
-     - 0.732
-   * - ``u_fwd_ddc.u_cic_sin.oldest_q[29]`` in channel 2
-     - ``u_fwd_ddc.u_cic_sin.history_q[2][0]``
-     - 0.732
-   * - ``u_cav_ddc.u_cic_cos.oldest_q[29]`` in channel 1
-     - ``u_cav_ddc.u_cic_cos.history_q[2][0]``
-     - 0.732
-   * - ``u_cav_ddc.u_cic_sin.oldest_q[29]`` in channel 1
-     - ``u_cav_ddc.u_cic_sin.history_q[2][0]``
-     - 0.732
    * - ``u_cav_ddc.u_cic_cos.oldest_q[29]`` in channel 0
      - ``u_cav_ddc.u_cic_cos.history_q[2][0]``
-     - 0.732
+     - 0.694
+   * - ``u_ref_ddc.u_cic_cos.oldest_q[29]``
+     - ``u_ref_ddc.u_cic_cos.history_q[2][0]``
+     - 0.700
+   * - ``u_ref_ddc.u_cic_sin.oldest_q[29]``
+     - ``u_ref_ddc.u_cic_sin.history_q[2][0]``
+     - 0.700
+   * - ``u_cav_ddc.u_cic_cos.oldest_q[29]`` in channel 2
+     - ``u_cav_ddc.u_cic_cos.history_q[2][0]``
+     - 0.700
+   * - ``u_cav_ddc.u_cic_sin.oldest_q[29]`` in channel 2
+     - ``u_cav_ddc.u_cic_sin.history_q[2][0]``
+     - 0.700
+   * - ``u_fwd_ddc.u_cic_cos.oldest_q[29]`` in channel 2
+     - ``u_fwd_ddc.u_cic_cos.history_q[2][0]``
+     - 0.700
+   * - ``u_fwd_ddc.u_cic_sin.oldest_q[29]`` in channel 2
+     - ``u_fwd_ddc.u_cic_sin.history_q[2][0]``
+     - 0.700
+   * - ``u_cav_ddc.u_cic_cos.oldest_q[29]`` in channel 1
+     - ``u_cav_ddc.u_cic_cos.history_q[2][0]``
+     - 0.700
+   * - ``u_cav_ddc.u_cic_sin.oldest_q[29]`` in channel 1
+     - ``u_cav_ddc.u_cic_sin.history_q[2][0]``
+     - 0.700
    * - ``u_cav_ddc.u_cic_sin.oldest_q[29]`` in channel 0
      - ``u_cav_ddc.u_cic_sin.history_q[2][0]``
-     - 0.732
-   * - ``u_fwd_ddc.u_cic_cos.oldest_q[29]`` in channel 1
-     - ``u_fwd_ddc.u_cic_cos.history_q[2][0]``
-     - 0.732
+     - 0.700
 
 .. list-table:: Latest netlist paths of ``ub_llrf_large`` (``make synth-ub_llrf_large``)
    :header-rows: 1
@@ -554,36 +637,36 @@ The ten latest endpoints of each build's netlist in the final runs, as
    * - endpoint
      - startpoint
      - slack (ns)
-   * - ``u_ref_pll.u_filter.limit_neg_q[39]``
-     - ``u_ref_pll.limit_q[8]``
-     - 0.287
    * - ``u_ref_ddc.u_cic_cos.oldest_q[29]``
      - ``u_ref_ddc.u_cic_cos.history_q[2][0]``
      - 0.305
-   * - ``u_cav_ddc.u_cic_sin.oldest_q[29]`` in channel 5
+   * - ``u_cav_ddc.u_cic_cos.oldest_q[29]`` in channel 5
+     - ``u_cav_ddc.u_cic_cos.history_q[2][0]``
+     - 0.305
+   * - ``u_cav_ddc.u_cic_sin.oldest_q[29]`` in channel 4
      - ``u_cav_ddc.u_cic_sin.history_q[2][0]``
      - 0.305
-   * - ``u_fwd_ddc.u_cic_cos.oldest_q[29]`` in channel 5
-     - ``u_fwd_ddc.u_cic_cos.history_q[2][0]``
+   * - ``u_cav_ddc.u_cic_cos.oldest_q[29]`` in channel 3
+     - ``u_cav_ddc.u_cic_cos.history_q[2][0]``
      - 0.305
-   * - ``u_cav_ddc.u_cic_sin.oldest_q[29]`` in channel 3
-     - ``u_cav_ddc.u_cic_sin.history_q[2][0]``
+   * - ``u_cav_ddc.u_cic_cos.oldest_q[29]`` in channel 1
+     - ``u_cav_ddc.u_cic_cos.history_q[2][0]``
      - 0.305
-   * - ``u_cav_ddc.u_cic_sin.oldest_q[29]`` in channel 1
-     - ``u_cav_ddc.u_cic_sin.history_q[2][0]``
-     - 0.305
-   * - ``u_fwd_ddc.u_cic_cos.oldest_q[29]`` in channel 4
-     - ``u_fwd_ddc.u_cic_cos.history_q[2][0]``
+   * - ``u_cav_ddc.u_cic_cos.oldest_q[29]`` in channel 2
+     - ``u_cav_ddc.u_cic_cos.history_q[2][0]``
      - 0.305
    * - ``u_fwd_ddc.u_cic_sin.oldest_q[29]`` in channel 4
      - ``u_fwd_ddc.u_cic_sin.history_q[2][0]``
      - 0.305
-   * - ``u_fwd_ddc.u_cic_cos.oldest_q[29]`` in channel 2
+   * - ``u_fwd_ddc.u_cic_sin.oldest_q[29]`` in channel 3
+     - ``u_fwd_ddc.u_cic_sin.history_q[2][0]``
+     - 0.305
+   * - ``u_fwd_ddc.u_cic_cos.oldest_q[29]`` in channel 0
      - ``u_fwd_ddc.u_cic_cos.history_q[2][0]``
      - 0.305
-   * - ``u_fwd_ddc.u_cic_cos.oldest_q[29]`` in channel 1
-     - ``u_fwd_ddc.u_cic_cos.history_q[2][0]``
-     - 0.305
+   * - ``u_cav_ddc.u_cic_cos.oldest_q[29]`` in channel 0
+     - ``u_cav_ddc.u_cic_cos.history_q[2][0]``
+     - 0.310
 
 Channel controller area
 -----------------------
@@ -687,9 +770,9 @@ build's. Only the
 rational synthesizer differs between the builds beyond that, so it is laid
 out twice, with the three channels of the small build and with the six of the
 large build through its wrapper ``ub_rational_synth_large``. The ratio NCO is
-laid out as channel 0. The capture unit and the feedforward table are
-synthesized with ``UB_SRAM_MACROS``, so they hold their SRAM macros, two
-4,096 x 16 and one 2,048 x 64.
+laid out as channel 0. The capture unit, the feedforward table and the pulse
+sequencer are synthesized with ``UB_SRAM_MACROS``, so they hold their SRAM
+macros, two 4,096 x 16, one 2,048 x 64 and one 256 x 64.
 
 .. list-table::
    :header-rows: 1
@@ -734,6 +817,9 @@ synthesized with ``UB_SRAM_MACROS``, so they hold their SRAM macros, two
    * - ``ub_ff_table``
      - the feedforward table of one channel with its SRAM macro, pulse
        control and learning pipeline
+   * - ``ub_pulse_seq``
+     - the pulse sequencer of one channel with its 256 x 64 table macro,
+       trigger acceptance, delay, segment sequencing and table window
    * - ``ub_vsum``
      - group membership, the summing stage, the oscillator selection and the
        group trip routing of all six channels of the large build
@@ -759,10 +845,10 @@ Flow
   inside the die, because the power ring needs that room. Placement aims at
   a density of 0.60. Only plain fill cells are placed.
 - Per-unit settings are read from ``syn/layout/<unit>.mk`` where one exists.
-  The capture unit and the feedforward table set their die, halo and macro
-  there, and share the scripts that place the macros along the top of the
-  core, cut the rows around them and build their supply grid
-  (``syn/layout/sram_*.tcl``). ``UB_SRAM`` names the macro whose LEF,
+  The capture unit, the feedforward table and the pulse sequencer set their
+  die, halo and macro there, and share the scripts that place the macros
+  along the top of the core, cut the rows around them and build their supply
+  grid (``syn/layout/sram_*.tcl``). ``UB_SRAM`` names the macro whose LEF,
   Liberty and GDS the flow reads. The reference monitor has 778 port bits,
   more than every second track of the die edge can hold, so its pins take
   every track.
@@ -816,7 +902,7 @@ violation, and the total negative setup and hold slack was zero at both
 corners in every unit. The table gives the release of each row, the cells of
 the synthesized netlist and of the layout, which adds port buffers, the clock
 tree and repair, the cell area of the layout (macros included) and its share
-of the core, and the worst slack in ns. Each row of release 1.3 or 1.3.1 is
+of the core, and the worst slack in ns. Each row of release 1.3 or later is
 the one that ``make pnr-<unit>`` printed at its end.
 
 For release 1.3.1 the channel controller, the frequency tracker and the
@@ -833,6 +919,22 @@ the register stage of the conversion, the bank copies of the amplitude/phase
 and SEL loops and the changes for timing together. The rows of the other
 fourteen units are carried from earlier releases, and their RTL did not
 change in release 1.3.1.
+
+For release 1.4 we laid out the new pulse sequencer and every unit whose RTL
+or ports changed since release 1.3.1: the channel controller with its
+setpoint ramp, the upconverter, the tuner, the fault manager, the frequency
+tracker (whose bank port grew by the pulse fields), the channel bank and core
+of the register file, the capture unit, the feedforward table and the vector
+sum. Each ran once, as ``make pnr-<unit>`` on its final RTL, one or two at a
+time on four threads each of an eight-core machine that was also running
+simulation, mutant and coverage jobs. All twelve passed: every net was
+routed, the router reported no DRC violation, and no setup or hold slack was
+negative at either corner. The rows of the other seven units are carried
+from earlier releases. Their source files are unchanged since release 1.3.1,
+and ``rtl/ub_pkg.sv`` only gained constants and types and new fields in
+``chan_bank_t``, the channel status and events and the feedforward trip
+cause, none of which is a port type of these seven. ``make pnr`` itself was
+not run.
 
 .. list-table:: Layout of each unit (``make pnr-<unit>``)
    :header-rows: 1
@@ -928,115 +1030,125 @@ change in release 1.3.1.
      - 5.829
      - 0.173
    * - ``ub_chan_ctrl``
-     - 1.3.1
-     - 20,049
-     - 23,728
-     - 332,462
-     - 45.0
-     - 4.020
-     - 0.236
-     - 5.232
-     - 0.168
+     - 1.4
+     - 20,215
+     - 24,348
+     - 336,460
+     - 45.4
+     - 4.544
+     - 0.258
+     - 5.393
+     - 0.173
    * - ``ub_upconv``
-     - 1.1
-     - 6,438
-     - 7,225
-     - 95,145
-     - 43.7
-     - 5.138
-     - 0.223
-     - 8.017
-     - 0.195
+     - 1.4
+     - 6,541
+     - 7,290
+     - 96,270
+     - 43.6
+     - 5.302
+     - 0.222
+     - 8.216
+     - 0.190
    * - ``ub_tuner``
-     - 1.3
-     - 1,931
-     - 2,553
-     - 34,729
-     - 49.2
-     - 4.676
-     - 0.214
-     - 5.449
-     - 0.193
-   * - ``ub_fault_mgr``
-     - 1.3.1
-     - 628
-     - 1,045
-     - 13,590
-     - 58.0
-     - 4.185
-     - 0.225
-     - 5.251
-     - 0.198
-   * - ``ub_freq_track``
-     - 1.3.1
-     - 1,160
-     - 1,504
-     - 20,621
-     - 49.9
-     - 4.067
-     - 0.277
-     - 5.227
-     - 0.192
-   * - ``ub_regfile_bank_chan``
-     - 1.3
-     - 7,349
-     - 12,408
-     - 182,062
-     - 53.2
-     - 2.645
-     - 0.219
-     - 4.631
-     - 0.171
-   * - ``ub_regfile_core_large``
-     - 1.3
-     - 7,959
-     - 12,994
-     - 192,243
-     - 54.1
-     - 3.730
-     - 0.207
-     - 5.066
-     - 0.169
-   * - ``ub_capture``
-     - 1.3
-     - 622
-     - 1,260
-     - 531,761
-     - 91.1
-     - 3.226
-     - 0.147
-     - 5.057
+     - 1.4
+     - 2,043
+     - 2,717
+     - 37,618
+     - 49.7
+     - 4.682
+     - 0.217
+     - 5.452
      - 0.196
+   * - ``ub_fault_mgr``
+     - 1.4
+     - 697
+     - 1,142
+     - 14,851
+     - 57.1
+     - 4.091
+     - 0.210
+     - 5.196
+     - 0.194
+   * - ``ub_freq_track``
+     - 1.4
+     - 1,163
+     - 1,528
+     - 20,759
+     - 49.3
+     - 4.054
+     - 0.251
+     - 5.203
+     - 0.198
+   * - ``ub_regfile_bank_chan``
+     - 1.4
+     - 7,534
+     - 13,253
+     - 191,573
+     - 54.1
+     - 2.718
+     - 0.264
+     - 4.656
+     - 0.160
+   * - ``ub_regfile_core_large``
+     - 1.4
+     - 8,452
+     - 13,795
+     - 196,819
+     - 53.9
+     - 3.512
+     - 0.237
+     - 4.953
+     - 0.171
+   * - ``ub_capture``
+     - 1.4
+     - 646
+     - 1,285
+     - 532,069
+     - 91.1
+     - 3.313
+     - 0.192
+     - 5.243
+     - 0.193
    * - ``ub_ff_table``
-     - 1.3.1
-     - 12,701
-     - 15,933
-     - 728,814
-     - 72.0
-     - 3.056
-     - 0.224
+     - 1.4
+     - 12,281
+     - 15,866
+     - 730,115
+     - 72.2
+     - 3.098
+     - 0.170
+     - 4.955
+     - 0.173
+   * - ``ub_pulse_seq``
+     - 1.4
+     - 1,732
+     - 3,014
+     - 137,706
+     - 49.2
      - 5.152
-     - 0.171
+     - 0.222
+     - 5.644
+     - 0.184
    * - ``ub_vsum``
-     - 1.3
-     - 11,486
-     - 13,482
-     - 144,595
-     - 45.7
-     - 3.694
-     - 0.314
-     - 5.048
-     - 0.171
+     - 1.4
+     - 11,708
+     - 13,718
+     - 145,918
+     - 45.2
+     - 3.001
+     - 0.248
+     - 4.769
+     - 0.167
 
 The capture unit and the feedforward table use most of their cores because
 their SRAM macros fill them. The largest netlist is that of ``ub_chan_ctrl``
-with 20,049 cells, and ``ub_ddc`` comes next with 18,984, well inside the
-40,000 cells that one layout may hold. ``ub_vsum`` has 11,486 cells for six
+with 20,215 cells, and ``ub_ddc`` comes next with 18,984, well inside the
+40,000 cells that one layout may hold. ``ub_vsum`` has 11,708 cells for six
 channels, most of them in the six summing trees. The least setup slack is
-2.645 ns at the slow corner and 4.631 ns at the fast corner, both in
-``ub_regfile_bank_chan``. The least hold slack is 0.147 ns at the slow corner
-(``ub_capture``) and 0.168 ns at the fast corner (``ub_chan_ctrl``), under
-the margin that hold repair aims at but positive.
+2.718 ns at the slow corner and 4.656 ns at the fast corner, both in
+``ub_regfile_bank_chan``. The least hold slack is 0.170 ns at the slow corner
+(``ub_ff_table``) and 0.160 ns at the fast corner (``ub_regfile_bank_chan``),
+under the margin that hold repair aims at but positive.
 
 Capture layout
 ~~~~~~~~~~~~~~
@@ -1049,7 +1161,7 @@ is on the bottom edge, because no wire can cross a macro below Metal5. Metal5
 stripes join the macros' ``VDD!``, ``VDDARRAY!`` and ``VSS!`` pins on Metal4
 to the TopMetal1 stripes of the core grid. The latest path at the slow corner
 runs from the macro output to ``read_data_q``, because the macro takes 8.9 ns
-from clock to data. Hold repair added 191 buffers, most of them in front of
+from clock to data. Hold repair added 215 buffers, 64 of them in front of
 the macro inputs, whose hold time is up to 0.85 ns at the slow corner.
 
 Feedforward table layout
@@ -1061,7 +1173,19 @@ spans the top of the core with its pins facing down, and the learning
 pipeline takes the rows below it, where its cells use 46% of the area. The
 halo, the ports on the bottom edge and the macro grid are those of the
 capture unit. The latest path at the slow corner runs from the macro output
-to ``latch_q``, because this macro takes about 9.0 ns from clock to data.
+to ``fetched_q``, because this macro takes about 9.0 ns from clock to data.
+
+Pulse sequencer layout
+~~~~~~~~~~~~~~~~~~~~~~
+
+``ub_pulse_seq`` is laid out with its 256 x 64 macro (784.48 by 118.78 um) on
+a die of 827.52 by 400.68 um (``syn/layout/ub_pulse_seq.mk``). The macro
+spans the top of the core with its pins facing down, and the sequencer and
+the table window take the rows below it. The halo, the ports on the bottom
+edge and the macro grid are those of the capture unit. The latest path at the
+slow corner runs from ``bank_i`` to ``accept_o`` through logic only, within
+the port budgets of the SDC. Hold repair added 600 buffers, a fifth of the
+layout's cells, 56 of them in front of the macro inputs.
 
 DRC and LVS
 ~~~~~~~~~~~
@@ -1069,4 +1193,4 @@ DRC and LVS
 The kit's KLayout DRC deck is not part of ``make pnr``. One run of it on the
 capture layout of release 1.0, without its extra and density rules, flagged
 512 off-grid Metal1 pins, all inside the kit's own SRAM macro. It was not run
-for release 1.1 or 1.2, and LVS was not run for any release.
+for any later release, and LVS was not run for any release.
