@@ -1,4 +1,4 @@
-# Umbriel-LLRF 1.3
+# Umbriel-LLRF 1.3.1
 
 Umbriel-LLRF is a multi-channel digital low-level RF controller in
 SystemVerilog for IHP SG13G2, on one 80 MHz clock. Its 16-bit ADC inputs
@@ -56,7 +56,10 @@ table is [doc/design_review.rst](doc/design_review.rst), the test plan
 Release 1.0 holds every feature of the requirements. Release 1.1 adds the
 first item of their later work, the self-excited mode (SEL), release 1.2
 the second, adaptive feedforward for repetitive beam loading, and release 1.3
-the third, vector-sum control of several cavities from one amplifier. Each feature below
+the third, vector-sum control of several cavities from one amplifier. Release
+1.3.1 gives the polar-to-I/Q conversion a register stage, so both builds meet
+the slow corner, and runs every amplitude/phase and SEL frame on the bank of
+one clock. Each feature below
 is built in both builds and exercised at the top level by the tests named
 beside it (`make test-top-<name>-small` and `-large`, or `-small` alone where
 marked).
@@ -66,7 +69,7 @@ marked).
 | Front end: two-sample words, offset and gain trim, saturation, per-sample overrange flags as sticky status with an interrupt | `overrange` |
 | DDC per input: two-sample-parallel mixer, third-order CIC by 8 aligned to the 4-clock frame, three complex compensator taps committed together | `latency`, `hold-iq`, `pll-lock`, `capture-latency` |
 | 14-iteration vectoring CORDIC per channel for the cavity, forward and drive streams | `hold-ap`, `ref-sweep`, `tuner-exact` |
-| Channel controller: I/Q mode (default) and amplitude/phase mode with a bumpless switch, PI with clamped integrator and anti-windup, ramped setpoints, output clamp, two shared gain multiplies | `hold-iq`, `hold-ap`, `mode-switch`, `limit-change`, `ramp`, `latency` |
+| Channel controller: I/Q mode (default) and amplitude/phase mode with a bumpless switch, PI with clamped integrator and anti-windup, ramped setpoints, output clamp, two shared gain multiplies, every field of a frame from the bank of one clock | `hold-iq`, `hold-ap`, `mode-switch`, `limit-change`, `ramp`, `latency`, `bank-split` |
 | Upconverter and DAC register with the trip gate | `latency`, `trip`, `trip-rearm` |
 | Reference PLL: multiplier detector with one stable zero in a turn, clamped PI filter, lock status | `ref-sweep`, `pll-lock` |
 | Reference monitor with loss and return thresholds and a return debounce, and track-and-hold of the PLL integrator, frequency word, channel steps, rotator and ratio state | `dropouts-1` to `-5`, `dropout-edge` and `dropout-reset` (small), `dropout-half`, `dropout-spark` |
@@ -101,17 +104,18 @@ Each figure names the make target that measured it.
 | figure | target | limit | measured |
 |---|---|---|---|
 | cavity input to DAC latency, I/Q mode, both builds (one clock more than at 1.2, the vector-sum stage) | `make test-top-latency-small test-top-latency-large` | 32 clocks | 30 clocks |
-| cavity input to DAC latency, amplitude/phase mode, both builds (one clock more than at 1.2) | same | 64 clocks | 50 clocks |
+| cavity input to DAC latency, amplitude/phase mode, both builds (one clock more than at 1.3, the register stage of the conversion) | same | 64 clocks | 51 clocks |
 | closed-loop rms error against the floating-point model, I/Q mode | `make test-top-hold-iq-small` | within 10 % | 322.4 within the model's 290.0 to 354.5 |
-| closed-loop rms error against the floating-point model, A/P mode | `make test-top-hold-ap-small` | within 10 % | 343.6 within the model's 309.3 to 378.1 |
-| cavity phase to DAC latency, SEL, both builds (one clock more than at 1.2) | `make test-top-sel-latency-small test-top-sel-latency-large` | 64 clocks | 50 clocks |
-| SEL start from zero field 400 kHz (40 half bandwidths) above and below, clock of 90% of the setpoint, both builds | `make test-top-sel-start-up-small test-top-sel-start-down-small` and `-large` | the model's 2,311 plus 10% | 2,311 on every channel |
+| closed-loop rms error against the floating-point model, A/P mode | `make test-top-hold-ap-small` | within 10 % | 346.5 to 346.6 within the model's 311.9 to 381.2 |
+| banks landing at every clock of amplitude/phase and SEL frames in flight: every captured drive against the model run with the bank of one clock per frame, both builds | `make test-top-bank-split-small test-top-bank-split-large` | no mismatch | none in 3,021 / 3,099 checks |
+| cavity phase to DAC latency, SEL, both builds (one clock more than at 1.3) | `make test-top-sel-latency-small test-top-sel-latency-large` | 64 clocks | 51 clocks |
+| SEL start from zero field 400 kHz (40 half bandwidths) above and below, clock of 90% of the setpoint, both builds | `make test-top-sel-start-up-small test-top-sel-start-down-small` and `-large` | the model's 2,323 plus 10% | 2,323 on every channel |
 | same, I/Q mode with the same drive limit and detuning, peak field | same | under 10% of the setpoint | 7.0% |
-| closed-loop amplitude error in SEL against the model | `make test-top-sel-error-small` | within 10% | rms 1,246.7 at most, within 1,106.0 to 1,397.3 |
+| closed-loop amplitude error in SEL against the model | `make test-top-sel-error-small` | within 10% | rms 1,267.4 at most, within 1,116.3 to 1,408.7 |
 | `SEL_FREQ` against the model's oscillation offset, 1,024-frame window, -1 MHz to +1 MHz | `make test-top-sel-freq-small test-top-sel-freq-large` | 1% or 10 Hz | within 1.9 Hz |
 | tuner pull-in from 400 kHz above and below: steps in the wrong direction, `sel_in_window` interrupt | `make test-top-sel-pull-in-small` and `-large` | none, raised | none, raised on every channel |
-| handover to I/Q / A/P: drive step, DAC relation to the reference off the model, rms error | `make test-top-sel-handover-iq-small`, `-ap-small` | switch bound, 1 deg, within 10% of the model | 690 of 1,302 / 490 of 1,264 LSB, DAC relation as the test checks, 4,308 against 4,250 / 4,545 against 4,555 |
-| entry into SEL from I/Q and A/P, cavity 30 degrees off resonance, largest drive step, both builds | `make test-top-sel-entry-iq-small`, `-ap-small` and `-large` | switch bound | at most 26% of the bound (50.5 of 193.8 LSB, small build) |
+| handover to I/Q / A/P: drive step, DAC relation to the reference off the model, rms error | `make test-top-sel-handover-iq-small`, `-ap-small` | switch bound, 1 deg, within 10% of the model | 702 of 1,283 / 492 of 1,281 LSB, DAC relation as the test checks, 4,307 against 4,250 / 4,546 against 4,555 |
+| entry into SEL from I/Q and A/P, cavity 30 degrees off resonance, largest drive step, both builds | `make test-top-sel-entry-iq-small`, `-ap-small` and `-large` | switch bound | at most 27% of the bound (49.9 of 193.8 LSB small, 51.5 of 192.2 LSB large) |
 | DDC plus detector amplitude error, 23.06 / 46.12 / 4.612 MHz | `make test-ddc` | 0.02 % FS | 0.0016 / 0.0013 / 0.0016 % FS |
 | DDC plus detector phase error, same carriers | `make test-ddc` | 0.02 deg | 0.008 / 0.010 / 0.009 deg |
 | sine and cosine error over all 2^20 phases | `make test-sincos` | 2 LSB | 1 LSB |
@@ -122,8 +126,8 @@ Each figure names the make target that measured it.
 | same, worst residual against the pre-dropout relation at the DAC | same | 1 deg | 0.149 deg |
 | half-turn return on the large build with 1/5 at two alignments | `make test-top-dropout-half-large` | 400 us, 1 deg | 47.7 us, 0.269 deg |
 | interlock to DAC zero, counting the start edge | `make test-fault` | 4 clocks | 4 clocks |
-| frame to capture write, cavity and forward / drive in I/Q / drive in A/P, both builds | `make test-top-capture-latency-small test-top-capture-latency-large` | as specified | 17 / 27 / 47 clocks |
-| frame to capture write, drive in SEL, both builds | `make test-top-sel-capture-small test-top-sel-capture-large` | as specified (47 clocks) | 47 clocks |
+| frame to capture write, cavity and forward / drive in I/Q / drive in A/P, both builds | `make test-top-capture-latency-small test-top-capture-latency-large` | as specified | 17 / 27 / 48 clocks |
+| frame to capture write, drive in SEL, both builds | `make test-top-sel-capture-small test-top-sel-capture-large` | as specified (48 clocks) | 48 clocks |
 | cavity input to DAC latency, I/Q mode with a feedforward table playing, both builds | `make test-top-ff-latency-small test-top-ff-latency-large` | 32 clocks, unchanged | 30 clocks, as without the table |
 | feedforward trigger to DAC for a setup edge at frame phase 0 / 1 / 2 / 3, every channel, both builds | `make test-top-ff-trigger-small test-top-ff-trigger-large` | 32 clocks, fixed per phase | 17 / 16 / 19 / 18 clocks |
 | peak amplitude / phase error in the beam window after 20 learned pulses, against the first pulse | `make test-top-ff-learn-small` and `-large` | 20% | 9.7% / 7.5% |
@@ -134,7 +138,7 @@ Each figure names the make target that measured it.
 | learning law and pulse sequencer bit-exact against the integer model | `make test-ff-table` | no mismatch | none in 406,617 clocks |
 | clear of both table halves | `make test-ff-table` | 2,048 frames | 683 frames (2,731 clocks at most) |
 | table window reads during pulses at the shortest period | `make test-top-ff-throughput-small` and `-large` | fixed wait states, no entry missed | 1,556 reads at 6 wait states, no entry missed |
-| vector-sum latency from a follower's cavity input and from the leader's own, in a group and standalone, I/Q / A/P / SEL, both builds | `make test-top-vs-latency-small test-top-vs-latency-large` | 32 / 64 / 64 clocks, the same in every configuration | 30 / 50 / 50 clocks in every configuration |
+| vector-sum latency from a follower's cavity input and from the leader's own, in a group and standalone, I/Q / A/P / SEL, both builds | `make test-top-vs-latency-small test-top-vs-latency-large` | 32 / 64 / 64 clocks, the same in every configuration | 30 / 51 / 51 clocks in every configuration |
 | closed loop of three cavities on one amplifier with detunings, rotations up to 180 degrees, gains 0.6 to 1.6, beam and detuning steps: the sum's rms and peak error against the model | `make test-top-vs-loop-small` (`-large` runs two groups) | within 10% | rms 444.4 against 444.8, peak 1,495 against 1,481; second group 467.6 against 468.5, peak 1,566 against 1,540 |
 | each member's own amplitude and phase deviation, read back and captured, against the model | same | within 10% | within 10% for every member, both steps |
 | detector on a follower's own stream with calibration taps, 0.11 to 0.95 of full scale, carriers held at their alignment | `make test-top-vs-detector-small` and `-large` | 0.02% FS, 0.02 deg | 0.0015% FS, 0.007 deg |
@@ -142,13 +146,13 @@ Each figure names the make target that measured it.
 | 20 learned pulses on a group leader: peak amplitude / phase error of the sum, RMS against the model | `make test-top-vs-ff-small` and `-large` | 20%, within 10% | 10% / 9%, RMS 1,766 to 110 against the model's 1,758 to 113 |
 | any source of any member to the leader's DAC zero, counted as for its own sources | `make test-top-vs-trip-small` and `-large`, `make formal-group` | 4 clocks | 4 clocks, every member tripped and its capture frozen |
 | SEL entry and handover on a group leader whose own pickup reads half the sum | `make test-top-vs-sel-small` and `-large` | switch bound, members within 2% | passed |
-| worst setup slack at the slow corner, netlist, small / large build | `make synth-ub_llrf_small`, `make synth-ub_llrf_large` | 0 ns | +0.215 / -0.046 ns (missed in the large build, see the known issues) |
-| worst setup slack at the slow corner, layout estimate, small / large build | same | 0 ns | +2.08 / +0.65 ns |
-| layout of 18 units: nets routed, router DRC violations (9 laid out for this release, `ub_vsum` among them, 9 with unchanged RTL carried from 1.1 and 1.2) | `make pnr` (each unit run as `make pnr-<unit>`) | all, 0 | all, 0 |
+| worst setup slack at the slow corner, netlist, small / large build | `make synth-ub_llrf_small`, `make synth-ub_llrf_large` | 0 ns | +0.702 / +0.287 ns |
+| worst setup slack at the slow corner, layout estimate, small / large build | same | 0 ns | +2.00 / +0.69 ns |
+| layout of 18 units: nets routed, router DRC violations (4 laid out for this release: `ub_chan_ctrl`, `ub_freq_track`, `ub_ff_table` and `ub_fault_mgr`; 14 with unchanged RTL carried from earlier releases) | `make pnr` (each unit run as `make pnr-<unit>`) | all, 0 | all, 0 |
 | least setup slack after layout, slow / fast corner | same | 0 ns | +2.645 / +4.631 ns (`ub_regfile_bank_chan`) |
-| least hold slack after layout, slow / fast corner | same | 0 ns | +0.147 (`ub_capture`) / +0.169 ns (`ub_regfile_core_large`) |
-| routed netlist of every laid-out unit equal to its RTL | `make equiv-<unit>` for the 9 units laid out again | all | 9 of 9 proved, the 9 carried units proved at 1.1 and 1.2 |
-| small and large build netlists, `latency`, `pll-lock`, `sel-latency`, `ff-latency`, `ff-trigger`, `vs-latency` and `vs-trip` tests from unknown state | `make gate-sim` | pass | passed, 30 / 50 / 50 / 30 clocks in both, 30 / 50 / 50 in every group configuration, trigger and group trip timing as specified |
+| least hold slack after layout, slow / fast corner | same | 0 ns | +0.147 (`ub_capture`) / +0.168 ns (`ub_chan_ctrl`) |
+| routed netlist of every laid-out unit equal to its RTL | `make equiv-<unit>` for the 4 units laid out again, `make equiv-probe` | all, probe refused | 4 of 4 proved, the 14 carried units proved at earlier releases; the probe's planted difference reported not equivalent |
+| small and large build netlists, `latency`, `pll-lock`, `sel-latency`, `ff-latency`, `ff-trigger`, `vs-latency` and `vs-trip` tests from unknown state | `make gate-sim` | pass | 14 of 14 passed, 30 / 51 / 51 / 30 clocks in both, 30 / 51 / 51 in every group configuration, trigger and group trip timing as specified |
 | outputs of the small / large build netlist known after reset from unknown state | `make gate-xcheck` | no unknown bit | none in 5,252 / 6,020 clocks |
 | line and branch coverage of `rtl/`, small build | `make coverage` | 90 % | 99.9 % lines, 99.6 % branches |
 | cover points named in the test plan, each reached | same | 75 of 75 | 75 of 75 |
@@ -168,14 +172,15 @@ SymbiYosys proofs), `mutants` (the one-line faults of
 and `coverage` (line and branch coverage of `rtl/` in Verilator with the test
 plan's cover points). CI runs `bash .ci/run`, which installs NumPy and SciPy
 into a virtual environment under `build/venv` and calls the test command above.
-From a fresh clone with an empty HOME the test command took 1,386 s on eight
-cores of an otherwise idle machine (release 1.2: 1,314 s), after about 20 s
-to build the virtual environment. The mutants step takes the longest, mostly
-for the equivalence proof of one mutant in the register file core; the test
-plan gives the step times. Pinned to two cores with `taskset -c 0,1`, also
-from a fresh clone with an empty HOME, it took 4,202 s (release 1.2:
-3,423 s), most of the increase in the mutants step, which runs the 14 new
-rows and the eqy proof of M67 on two cores.
+From a fresh clone with an empty HOME the test command of release 1.3 took
+1,386 s on eight cores of an otherwise idle machine (release 1.2: 1,314 s),
+after about 20 s to build the virtual environment, and 4,202 s pinned to two
+cores with `taskset -c 0,1` (release 1.2: 3,423 s). The mutants step takes
+the longest, mostly for the equivalence proof of one mutant in the register
+file core; the test plan gives the step times. Release 1.3.1's run, also from
+a fresh clone with an empty HOME, passed in 2,948 s on eight cores that
+synthesis, layout and simulation jobs shared, so it is no measure of the
+time on an idle machine, and it was not run on two cores.
 
 The release runs stay outside CI. `make synth` synthesizes both builds at the
 slow corner. `make pnr` lays out every unit to GDS at both corners,
@@ -197,25 +202,18 @@ None of these is a loss of data, a hang or a missing feature.
   (`ub_regfile_core_large`) and one channel bank (`ub_regfile_bank_chan`) are
   laid out instead, and the read path from the banks through the core to
   `prdata_o` is timed only by the whole-build synthesis.
-- The large build misses the slow corner in the netlist by 0.046 ns on one
-  endpoint (`make synth-ub_llrf_large`), in the polar-to-I/Q conversion of a
-  channel controller. Release 1.3 made two attempts at it in RTL: the scaled
-  amplitude from one register and a flop of its own for the sine select,
-  which gave +0.310 ns, the best figure of this release; then, after the
-  second limit copies of DR-32 moved the miss to the SEL delay multiply
-  (-0.422 ns) and the I/Q term add, four-bit slices for that multiply and a
-  split add, which left -0.046 ns back on the conversion. The miss is listed
-  rather than chased further. The same logic has 4.5 ns of setup slack in the
-  routed `ub_chan_ctrl` (`make pnr-ub_chan_ctrl`), and the small build meets
-  the clock with +0.215 ns; `doc/timing.rst` gives the paths. The latest path
-  of the large build's layout estimate is the register file's read path from
-  the registered address to `prdata_o`, which meets the clock but misses the
-  aim that synthesis is given by 1.85 ns (1.54 ns at 1.2). In the small
-  build's estimate the latest path runs from the feedforward table's SRAM
-  output, which takes about 9 ns from the clock, to its read register.
+- Both builds meet the slow corner in the netlist, the large one with
+  +0.287 ns (`make synth-ub_llrf_large`). The latest path of the large
+  build's layout estimate is the register file's read path from the
+  registered address to `prdata_o`, which meets the clock but not the aim
+  that synthesis is given. In the small build's estimate the latest path runs
+  from the feedforward table's SRAM output, which takes about 9 ns from the
+  clock, to its read register. The whole-build netlist moves by up to a
+  nanosecond in units that a change does not touch, so a later change can
+  bring a path under +0.1 ns again; `doc/timing.rst` gives each run.
 - Hold repair in `ub_capture` leaves +0.147 ns at the slow corner, and in
-  `ub_regfile_core_large` +0.169 ns at the fast corner, with five other units
-  also between 0.17 and 0.2 ns at one corner, under the 0.2 ns margin that
+  `ub_chan_ctrl` +0.168 ns and `ub_regfile_core_large` +0.169 ns at the fast
+  corner, with other units also between 0.17 and 0.2 ns at one corner, under the 0.2 ns margin that
   the flow aims at but positive. The
   kit's KLayout DRC and LVS decks are not part of `make pnr` and were not run
   for this release. One run of the DRC deck on `ub_capture` at release 1.0,
@@ -307,14 +305,30 @@ None of these is a loss of data, a hang or a missing feature.
   banks now land in the last clock of a loop frame, the clock in which the I/Q
   loop reads its measurement. The I/Q loop copies its integral gains and
   limits so that every part of a frame uses the bank of that clock
-  (`test-ctrl` commits limits and gains while clamped and winding). The
-  amplitude/phase loop and SEL take their gains two clocks after the
-  detector output and their limits six and eight clocks after it, as at
-  release 1.2, so a bank landing between those clocks splits one frame
-  between two banks; no test covers that case and it was not changed. Every clock number of those units in the
-  specification is one later than at release 1.2, and the feedforward trigger
-  table moved with them (17 / 16 / 19 / 18 clocks for setup edges at frame
-  phase 0 to 3, against 16 / 19 / 18 / 17 before).
+  (`test-ctrl` commits limits and gains while clamped and winding). Every
+  clock number of those units in the specification is one later than at
+  release 1.2, and the feedforward trigger table moved with them
+  (17 / 16 / 19 / 18 clocks for setup edges at frame phase 0 to 3, against
+  16 / 19 / 18 / 17 before).
+- An amplitude/phase or SEL frame takes every bank field from clock
+  `4m + 31`, four clocks before its detector output, so the first frame of a
+  new mode and the SEL entry frame run on the bank before the commit. A new
+  `SEL_MIN_AMP` for an entry must be committed one commit earlier. The
+  frequency tracker still reads `SEL_MIN_AMP` in clock `4m + 34`, so for one
+  frame after a landing that changes it, the tracker's test of a live frame
+  can differ from the loop's.
+- Since release 1.3.1 the I/Q loop presents its drive in clocks `4k + 1` and
+  the amplitude/phase loop and SEL in clocks `4k + 2`. A change from
+  amplitude/phase mode or SEL to I/Q mode while the channel is tripped, or
+  before the first new drive, brings the capture drive source's zero word
+  forward by three clocks, and the buffer skips it as it skips any frame
+  that comes less than 4 clocks after the one before, so that window writes
+  no word. The specification states it and `capture-drive-trip` checks it.
+- The fault manager bench (`make test-fault`) fails on 3 of 16 seeds (10, 14
+  and 15) in its assertions on interlock latency within about 3 clocks of an
+  asynchronous reset that the bench releases in mid-clock; the reference
+  checks find no mismatch there, seed 15 fails the same way at release 1.3,
+  and CI runs seed 1.
 - `vs-detector` holds the 0.02% and 0.02 degree bounds on a follower's own
   stream with no synthesizer word, so every carrier stands at its alignment
   phase and the inputs are constant words. A running carrier on a follower's
