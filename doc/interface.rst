@@ -1744,11 +1744,15 @@ The collapse source works differently in pulsed operation:
 - The established flag is not used. It is held clear in every clock of pulsed
   operation, and it is cleared in the first clock after the channel leaves
   pulsed operation or stops being a follower, overriding a set in that clock.
-  Until the flag is next set, only a frame above the threshold that follows a
-  frame not above it sets it, so neither a CW start from zero field nor a CW loop
-  that takes over a field still decaying through the threshold trips while its
-  ramp brings the field up. ``CH_STATE.established`` reads 0 in pulsed
-  operation.
+  Until the flag is next set, a cavity detector output above the threshold
+  sets it only if the controller's ramped amplitude equalled the active
+  ``SP_AMP`` in the clock before that output. So no collapse run counts while
+  the CW loop takes over a fill or a decay and its ramp brings the field up,
+  and a channel that holds its field is protected once the ramp has settled.
+  An accepted re-arm of a tripped channel ends this wait, and the CW rules
+  apply from its clock on, except that a re-arm in the clock that leaves
+  pulsed operation or the follower role does not end it.
+  ``CH_STATE.established`` reads 0 in pulsed operation.
 - The cavity detector output of clock ``4n + 34`` (frame n) goes with the
   ``collapse`` flag of the segment that plays in clock ``4n + 1``, and with
   zero when none plays, so each flag is judged on the detector sample of the
@@ -3289,10 +3293,13 @@ leader's when it is a follower) to the fault manager, the tuner and the
 capture. ``ub_fault_mgr`` takes them and a ``leave_group_i`` strobe (the first
 clock after the channel stops being a follower), lines the ``collapse`` flag
 of frame n up with the cavity detector output of clock ``4n + 34`` and keeps
-the established flag clear. ``ub_tuner`` lines the ``tuner`` flag of frame n
-up with the forward detector output of clock ``4n + 36``. ``ub_capture``
-takes the capture trigger as a pulse trigger and reports
-``capture_replaced``. ``ub_chan_ctrl`` holds its loop on ``hold_o`` as on
+the established flag clear. Its ``ramp_settled_i`` is the controller's
+``amp_settled_o``, a register of the setpoint ramp that is high in clock t when
+the ramped amplitude equalled the active ``SP_AMP`` in clock t - 1, and it
+qualifies the cavity detector output of the same clock t. ``ub_tuner`` lines
+the ``tuner`` flag of frame n up with the forward detector output of clock
+``4n + 36``. ``ub_capture`` takes the capture trigger as a pulse trigger and
+reports ``capture_replaced``. ``ub_chan_ctrl`` holds its loop on ``hold_o`` as on
 ``follower_i`` and takes the ramp's target and steps from ``segment_o`` in
 frames that start with ``playing_o`` high. The channel's pulsed operation is
 the ``pulsed`` flag that ``ub_vsum`` returns for it, so a follower's follows

@@ -27,6 +27,7 @@ module ub_chan_ctrl
   input  logic                         sel_valid_i,
   output drive_t                       drive_o,
   output logic                         drive_valid_o,
+  output logic                         amp_settled_o,     // ramp amplitude at SP_AMP a clock ago
   // FEEDFORWARD TABLE
   input  ff_value_t                    ff_value_i,
   input  logic                         ff_clear_i,
@@ -126,7 +127,8 @@ module ub_chan_ctrl
     .playing_i         (playing_i),
     .segment_i         (segment_i),
     .ramp_o            (ramp),
-    .update_o          (ramp_update)
+    .update_o          (ramp_update),
+    .amp_settled_o     (amp_settled_o)
   );
 
   // POLAR TO I/Q

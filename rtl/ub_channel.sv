@@ -273,6 +273,7 @@ module ub_channel
   logic        [ 3:0] causes;
   logic        [63:0] trip_time;
   logic               trip_event;
+  logic               amp_settled;
 
   ub_fault_mgr u_fault (
       .clk_i               (clk_i),
@@ -292,6 +293,7 @@ module ub_channel
       .rearm_block_i       (rearm_block_i),
       .pulse_i             (pulse_i),
       .leave_group_i       (leave_group),
+      .ramp_settled_i      (amp_settled),
       .trip_o              (trip),
       .established_o       (established),
       .first_cause_o       (first_cause),
@@ -392,6 +394,7 @@ module ub_channel
       .sel_valid_i        (sel_valid),
       .drive_o            (drive),
       .drive_valid_o      (drive_valid),
+      .amp_settled_o      (amp_settled),
       .ff_value_i         (ff_value),
       .ff_clear_i         (ff_clear_i),
       .ff_error_o         (ff_error),

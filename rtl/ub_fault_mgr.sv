@@ -18,6 +18,7 @@ module ub_fault_mgr
   input  logic                    rearm_block_i,         // a follower of this leader is tripped
   input  pulse_flags_t            pulse_i,               // own pulses, or the leader's
   input  logic                    leave_group_i,         // first clock after the follower role
+  input  logic                    ramp_settled_i,        // ramped amplitude was SP_AMP a clock ago
   input  logic                    rearm_i,
   output logic                    trip_o,
   output logic                    established_o,
@@ -192,19 +193,41 @@ module ub_fault_mgr
 
   // The flag is unused in pulsed operation. It stays clear there, and leaving
   // pulsed operation or a group clears it over a set in the same clock, because
-  // the CW loop then starts from whatever field is left.
+  // the CW loop then starts from whatever field is left. Until the flag is next
+  // set, a frame above the threshold sets it only once the ramped amplitude has
+  // reached SP_AMP, so a field that decays through the threshold while the ramp
+  // climbs is not taken for a collapse. A re-arm of a tripped channel ends the
+  // wait, unless it comes in the clock of leaving.
+  logic leaving;
+  logic rearmed;
+  logic settle_wait;
   logic established_clear;
+  logic established_set;
+  logic settle_wait_q;  // left pulsed operation or a group, flag not set since
 
-  assign established_clear = trip_d || collapse_threshold_i == '0 || pulsed || pulsed_left
-                           || leave_group_i;
+  assign leaving           = pulsed_left || leave_group_i;
+  assign rearmed           = trip_q && rearm_accepted;
+  assign settle_wait       = settle_wait_q && !rearmed;
+  assign established_clear = trip_d || collapse_threshold_i == '0 || pulsed || leaving;
+  assign established_set   = cav_valid_i && cav_above && (ramp_settled_i || !settle_wait);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       established_q <= 1'b0;
     end else if (established_clear) begin
       established_q <= 1'b0;
-    end else if (cav_valid_i && cav_above) begin
+    end else if (established_set) begin
       established_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_wait_q <= 1'b0;
+    end else if (leaving) begin
+      settle_wait_q <= 1'b1;
+    end else if (rearmed || (established_set && !established_clear)) begin
+      settle_wait_q <= 1'b0;
     end
   end
 
@@ -253,6 +276,10 @@ module ub_fault_mgr
   assign rearm_group_o      = rearm_group;
 
   // ASSERTIONS
+  // Free inputs can already be high at the edge that releases reset, where the
+  // flops are still held, so next-clock checks of them start one clock later.
+  `UB_RESET_AGE(reset_age)
+
   `UB_STATIC_ASSERT(s_fwd_frames_width, $bits(fwd_frames_i) == RUN_W)
   `UB_STATIC_ASSERT(s_cause_width, CAUSE_W == 4)
   `UB_STATIC_ASSERT(s_cause_interlock, CAUSE_INTERLOCK == 4'b0001)
@@ -262,7 +289,7 @@ module ub_fault_mgr
   `UB_STATIC_ASSERT(s_flag_stages, FLAG_STAGES >= 2)
   `UB_ASSERT_KNOWN(a_rearm_known, rearm_i)
   `UB_ASSERT_KNOWN(a_group_known, {group_i, rearm_block_i})
-  `UB_ASSERT_KNOWN(a_pulse_known, {pulse_i, leave_group_i})
+  `UB_ASSERT_KNOWN(a_pulse_known, {pulse_i, leave_group_i, ramp_settled_i})
   `UB_ASSERT_KNOWN(a_cav_valid_known, cav_valid_i)
   `UB_ASSERT_KNOWN(a_fwd_valid_known, fwd_valid_i)
   `UB_ASSERT_KNOWN(a_trip_known, trip_q)
@@ -273,11 +300,11 @@ module ub_fault_mgr
   `UB_ASSERT(a_fwd_known, fwd_valid_i |-> !$isunknown(fwd_amp_i))
 
   // An interlock sample taken low at edge n is latched at edge n + 2
-  `UB_ASSERT(a_interlock_latency, !interlock_ni |-> ##3 trip_q)
+  `UB_ASSERT(a_interlock_latency, reset_age != 0 && !interlock_ni |-> ##3 trip_q)
   `UB_ASSERT(a_sync_latency, interlock_low |=> trip_q)
   `UB_ASSERT(a_collapse_latency, collapse_hit |=> trip_q)
   `UB_ASSERT(a_forward_latency, fwd_hit |=> trip_q)
-  `UB_ASSERT(a_group_latency, group_i |=> trip_q)
+  `UB_ASSERT(a_group_latency, reset_age != 0 && group_i |=> trip_q)
 
   // Held until an accepted re-arm
   `UB_ASSERT(a_trip_held, trip_q && !rearm_i |=> trip_q)
@@ -296,7 +323,12 @@ module ub_fault_mgr
   // Pulsed operation
   `UB_ASSERT(a_pulsed_not_established, pulsed |-> !established_o)
   `UB_ASSERT(a_pulsed_clears_established, pulsed |=> !established_q)
-  `UB_ASSERT(a_leaving_clears_established, pulsed_left || leave_group_i |=> !established_q)
+  `UB_ASSERT(a_leaving_clears_established, leaving |=> !established_q)
+  `UB_ASSERT(a_leaving_starts_wait, reset_age != 0 && leaving |=> settle_wait_q)
+  `UB_ASSERT(a_wait_not_established, settle_wait_q |-> !established_q)
+  `UB_ASSERT(a_wait_needs_settled, settle_wait && !ramp_settled_i |=> !established_q)
+  `UB_ASSERT(a_wait_ends_on_set_or_rearm, settle_wait_q |=> settle_wait_q || established_q
+             || $past(rearmed))
   `UB_ASSERT(a_pulsed_run_starts_flagged, pulsed && collapse_count && !collapse_started |->
              collapse_flag)
   `UB_ASSERT(a_pulsed_change_ends_run, pulsed_change && !collapse_count |=>
@@ -319,7 +351,12 @@ module ub_fault_mgr
   `UB_COVER(c_run_done_unflagged, pulsed && collapse_hit && !collapse_flag && collapse_started)
   `UB_COVER(c_unflagged_decay, pulsed && cav_valid_i && cav_below && !collapse_armed)
   `UB_COVER(c_change_ends_run, pulsed_change && collapse_run_q != RUN_START)
-  `UB_COVER(c_leave_beats_set, (pulsed_left || leave_group_i) && cav_valid_i && cav_above
-            && !trip_d && collapse_threshold_i != '0)
+  `UB_COVER(c_leave_beats_set, leaving && cav_valid_i && cav_above && !trip_d
+            && collapse_threshold_i != '0)
+  `UB_COVER(c_wait_unsettled_above, settle_wait && cav_valid_i && cav_above && !ramp_settled_i
+            && !established_clear)
+  `UB_COVER(c_wait_settled_sets, settle_wait && established_set && !established_clear)
+  `UB_COVER(c_wait_ended_by_rearm, settle_wait_q && rearmed && !leaving)
+  `UB_COVER(c_rearm_meets_leaving, rearmed && leaving)
 
 endmodule

@@ -15,7 +15,8 @@ module ub_setpoint_ramp
   input  logic                  playing_i,           // a segment of a pulse plays
   input  pulse_setpoint_t       segment_i,           // its targets and steps
   output polar_t                ramp_o,
-  output logic                  update_o             // ramp_o changed at the edge before this clock
+  output logic                  update_o,            // ramp_o changed at the edge before this clock
+  output logic                  amp_settled_o        // ramp_o.amp was target_i.amp a clock ago
 );
 
 `include "ub_assert.svh"
@@ -138,8 +139,21 @@ module ub_setpoint_ramp
     end
   end
 
-  assign ramp_o   = ramp_q;
-  assign update_o = update_q;
+  // SETTLED AMPLITUDE
+  // Registered, so the fault manager takes it from a flop
+  logic amp_settled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      amp_settled_q <= 1'b0;
+    end else begin
+      amp_settled_q <= ramp_q.amp == target_i.amp;
+    end
+  end
+
+  assign ramp_o        = ramp_q;
+  assign update_o      = update_q;
+  assign amp_settled_o = amp_settled_q;
 
   // ASSERTIONS
   `UB_ASSERT_KNOWN(a_ramp_known, ramp_q)
@@ -167,12 +181,15 @@ module ub_setpoint_ramp
                                      && !trip_i && playing_i) |-> amp_diff_q == $signed(
                                      {1'b0, $past(segment_i.target.amp)}) - $signed(
                                      {1'b0, $past(ramp_q.amp)}))
+  `UB_ASSERT(a_amp_settled, $past(rst_ni) |-> amp_settled_q == ($past(ramp_q.amp) == $past(
+                            target_i.amp)))
   `UB_COVER(c_phase_load, phase_load_i)
   `UB_COVER(c_segment_step, update_q && from_segment_q)
   `UB_COVER(c_segment_zero_steps, update_q && from_segment_q && segment_i.amp_step == '0
                                   && segment_i.phase_step == '0)
   `UB_COVER(c_source_to_segment, $rose(from_segment_q))
   `UB_COVER(c_source_to_bank, $fell(from_segment_q) && !$past(trip_i))
+  `UB_COVER(c_amp_settles, $rose(amp_settled_q) && !$past(trip_i))
   `UB_COVER(c_phase_half_turn, update_q && phase_diff_q == -$signed(PHASE_W'(2 ** (PHASE_W - 1)))
             && phase_step != '0)
 
