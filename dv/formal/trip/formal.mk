@@ -1,4 +1,4 @@
-FORMAL_TRIP_BUILD := build/formal_trip
+FORMAL_TRIP_BUILD := $(BUILD)/formal_trip
 
 .PHONY: formal-trip
 formal-trip:

@@ -15,6 +15,7 @@ module formal_fault_mgr
   input logic                   rearm_block_i,
   input pulse_flags_t           pulse_i,
   input logic                   leave_group_i,
+  input logic                   ramp_settled_i,
   input logic                   rearm_i
 );
 
@@ -45,6 +46,7 @@ module formal_fault_mgr
     .rearm_block_i  (rearm_block_i),
     .pulse_i        (pulse_i),
     .leave_group_i  (leave_group_i),
+    .ramp_settled_i (ramp_settled_i),
     .rearm_i        (rearm_i),
     .trip_o         (trip),
     .established_o  (established),
@@ -70,6 +72,20 @@ module formal_fault_mgr
   logic       past_leave_q;
   logic       past_established_q;
   logic       was_pulsed_q;
+  logic       wait_q;           // left pulsed operation or a group, flag not set since
+  logic       past_wait_q;
+  logic       past_settled_q;   // the last clock had a frame over with the ramp settled
+  logic       past_unsettled_q;  // the last clock had a frame over with the ramp not settled
+  logic       past_rearmed_q;   // the last clock re-armed a tripped channel
+  logic       past_rearm_over_q;  // and had a CW frame over the threshold, not leaving
+  logic       past_may_set_q;   // the last clock had a CW frame over that may set the flag
+  logic       leaving;
+  logic       cav_over;
+  logic       rearmed;
+
+  assign leaving  = (past_pulsed_q && !pulse_i.pulsed) || leave_group_i;
+  assign cav_over = cav_valid_i && cav_amp_i > bank_i.collapse_threshold;
+  assign rearmed  = trip && rearm_i && !rearm_refused;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -84,6 +100,13 @@ module formal_fault_mgr
       past_leave_q       <= 1'b0;
       past_established_q <= 1'b0;
       was_pulsed_q       <= 1'b0;
+      wait_q             <= 1'b0;
+      past_wait_q        <= 1'b0;
+      past_settled_q     <= 1'b0;
+      past_unsettled_q   <= 1'b0;
+      past_rearmed_q     <= 1'b0;
+      past_rearm_over_q  <= 1'b0;
+      past_may_set_q     <= 1'b0;
     end else begin
       low_q              <= {low_q[1:0], !interlock_ni};
       past_valid_q       <= 1'b1;
@@ -95,6 +118,15 @@ module formal_fault_mgr
       past_leave_q       <= leave_group_i;
       past_established_q <= established;
       was_pulsed_q       <= was_pulsed_q || pulse_i.pulsed;
+      wait_q             <= leaving || (wait_q && !established && !rearmed);
+      past_wait_q        <= wait_q;
+      past_settled_q     <= cav_over && ramp_settled_i;
+      past_unsettled_q   <= cav_over && !ramp_settled_i;
+      past_rearmed_q     <= rearmed;
+      past_rearm_over_q  <= rearmed && cav_over && !leaving && !pulse_i.pulsed
+                            && bank_i.collapse_threshold != '0;
+      past_may_set_q     <= cav_over && (ramp_settled_i || !wait_q || rearmed) && !leaving
+                            && !pulse_i.pulsed && bank_i.collapse_threshold != '0;
       if (fwd_valid_i) begin
         fwd_over_q <= fwd_amp_i > bank_i.fwd_threshold;
       end
@@ -141,6 +173,26 @@ module formal_fault_mgr
   a_left_not_established :
   assert property (@(posedge clk_i) !rst_ni || !(past_pulsed_q || past_leave_q) || !established);
 
+  // after leaving, until the flag is next set or a tripped channel is re-armed,
+  // only a frame over the threshold with the ramp settled in its clock sets it
+  a_settled_after_leave :
+  assert property (@(posedge clk_i)
+    !rst_ni || !past_wait_q || past_established_q || !established || past_settled_q
+    || past_rearmed_q);
+
+  // a frame over the threshold in the clock of a re-arm sets it as in CW,
+  // unless the re-arm meets a new trip, and it reads set outside pulsed operation
+  a_rearm_sets_at_once :
+  assert property (@(posedge clk_i)
+    !rst_ni || !past_rearm_over_q || trip || pulse_i.pulsed || established);
+
+  // and such a frame, or any CW frame over outside the wait, does set it unless
+  // the channel trips. The model's wait ends a clock after the flag is set, so it
+  // may only be longer than the design's.
+  a_settled_sets :
+  assert property (@(posedge clk_i)
+    !rst_ni || !past_may_set_q || trip || pulse_i.pulsed || established);
+
   // reachability
   c_interlock_trip :
   cover property (@(posedge clk_i) rst_ni && low_q[2] && trip && !past_trip_q);
@@ -153,5 +205,14 @@ module formal_fault_mgr
                   && trip && causes == 4'b0010);
   c_established_after_pulsed :
   cover property (@(posedge clk_i) rst_ni && established && !past_established_q && was_pulsed_q);
+  c_unsettled_after_leave :
+  cover property (@(posedge clk_i) rst_ni && past_wait_q && past_unsettled_q && !past_trip_q
+                  && !trip && !pulse_i.pulsed && bank_i.collapse_threshold != '0 && !established);
+  c_settled_after_leave :
+  cover property (@(posedge clk_i) rst_ni && past_wait_q && past_settled_q && established
+                  && !past_established_q);
+  c_rearm_ends_wait :
+  cover property (@(posedge clk_i) rst_ni && past_wait_q && past_rearmed_q && past_unsettled_q
+                  && established);
 
 endmodule

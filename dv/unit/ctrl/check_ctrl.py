@@ -291,6 +291,40 @@ class Checker:
             return 0, 0
         return tuple(self.dump.records["R"][max(clocks)])
 
+    # SETTLED AMPLITUDE
+    # The flag of clock c tells whether the ramped amplitude of clock c - 1 was
+    # the bank's SP_AMP. The ramp takes its value in the clock of each step, and a
+    # hold clears it for the clock after.
+    def check_settled(self):
+        levels = sorted(self.dump.records["G"].items())
+        if not levels or levels[0][0] != 0:
+            self.fail("the dump has no settled flag from clock 0")
+            return
+        steps = self.dump.records["R"]
+        holds = self.dump.trips
+        level_index = hold_index = 0
+        level = hold = amp = 0
+        before = None
+        for clock in range(self.last_clock + 1):
+            while level_index < len(levels) and levels[level_index][0] <= clock:
+                level = levels[level_index][1][0]
+                level_index += 1
+            while hold_index < len(holds) and holds[hold_index][0] <= clock:
+                hold = holds[hold_index][1]
+                hold_index += 1
+            if before is not None:
+                self.counts["settled flags compared"] += 1
+                self.counts["settled flags high"] += int(before)
+                if level != int(before):
+                    self.fail(f"settled flag {level} in clock {clock}, model {int(before)}")
+            if clock in steps:
+                amp = steps[clock][0]
+            before = amp == self.dump.bank(clock)["sp_amp"]
+            if hold:
+                amp = 0
+        self.counts["settled flag rises"] = sum(
+            1 for (_, (old,)), (_, (new,)) in zip(levels, levels[1:]) if new and not old)
+
     # SETPOINT CONVERSION
     def check_setpoint(self):
         for clock, (zi, zq, si, sq, mode) in self.dump.records["Z"].items():
@@ -1123,8 +1157,8 @@ class Checker:
                           f"integrators {values[2:] if values else None}, expected {expected}")
 
     def run(self):
-        for check in (self.check_ramp, self.check_setpoint, self.check_iq, self.check_ap,
-                      self.check_bumpless, self.check_trip, self.check_half_turn,
+        for check in (self.check_ramp, self.check_settled, self.check_setpoint, self.check_iq,
+                      self.check_ap, self.check_bumpless, self.check_trip, self.check_half_turn,
                       self.check_windup, self.check_latency, self.check_sel,
                       self.check_switch_loads, self.check_loop_error, self.check_follower,
                       self.check_drive_tags, self.check_pulse_hold, self.check_pulsed_exits):
@@ -1175,7 +1209,8 @@ class Checker:
                    "pulse stops by a trip": 2, "pulse stops by a mode change": 1,
                    "pulsed exits while a segment plays, mode 0": 1,
                    "pulsed exits while a segment plays, mode 1": 1,
-                   "pulsed exits from a held loop": 3}
+                   "pulsed exits from a held loop": 3, "settled flags compared": 10000,
+                   "settled flags high": 1000, "settled flag rises": 10}
         # A bank lands in each clock of an A/P or SEL frame that can split it, and
         # every field it changes decides some frames' drive or integrators
         for offset in (32, 36, 40):

@@ -35,6 +35,7 @@ module tb_ub_chan_ctrl;
   logic         drive_polar_valid;
   drive_t       drive;
   logic         drive_valid;
+  logic         amp_settled;
   sincos_pair_t carrier;
   sample_pair_t dac;
 
@@ -124,6 +125,7 @@ module tb_ub_chan_ctrl;
     .sel_valid_i        (1'b1),  // the stimulus gives a valid estimate; the gate runs at the top level
     .drive_o            (drive),
     .drive_valid_o      (drive_valid),
+    .amp_settled_o      (amp_settled),
     .ff_value_i         (ff_value),
     .ff_clear_i         (1'b0),
     .ff_error_o         (ff_error),
@@ -327,6 +329,7 @@ module tb_ub_chan_ctrl;
   logic   stop_pending;
   logic   stopped;
   logic   hold_logged;
+  logic   settled_logged;
 
   // CAVITY MODEL
   // The plant gives the sum y, and the own cavity is a gain and turn of it. With a
@@ -419,6 +422,7 @@ module tb_ub_chan_ctrl;
     stop_pending      = 1'b0;
     stopped           = 1'b0;
     hold_logged       = 1'b0;
+    settled_logged    = 1'b0;
     cav_iq            = '0;
     cav_iq_valid      = 1'b0;
     cav_polar         = '0;
@@ -599,6 +603,10 @@ module tb_ub_chan_ctrl;
       if (pulse_hold != hold_logged || clock == 0) begin
         $fdisplay(dump_fd, "H %0d %0d", clock, pulse_hold);
         hold_logged = pulse_hold;
+      end
+      if (amp_settled != settled_logged || clock == 0) begin
+        $fdisplay(dump_fd, "G %0d %0d", clock, amp_settled);
+        settled_logged = amp_settled;
       end
       if (playing && (trip || mode_change)) begin
         stop_pending = 1'b1;

@@ -40,6 +40,7 @@ module tb_ub_fault_mgr;
   logic                     rearm_block;
   pulse_flags_t             pulse;
   logic                     leave_group;
+  logic                     ramp_settled;
   logic                     rearm;
   logic                     trip;
   logic                     established;
@@ -72,6 +73,7 @@ module tb_ub_fault_mgr;
     .rearm_block_i       (rearm_block),
     .pulse_i             (pulse),
     .leave_group_i       (leave_group),
+    .ramp_settled_i      (ramp_settled),
     .rearm_i             (rearm),
     .trip_o              (trip),
     .established_o       (established),
@@ -174,6 +176,7 @@ module tb_ub_fault_mgr;
   int unsigned ref_latch_edge_q;
   logic ref_pulsed_q;
   logic ref_flags[int unsigned];  // collapse flag of each sequencer frame
+  logic ref_wait_q;  // left pulsed operation or a group, established flag not set since
 
   // Case tallies, sources in cause bit order
   int unsigned count_trip[4];
@@ -196,6 +199,10 @@ module tb_ub_fault_mgr;
   int unsigned count_decay_frames;  // low unflagged frames outside a run
   int unsigned count_runs_changed;  // runs ended by a change of pulsed operation
   int unsigned count_leave_clears;  // established cleared or kept clear on leaving
+  int unsigned count_wait_held;  // frames above with the ramp not settled, waiting after leaving
+  int unsigned count_settled_sets;  // sets that end a wait
+  int unsigned count_wait_rearms;  // waits ended by a re-arm
+  int unsigned count_rearm_leaving;  // re-arms in the clock of leaving
   int unsigned count_flagged_frames;
   int unsigned failures;
 
@@ -232,6 +239,10 @@ module tb_ub_fault_mgr;
     count_decay_frames         = 0;
     count_runs_changed         = 0;
     count_leave_clears         = 0;
+    count_wait_held            = 0;
+    count_settled_sets         = 0;
+    count_wait_rearms          = 0;
+    count_rearm_leaving        = 0;
     count_flagged_frames       = 0;
     failures                   = 0;
   end
@@ -250,6 +261,7 @@ module tb_ub_fault_mgr;
       ref_start_edge_q  <= 0;
       ref_latch_edge_q  <= 0;
       ref_pulsed_q      <= 1'b0;
+      ref_wait_q        <= 1'b0;
       ref_flags.delete();
     end else begin
       logic              interlock_hit;
@@ -264,6 +276,9 @@ module tb_ub_fault_mgr;
       logic              frame_flag;
       logic              armed;
       logic              leaving;
+      logic              rearmed;
+      logic              waiting;
+      logic              sets;
       int unsigned       run_before;
       int unsigned       frame;
       logic              refused;
@@ -418,7 +433,18 @@ module tb_ub_fault_mgr;
         count_rearm_after_collapse++;
       end
 
-      // Established flag and collapse run
+      // Established flag and collapse run. After leaving pulsed operation or a
+      // group a frame above sets the flag only with the ramp settled in its
+      // clock, until the flag is set or a re-arm of the tripped channel.
+      rearmed = ref_trip_q && accepted;
+      waiting = ref_wait_q && !rearmed;
+      sets    = cav_high && (ramp_settled || !waiting);
+      if (rearmed && ref_wait_q && !leaving) begin
+        count_wait_rearms++;
+      end
+      if (rearmed && leaving) begin
+        count_rearm_leaving++;
+      end
       if (trip_next) begin
         ref_established_q <= 1'b0;
         ref_cav_run_q     <= 0;
@@ -426,10 +452,20 @@ module tb_ub_fault_mgr;
         ref_established_q <= 1'b0;
         ref_cav_run_q     <= cav_run;
       end else begin
-        if (cav_high) begin
+        if (sets) begin
           ref_established_q <= 1'b1;
+          if (waiting) begin
+            count_settled_sets++;
+          end
+        end else if (cav_high) begin
+          count_wait_held++;
         end
         ref_cav_run_q <= cav_run;
+      end
+      if (leaving) begin
+        ref_wait_q <= 1'b1;
+      end else if (rearmed || (sets && !trip_next && bank.collapse_threshold != '0 && !pulsed)) begin
+        ref_wait_q <= 1'b0;
       end
       ref_fwd_run_q <= fwd_run;
       if (fwd_valid) begin
@@ -486,12 +522,15 @@ module tb_ub_fault_mgr;
   end
 
   // Concurrent forms of the trip rules at the block's ports. A register loaded
-  // at edge n is sampled at edge n + 1.
+  // at edge n is sampled at edge n + 1. The edge that releases reset still finds
+  // the synchronizer held, so the sampled rst_n keeps the interlock checks from
+  // starting there.
   a_interlock_dac_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) !interlock_n |-> ##(ZERO_EDGES+1) dac == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && !interlock_n |-> ##(ZERO_EDGES+1) dac == '0);
   a_interlock_trip_edge :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !interlock_n |-> ##(INTERLOCK_LATCH_EDGES + 1) trip);
+    rst_n && !interlock_n |-> ##(INTERLOCK_LATCH_EDGES + 1) trip);
   a_trip_until_rearm :
   assert property (@(posedge clk) disable iff (!rst_n) trip && !rearm |=> trip);
   a_trip_gates_dac :
@@ -1063,7 +1102,8 @@ module tb_ub_fault_mgr;
     expect_value(trip, 1'b0, "trip on a run across CW");
     leave_pulsed();
 
-    cav_level = above();
+    ramp_settled = 1'b1;
+    cav_level    = above();
     wait_frames(2);
     expect_value(established, 1'b1, "established before entering pulsed operation");
     cav_level = below();
@@ -1090,13 +1130,58 @@ module tb_ub_fault_mgr;
     leave_pulsed();
   endtask
 
-  // Leaving pulsed operation or a group clears the established flag in its
-  // first clock, over a frame above the threshold in that clock
-  task automatic leave_case(input bit group_leave);
-    bank.collapse_frames = 16'd2;
+  // Clock of a cavity detector strobe, with levels set after it reaching the next strobe
+  task automatic at_cav_strobe();
+    @(posedge clk iff (clock_q + 1) % FRAME_CLOCKS == CAV_PHASE);
+    #(PERIOD / 4);
+  endtask
+
+  // Leave pulsed operation, or the follower role, in the current clock
+  task automatic leave_now(input bit group_leave);
+    pulse.pulsed = 1'b0;
+    leave_group  = group_leave;
+    after_edge();
+    leave_group = 1'b0;
+  endtask
+
+  task automatic expect_established_frames(input int unsigned frames, input logic expected,
+                                           input string what);
+    repeat (frames) begin
+      wait_frames(1);
+      expect_value(established, expected, what);
+      expect_value(trip, 1'b0, {"trip: ", what});
+    end
+  endtask
+
+  // A one-clock group exit clears the flag, and the settled ramp then lets the
+  // field above the threshold set it again
+  task automatic establish_after_leave(input string what);
+    leave_group = 1'b1;
+    clocks(1);
+    leave_group  = 1'b0;
+    ramp_settled = 1'b1;
+    cav_level    = above();
+    wait_frames(2);
+    expect_value(established, 1'b1, what);
+  endtask
+
+  // A genuine collapse once the flag is set, and a clean re-arm after it
+  task automatic collapse_trips(input string what);
+    cav_level = below();
+    wait_frames(frames_needed(bank.collapse_frames) + 1);
+    expect_value(trip, 1'b1, what);
+    expect_value(first_cause == CAUSE_COLLAPSE, 1'b1, {"cause: ", what});
+    rearm_clean();
     cav_level = above();
     wait_frames(2);
-    expect_value(established, 1'b1, "established before the change");
+  endtask
+
+  // Leaving at a flat top with the field held. Leaving clears the flag over a
+  // frame above the threshold in its clock, and the flag waits for a frame above
+  // whose own clock shows the ramp settled.
+  task automatic leave_case(input bit group_leave);
+    bank.collapse_frames = 16'($urandom_range(0, 3));
+    establish_after_leave("established before the change");
     if (!group_leave) begin
       pulse.pulsed = 1'b1;
       clocks(1);
@@ -1104,19 +1189,53 @@ module tb_ub_fault_mgr;
       wait_frames(3);
       expect_value(established, 1'b0, "established in pulsed operation with the field up");
     end
-    @(posedge clk iff (clock_q + 1) % FRAME_CLOCKS == CAV_PHASE);
-    #(PERIOD / 4);
-    pulse.pulsed = 1'b0;
-    leave_group  = group_leave;
-    expect_value(cav_valid && cav_amp > bank.collapse_threshold, 1'b1, "frame above in the change clock");
-    after_edge();
-    leave_group = 1'b0;
-    expect_value(established, 1'b0, "established after the first CW clock");
-    wait_frames(1);
-    expect_value(established, 1'b1, "established by the next frame above");
 
-    // Leaving during a fill leaves an empty cavity untripped
-    cav_level = below();
+    // The ramp climbs with the field held above
+    ramp_settled = 1'b0;
+    at_cav_strobe();
+    expect_value(cav_valid && cav_amp > bank.collapse_threshold, 1'b1, "frame above in the change clock");
+    leave_now(group_leave);
+    expect_value(established, 1'b0, "established after the first CW clock");
+    expect_established_frames($urandom_range(3, 12), 1'b0, "established while the ramp climbs");
+
+    // A re-arm while not tripped leaves the wait as it is
+    pulse_rearm();
+    expect_established_frames(2, 1'b0, "established after a re-arm while not tripped");
+
+    // Settled only outside the clocks of the cavity strobes, then only in one
+    repeat ($urandom_range(2, 5)) begin
+      at_cav_strobe();
+      ramp_settled = 1'b0;
+      after_edge();
+      ramp_settled = 1'b1;
+    end
+    at_cav_strobe();
+    ramp_settled = 1'b0;
+    expect_value(established, 1'b0, "established with the ramp settled between strobes");
+    after_edge();
+    ramp_settled = 1'b0;
+    at_cav_strobe();
+    ramp_settled = 1'b1;
+    after_edge();
+    ramp_settled = $urandom_range(1);
+    expect_value(established, 1'b1, "established by the frame with the ramp settled");
+    collapse_trips("collapse after the ramp settled");
+
+    // A settled frame above in the change clock is overridden, and the next one sets the flag
+    if (!group_leave) begin
+      pulse.pulsed = 1'b1;
+      wait_frames(2);
+    end
+    ramp_settled = 1'b1;
+    at_cav_strobe();
+    leave_now(group_leave);
+    expect_value(established, 1'b0, "established after a settled frame in the change clock");
+    wait_frames(1);
+    expect_value(established, 1'b1, "established by the next settled frame");
+
+    // Leaving during a fill leaves an empty cavity untripped, settled or not
+    cav_level    = below();
+    ramp_settled = $urandom_range(1);
     if (!group_leave) begin
       pulse.pulsed = 1'b1;
       wait_frames(1);
@@ -1128,8 +1247,90 @@ module tb_ub_fault_mgr;
     end
     wait_frames(6);
     expect_value(trip, 1'b0, "trip on a CW start from an empty cavity");
-    cav_level = above();
+    ramp_settled = 1'b1;
+    cav_level    = above();
     wait_frames(2);
+    expect_value(established, 1'b1, "established after the fill");
+  endtask
+
+  // CW takes over a decay still above the threshold while its ramp climbs. The
+  // field falls through the threshold for longer than a collapse run, overshoots
+  // and falls back, with no trip, and the flag is set once the ramp settles.
+  task automatic decay_after_leave_case(input logic [15:0] frames, input bit group_leave);
+    int unsigned needed;
+    needed               = frames_needed(frames);
+    bank.collapse_frames = frames;
+    ramp_settled         = 1'b0;
+    add_frames(2, 1'b1, 1'b0, 1);
+    add_frames(3, 1'b1, 1'b1, 1);
+    add_frames(3, 1'b1, 1'b0, 1);
+    run_script($urandom_range(1));
+    pulse.playing = 1'b1;
+    clocks($urandom_range(FRAME_CLOCKS - 1));
+    leave_now(group_leave);
+    pulse = '0;
+    expect_established_frames($urandom_range(1, 3), 1'b0, "established on the decay above the threshold");
+    cav_level = below();
+    expect_established_frames(needed + $urandom_range(2, 6), 1'b0, "established as the decay falls through");
+    cav_level = above();
+    expect_established_frames($urandom_range(1, 4), 1'b0, "established on the overshoot");
+    cav_level = below();
+    expect_established_frames(needed + $urandom_range(2, 6), 1'b0, "established as the field falls back");
+    cav_level = above();
+    expect_established_frames(2, 1'b0, "established as the ramp brings the field up");
+    ramp_settled = 1'b1;
+    wait_frames(1);
+    expect_value(established, 1'b1, "established once the ramp settles");
+    expect_value(trip, 1'b0, "trip on a decay taken over by CW");
+    collapse_trips("collapse after the flag was set on leaving");
+  endtask
+
+  // A CW re-arm with the field above sets the flag at once, settled or not, and
+  // a collapse then trips the channel. A re-arm after leaving ends the wait, so
+  // it does the same.
+  task automatic rearm_above_case(input bit after_leave);
+    bank.collapse_frames = 16'd2;
+    establish_after_leave("established before the re-arm case");
+    if (after_leave) begin
+      pulse.pulsed = 1'b1;
+      wait_frames(2);
+      leave_now(1'b0);
+    end
+    ramp_settled = 1'b0;
+    interlock_set(1'b0);
+    clocks(4);
+    expect_value(trip, 1'b1, "interlock trip with the field above");
+    interlock_set(1'b1);
+    clocks(3);
+    pulse_rearm();
+    after_edge();
+    expect_value(trip, 1'b0, "trip after a re-arm with the field above");
+    wait_frames(2);
+    expect_value(established, 1'b1, "established after a re-arm with the field above");
+    collapse_trips("collapse after a re-arm with the field above");
+  endtask
+
+  // A re-arm in the clock that leaves pulsed operation does not end the wait
+  task automatic rearm_at_leave_case();
+    bank.collapse_frames = 16'd1;
+    cav_level    = above();
+    ramp_settled = 1'b0;
+    pulse.pulsed = 1'b1;
+    wait_frames(2);
+    interlock_set(1'b0);
+    clocks(4);
+    expect_value(trip, 1'b1, "interlock trip in pulsed operation");
+    interlock_set(1'b1);
+    clocks(3);
+    rearm        = 1'b1;
+    pulse.pulsed = 1'b0;
+    after_edge();
+    rearm = 1'b0;
+    expect_value(trip, 1'b0, "trip after a re-arm in the clock of leaving");
+    expect_established_frames($urandom_range(3, 6), 1'b0, "established after a re-arm at leaving");
+    ramp_settled = 1'b1;
+    wait_frames(1);
+    expect_value(established, 1'b1, "established once the ramp settles after a re-arm at leaving");
   endtask
 
   // Flags of random segments, with pulsed operation changing at any clock,
@@ -1253,9 +1454,20 @@ module tb_ub_fault_mgr;
     end
   endtask
 
+  // The settled ramp as a level that changes in any clock
+  task automatic random_settled(input int unsigned frames);
+    for (int unsigned clock = 0; clock < frames * FRAME_CLOCKS; clock++) begin
+      if ($urandom_range(15) == 0) begin
+        ramp_settled = !ramp_settled;
+      end
+      clocks(1);
+    end
+  endtask
+
   task automatic random_traffic(input int unsigned frames);
     fork
       random_levels(frames);
+      random_settled(frames);
       random_interlock(frames);
       random_rearm(frames);
       random_group(frames);
@@ -1282,16 +1494,17 @@ module tb_ub_fault_mgr;
 
   // MAIN SEQUENCE
   initial begin
-    rst_n       = 1'b0;
-    interlock_n = 1'b1;
-    rearm       = 1'b0;
-    group       = 1'b0;
-    rearm_block = 1'b0;
-    pulse       = '0;
-    leave_group = 1'b0;
-    streams_on  = 1'b0;
-    cav_level   = '0;
-    fwd_level   = '0;
+    rst_n        = 1'b0;
+    interlock_n  = 1'b1;
+    rearm        = 1'b0;
+    group        = 1'b0;
+    rearm_block  = 1'b0;
+    pulse        = '0;
+    leave_group  = 1'b0;
+    ramp_settled = 1'b0;
+    streams_on   = 1'b0;
+    cav_level    = '0;
+    fwd_level    = '0;
     quiet_bank();
     clocks(3);
     @(posedge clk);
@@ -1353,6 +1566,14 @@ module tb_ub_fault_mgr;
       leave_case(1'b0);
       leave_case(1'b1);
     end
+    for (int unsigned frames = 0; frames <= 4; frames++) begin
+      decay_after_leave_case(16'(frames), frames % 2 == 1);
+    end
+    repeat (2) begin
+      rearm_above_case(1'b0);
+      rearm_above_case(1'b1);
+      rearm_at_leave_case();
+    end
 
     random_traffic(RANDOM_FRAMES / 2);
     repeat (3) begin
@@ -1382,6 +1603,10 @@ module tb_ub_fault_mgr;
     $display("pulsed frames flagged: %0d, low outside a run: %0d, runs ended by a change: %0d",
              count_flagged_frames, count_decay_frames, count_runs_changed);
     $display("established cleared on leaving pulsed operation or a group: %0d", count_leave_clears);
+    $display("established after leaving: held on frames above %0d, set with the ramp settled %0d",
+             count_wait_held, count_settled_sets);
+    $display("established waits ended by a re-arm: %0d, re-arms in the clock of leaving: %0d",
+             count_wait_rearms, count_rearm_leaving);
 
     if (count_trip[0] < 50 || count_trip[1] < 10 || count_trip[2] < 10) begin
       fail("too few trips from some source");
@@ -1398,7 +1623,8 @@ module tb_ub_fault_mgr;
       fail("too few group cases");
     end
     if (count_pulsed_trips < 30 || count_unflagged_done < 10 || count_decay_frames < 100 ||
-        count_runs_changed < 5 || count_leave_clears < 10) begin
+        count_runs_changed < 5 || count_leave_clears < 10 || count_wait_held < 50 ||
+        count_settled_sets < 20 || count_wait_rearms < 5 || count_rearm_leaving < 2) begin
       fail("too few pulsed cases");
     end
     if (failures != 0) begin

@@ -3,13 +3,13 @@ FAULT_SEED ?= 1
 .PHONY: test-fault
 test-fault:
 	$(call ub_sim,dv/unit/fault/files.f,tb_ub_fault_mgr,$(FAULT_SEED),,$(BUILD)/fault/sim.log)
-	@grep -E "^(trips|first causes|causes added|group trip events|re-arms|latency cases|pulsed|established cleared)" $(BUILD)/fault/sim.log
+	@grep -E "^(trips|first causes|causes added|group trip events|re-arms|latency cases|pulsed|established)" $(BUILD)/fault/sim.log
 
 UNIT_TESTS += test-fault
 
 # Line and branch coverage of the fault manager from a Verilator build of the
 # same bench. Every line of the unit must be reached.
-FAULT_COVERAGE := build/fault/coverage
+FAULT_COVERAGE := $(BUILD)/fault/coverage
 
 .PHONY: coverage-fault
 coverage-fault:
