@@ -777,15 +777,52 @@
   endtask
 
   // LEAVING PULSED OPERATION
-  // The CW loop starts from zero field or from the field of a fill or a decay, and the
-  // established flag left clear by pulsed operation keeps the collapse source quiet
-  // until the field is up. The channel then goes back to pulsed operation.
+  // Ramped amplitude after the step at edge `last` of pulse p, zero before S0. The step at
+  // edge 4n + 3 moves it towards the target of the segment playing in clock 4n + 1
+  // by at most that segment's step.
+  function automatic int ops_ramp_amp(input ops_pulse_t p, input longint last);
+    int amp;
+    int move;
+    int k;
+    amp = 0;
+    for (longint e = p.s0 + 2; e <= last; e += FRAME_CLOCKS) begin
+      k = ops_segment_at(p, e - 2);
+      if (k < 0) continue;
+      move = OPS_AMP[k] - amp;
+      if (OPS_AMP_STEP[k] != 0 && move > OPS_AMP_STEP[k]) move = OPS_AMP_STEP[k];
+      if (OPS_AMP_STEP[k] != 0 && move < -OPS_AMP_STEP[k]) move = -OPS_AMP_STEP[k];
+      amp += move;
+    end
+    return amp;
+  endfunction
+
+  // The CW loop starts from zero field or from the field of a fill, a flat top or a
+  // decay. Its ramp keeps the value of the last segment step before the landing
+  // (zero from idle) and climbs by RAMP_AMP_STEP at edges landing + 3 + 4k. The
+  // established flag may be set first by the detector output of the second clock
+  // after the step that brings the ramp to SP_AMP, so it reads clear up to that
+  // clock and set from a frame and a clock later. Until then no collapse run
+  // counts, whatever the field does. The channel then goes back to pulsed operation.
   task automatic ops_leave(input int ch, input int place);
     ops_pulse_t p;
     logic [31:0] value;
     logic [31:0] field;
     logic [31:0] cause;
     longint boundary;
+    longint settled;
+    longint first_set;
+    longint done;
+    longint shown;
+    longint last_clear;
+    longint below_at;
+    int ramp;
+    int steps;
+    int early;
+    int late;
+    int tripped;
+    int field_above;
+    int field_at_set;
+    int field_min;
     string what;
     what = $sformatf("channel %0d leaves pulsed operation %s", ch,
                      place == OPS_IN_IDLE ? "from idle" : {"in ", ops_place_name(place)});
@@ -797,16 +834,69 @@
       ops_trigger_at(ops_next_edge(40), p);
       case (place)
         OPS_IN_FILL:  boundary = ops_segment_start(p.s0, 0) + 4 * 4;
+        OPS_IN_TOP:   boundary = ops_segment_start(p.s0, 2) + 4 * 20;
         OPS_IN_DECAY: boundary = ops_segment_start(p.s0, 3) + 4 * 4;
         default:      boundary = ops_segment_start(p.s0, 4) + 4 * 12;
       endcase
       boundary = (boundary / SLOT_CLOCKS + 1) * SLOT_CLOCKS;
       check(boundary > p.s0 && boundary < p.e, $sformatf("%s: landing at clock %0d inside the pulse", what, boundary));
     end
+
+    // Expected clocks of the established flag from the ramp
+    ramp = (place == OPS_IN_IDLE) ? 0 : ops_ramp_amp(p, boundary - 1);
+    steps = (OPS_AMP[2] - ramp + TRIP_RAMP_STEP - 1) / TRIP_RAMP_STEP;
+    settled = boundary - 1 + FRAME_CLOCKS * steps;
+    first_set = settled + 2;
+
+    // CH_STATE and CAV_AMP read in turn from the landing until the flag must be set
     commit_at(32'h1 << (COMMIT_CHAN_BIT + ch), boundary);
-    wait_clocks(40);
+    shown = -1;
+    last_clear = -1;
+    below_at = -1;
+    early = 0;
+    late = 0;
+    tripped = 0;
+    field_above = -1;
+    field_at_set = -1;
+    field_min = 1 << 18;
+    done = clock_count;
+    while (done < first_set + 4 * FRAME_CLOCKS) begin
+      timed_read(chan_addr(ch, REG_CH_STATE), value, done);
+      if (value[CH_STATE_TRIPPED]) tripped++;
+      if (value[CH_STATE_ESTABLISHED] && done <= first_set) early++;
+      if (!value[CH_STATE_ESTABLISHED] && done > first_set + FRAME_CLOCKS) late++;
+      if (value[CH_STATE_ESTABLISHED] && shown < 0) shown = done;
+      if (!value[CH_STATE_ESTABLISHED]) last_clear = done;
+      timed_read(chan_addr(ch, REG_CAV_AMP), field, done);
+      if (done < boundary) continue;
+      if (field_above < 0) field_above = int'(field[17:0] > OPS_COLLAPSE_THRESHOLD);
+      if (done <= settled && int'(field[17:0]) < field_min) field_min = int'(field[17:0]);
+      if (done <= settled && field[17:0] < OPS_COLLAPSE_THRESHOLD && below_at < 0) below_at = done;
+      if (done >= first_set && field_at_set < 0) field_at_set = int'(field[17:0]);
+    end
+    note($sformatf("%s: landing in clock %0d, ramp %0d, at SP_AMP %0d after edge %0d; established first read in clock %0d, last read clear in %0d; field %0s the threshold at the landing, %0s, %0d when it settled",
+                   what, boundary, ramp, OPS_AMP[2], settled, shown, last_clear,
+                   field_above == 1 ? "above" : "not above",
+                   field_min == 1 << 18 ? "settled at the landing"
+                   : $sformatf("lowest %0d while the ramp climbed%s", field_min,
+                               below_at >= 0 ? $sformatf(", below it from clock %0d", below_at) : ""),
+                   field_at_set));
+    if (place == OPS_IN_TAIL) begin
+      check(field_above == 1 && below_at >= 0,
+            $sformatf("%s: the field must fall through the threshold while the ramp climbs", what));
+    end
+    check(tripped == 0, $sformatf("%s: %0d CH_STATE reads show a trip", what, tripped));
+    check(early == 0, $sformatf("%s: %0d reads show the established flag before the detector output of clock %0d",
+                                what, early, first_set));
+    check(field_at_set > OPS_COLLAPSE_THRESHOLD,
+          $sformatf("%s: field %0d when the ramp settled, threshold %0d", what, field_at_set, OPS_COLLAPSE_THRESHOLD));
+    check(late == 0 && shown > first_set,
+          $sformatf("%s: established first read in clock %0d, %0d reads clear after clock %0d", what, shown, late,
+                    first_set + FRAME_CLOCKS));
     ops_expect_state(ch, PULSE_IDLE, -1, -1, 1'b0, what);
     ops_expect_events(ch, 1'b0, 1'b0, place != OPS_IN_IDLE, 1'b0, what);
+
+    // CW runs on at the setpoint without a trip
     wait_clock(boundary + 3000);
     read_chan(ch, REG_TRIP_CAUSE, cause);
     expect_tripped(ch, 1'b0, $sformatf("%s, CW, TRIP_CAUSE %h", what, cause));
@@ -815,8 +905,6 @@
           $sformatf("%s: CW field %0d, setpoint %0d", what, field[17:0], OPS_AMP[2]));
     read_chan(ch, REG_CH_STATE, value);
     check(value[CH_STATE_ESTABLISHED] && !value[CH_STATE_TRIPPED], $sformatf("%s: CH_STATE %h in CW", what, value));
-    note($sformatf("%s: no trip in %0d clocks of CW from the landing in clock %0d, CAV_AMP %0d", what, 3000, boundary,
-                   field[17:0]));
 
     // Back to pulsed operation: the loop is held and the field decays without a trip.
     write_chan(ch, REG_PULSE_CTRL, ops_ctrl(1'b1, 1'b0));
@@ -1188,6 +1276,7 @@
     ops_leave(1 % NUM_CHANNELS, OPS_IN_FILL);
     ops_leave(2 % NUM_CHANNELS, OPS_IN_DECAY);
     ops_leave(0, OPS_IN_TAIL);
+    ops_leave(1 % NUM_CHANNELS, OPS_IN_TOP);
     for (int ch = 0; ch < NUM_CHANNELS; ch++) expect_tripped(ch, 1'b0, "end of the test");
   endtask
 
