@@ -33,6 +33,17 @@ dropping pulses on a group trip, the leader's oscillator taken from its next
 phase, hold, ratio and rotator changes reaching the whole group through the
 leader's oscillator, the sign of a saturated error, the amplitude/phase
 latency and the register file and layout unit sizes, and found no fault there.
+Pulsed operation was reviewed once before its design by one reviewer who had
+the requirements and the plan (PUL-1 to PUL-5). That review also worked
+through two sequencer reads and two host clocks per frame with one-frame
+segments back to back, the two-word segment and the 256 x 64 RAM, the table
+window in the address map, the feedback latencies and the 4-clock trip path,
+SEL refused together with pulsed operation, feedforward taking only the
+sequencer's triggers and dropping at the end of an RF pulse, a trigger in the
+clock of a trip, a swap during a running pulse, a reference hold and a mode
+change in mid-pulse, followers taking the leader's segment flags, and a held
+frame between pulses at the shortest period, and found no fault there. DR-34
+came from a failing top-level pulse test.
 
 The table keeps each case, its severity, the fix (or the reason there is none)
 and what covers it today. Target names are the make targets of the
@@ -786,3 +797,110 @@ Findings
        ``vs-loop``.
        ``test-top-vs-shift`` checks shifts 0 to 3 with exact halves and the
        saturation boundaries, and the overflow event, on the captured sum.
+   * - PUL-1
+     - high
+     - Flat tops rise above the collapse threshold, so the first pulse set the
+       established flag and nothing in pulsed operation cleared it. A host
+       that then left pulsed operation from idle started the CW loop from zero
+       field with the flag set, and the collapse source tripped after
+       ``COLLAPSE_FRAMES``, long before the ramp filled the cavity. A change
+       to SEL, leaving during a fill or a decay, and every follower of a
+       leader that leaves pulsed operation did the same.
+     - The established flag is not used in pulsed operation and is held clear
+       there, and the first clock after the channel leaves pulsed operation or
+       a group clears it. Until it is next set, a frame above the threshold
+       sets it only once the controller's ramp has reached ``SP_AMP``
+       (DR-34).
+     - ``test-top-pulse-trip`` (both builds) leaves pulsed operation from
+       idle, in a fill, on a flat top and in both decays, starts CW with no
+       trip and times the flag against the ramp (DR-34), and reads
+       ``CH_STATE.established`` as 0 on every flat top. ``test-fault`` checks
+       the flag on entry to and exit from pulsed operation and a group.
+   * - PUL-2
+     - high
+     - With the pulse length in a bank field apart from the table, a table of
+       12 segments swapped in with a commit of the new length let a trigger
+       between the two landings play the new table without its last two
+       segments, or the old half with two segments it never held. No order of
+       host writes avoided it.
+     - The length belongs to the table: every segment has a ``last`` flag and
+       the half swaps whole at an accepted trigger. Both halves are cleared
+       after reset, and a duration of zero, which only the clear leaves, ends
+       a pulse.
+     - ``test-top-pulse-swap`` (both builds) writes and swaps a table of a new
+       length during every running pulse at the shortest period and checks
+       that every pulse plays exactly one table whole. ``test-pulse-seq``
+       checks zero-duration ends, ``last`` and segment 63 against the integer
+       model, and ``formal-pulse`` proves the active half steady from an
+       accepted trigger to the end of its pulse.
+   * - PUL-3
+     - medium
+     - With the pulse capture option on, pulse 1 froze the buffer, and a spark
+       in a later pulse, before the host had read and re-armed it, tripped
+       the channel with no post-mortem record.
+     - A pulse freeze holds only until a capture re-arm or a trip. A trip
+       restarts writing, freezes on its own count and sets
+       ``CH_STATUS.capture_replaced``. Trip and host freezes hold until
+       re-arm as before.
+     - ``test-top-pulse-capture`` (both builds) captures one whole pulse and
+       then trips a later one, and checks the replaced record and the status
+       bit. ``test-capture`` and ``formal-capture`` cover the freeze rules.
+   * - PUL-4
+     - medium
+     - ``PULSE_DELAY`` 0, a swap pending and a trigger accepted late in a
+       frame: the two reads of segment 0 and its output register no longer
+       fitted before the next frame boundary, so segment 0 started a frame
+       late for some arrival phases or came from the old half.
+     - Segment 0 starts ``PULSE_DELAY`` + 1 frames after the trigger's frame
+       boundary. The fixed frame holds the swap and the first read whatever
+       the arrival phase.
+     - ``test-top-pulse-latency`` (both builds) times the first frame of
+       segment 0 and the first DAC word for each of the four arrival phases,
+       ``PULSE_DELAY`` 0 and 1,000, in every channel. ``test-pulse-seq``
+       checks every swap at a trigger against the integer model.
+   * - PUL-5
+     - medium
+     - A spark collapsed the field 10 frames before the end of a flagged flat
+       top with a collapse count of 20. The first unflagged decay frame reset
+       the run, no trip was declared, and the feedforward half that learned
+       the collapse swapped in at the next trigger.
+     - A run starts only in a flagged frame, with the flags lined up with the
+       detector sample of their frame, and a started run completes through
+       unflagged frames unless the amplitude recovers. A normal decay never
+       starts a run.
+     - ``test-top-pulse-trip`` (both builds) collapses the field late in a
+       flagged segment and sees the trip in the decay, trips a pulse that
+       never fills on its flagged frames, and runs normal decays, idle and
+       the delay without a trip. ``test-fault`` checks the alignment and the
+       run rules.
+   * - DR-34
+     - medium
+     - A host left pulsed operation while an unflagged decay played, with the
+       field still above the collapse threshold. The CW loop started from
+       zero, the field was above the threshold in the first CW frame, so the
+       established flag was set at once, and the decay then tripped the
+       channel on collapse.
+     - After the channel leaves pulsed operation or a group, and until the
+       established flag is next set, a cavity detector output above the
+       threshold sets the flag only if the ramped amplitude equalled the
+       active ``SP_AMP`` in the clock before it. The setpoint ramp registers
+       that compare for the fault manager (``amp_settled_o``). A loop that
+       takes over a fill or a decaying field then counts no collapse run
+       while its ramp brings the field up, and a channel that holds its
+       field, which never crosses the threshold from below, is protected once
+       the ramp has settled. An accepted re-arm of a tripped channel ends the
+       wait, except a re-arm in the clock of leaving.
+     - ``test-top-pulse-trip`` (both builds) leaves pulsed operation from
+       idle, in the fill, on the flat top and in both decays. In the
+       unflagged decay the field falls through the threshold while the ramp
+       climbs. It reads ``CH_STATE`` and ``CAV_AMP`` in turn from the landing
+       and checks that there is no trip, that the flag reads clear up to the
+       detector output two clocks after the step that brings the ramp to
+       ``SP_AMP``, as the table and ``RAMP_AMP_STEP`` give that step, and that
+       it reads set from a frame later. ``test-fault`` checks the wait clock
+       by clock against its reference: no set while the ramp is unsettled, a
+       set by a settled frame, the end of the wait at a re-arm and none at a
+       re-arm in the clock of leaving. ``formal-trip`` proves that in the wait
+       only a settled frame or a re-arm sets the flag and that such a frame
+       does set it. ``test-ctrl`` checks ``amp_settled_o`` in every clock
+       against the ramp, which it checks against its model.
