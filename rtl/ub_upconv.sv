@@ -96,6 +96,8 @@ module ub_upconv
     logic        [          1:0] sin_carry_q;
     logic        [  LOWER_W+1:0] cos_lower_sum;
     logic        [  LOWER_W+1:0] sin_lower_sum;
+    logic signed [  UPPER_W-1:0] cos_upper_sum;
+    logic signed [  UPPER_W-1:0] sin_upper_sum;
     logic signed [          2:0] carry_term;
     logic signed [    SUM_W-1:0] sum_q;
     logic signed [ROUNDED_W-1:0] rounded;
@@ -109,6 +111,12 @@ module ub_upconv
     assign sin_lower_sum = (LOWER_W + 2)'(sin_low_q[LOWER_W-1:0])
                          + (LOWER_W + 2)'({sin_mid_q[LOWER_W-SLICE_W-1:0], SLICE_W'(0)})
                          + (LOWER_W + 2)'({sin_high_q[LOWER_W-2*SLICE_W-1:0], (2 * SLICE_W)'(0)});
+
+    // Upper product parts, without the carries of the lower parts
+    assign cos_upper_sum = UPPER_W'(cos_high_q >>> (LOWER_W - 2 * SLICE_W))
+                         + UPPER_W'(cos_mid_q >>> (LOWER_W - SLICE_W)) + UPPER_W'(cos_low_q >>> LOWER_W);
+    assign sin_upper_sum = UPPER_W'(sin_high_q >>> (LOWER_W - 2 * SLICE_W))
+                         + UPPER_W'(sin_mid_q >>> (LOWER_W - SLICE_W)) + UPPER_W'(sin_low_q >>> LOWER_W);
 
     // The carries of both products join the rounding bias, which sits at the
     // lowest bit of the upper part
@@ -144,10 +152,8 @@ module ub_upconv
         sin_lower_q   <= sin_lower_sum[LOWER_W-1:0];
         cos_carry_q   <= cos_lower_sum[LOWER_W+:2];
         sin_carry_q   <= sin_lower_sum[LOWER_W+:2];
-        cos_upper_q   <= UPPER_W'(cos_high_q >>> (LOWER_W - 2 * SLICE_W))
-                       + UPPER_W'(cos_mid_q >>> (LOWER_W - SLICE_W)) + UPPER_W'(cos_low_q >>> LOWER_W);
-        sin_upper_q   <= UPPER_W'(sin_high_q >>> (LOWER_W - 2 * SLICE_W))
-                       + UPPER_W'(sin_mid_q >>> (LOWER_W - SLICE_W)) + UPPER_W'(sin_low_q >>> LOWER_W);
+        cos_upper_q   <= cos_upper_sum;
+        sin_upper_q   <= sin_upper_sum;
 
         // Difference with the half-LSB bias
         sum_q         <= SUM_W'($signed({cos_upper_q, cos_lower_q}))
@@ -156,13 +162,12 @@ module ub_upconv
       end
     end
 
-    `UB_ASSERT(a_cos_parts, $past(rst_ni) |-> PRODUCT_W'($signed({cos_upper_q, cos_lower_q}))
-                            + (PRODUCT_W'(cos_carry_q) << LOWER_W) == $past(
-                            (PRODUCT_W'(cos_high_q) <<< (2 * SLICE_W))
+    // The parts make up the whole product of the slices
+    `UB_ASSERT(a_cos_parts, {cos_upper_sum, LOWER_W'(0)} + PRODUCT_W'(cos_lower_sum)
+                            == PRODUCT_W'((PRODUCT_W'(cos_high_q) <<< (2 * SLICE_W))
                             + (PRODUCT_W'(cos_mid_q) <<< SLICE_W) + PRODUCT_W'(cos_low_q)))
-    `UB_ASSERT(a_sin_parts, $past(rst_ni) |-> PRODUCT_W'($signed({sin_upper_q, sin_lower_q}))
-                            + (PRODUCT_W'(sin_carry_q) << LOWER_W) == $past(
-                            (PRODUCT_W'(sin_high_q) <<< (2 * SLICE_W))
+    `UB_ASSERT(a_sin_parts, {sin_upper_sum, LOWER_W'(0)} + PRODUCT_W'(sin_lower_sum)
+                            == PRODUCT_W'((PRODUCT_W'(sin_high_q) <<< (2 * SLICE_W))
                             + (PRODUCT_W'(sin_mid_q) <<< SLICE_W) + PRODUCT_W'(sin_low_q)))
 
     // Saturate to the converter word
