@@ -11,6 +11,15 @@ make_command=${MAKE:-make}
 
 [[ -f $table ]] || { echo "mutants: no table $table" >&2; exit 1; }
 
+# Make runs a recipe that names $(MAKE) even under -n, -q or -t, and every
+# mutant would then pass without a build, so such a run is refused.
+make_flags=${MAKEFLAGS:-}
+make_flags=${make_flags%% *}
+if [[ $make_flags != *[-=]* && $make_flags == *[nqt]* ]]; then
+  echo "mutants: refused under a dry run of make (MAKEFLAGS '$MAKEFLAGS')" >&2
+  exit 1
+fi
+
 # ROWS
 rows=$out/rows.tsv
 mkdir -p "$out"
