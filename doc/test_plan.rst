@@ -47,7 +47,19 @@ ramp case runs at three latency pairs (24/44, 28/54 and 32/64).
   zero while the estimate is not valid, the offset ramp, the loop constants,
   the loop settling on resonance and the offset that a delay error of one
   frame leaves, a bumpless first live frame, the fresh and empty-entry phases,
-  and I/Q mode staying low far off resonance.
+  and I/Q mode staying low far off resonance;
+- the pulse sequencer model: the pulse timing table at every frame phase and
+  two delays, pulses ending on a ``last`` flag, on a zero duration, after
+  segment 63 and before a segment 0 of zero duration, the shortest period,
+  stops by a trip and by a mode change, triggers refused while tripped or
+  without a valid half, the swap rules and a follower ignoring triggers, the
+  clear with triggers in clocks 510 and 511, window reads and writes with
+  their refusals, and the ramp through two segments;
+- the pulse loop model: the timing table with its DAC columns one CW latency
+  after the frame of the first ramp step, the open-loop setpoints, zero DAC
+  words outside the pulses, a pulse without beam reaching its flat top and
+  decaying freely, a beam step on the flat top, feedforward learning over
+  pulses, and a group holding its sum while the followers decay.
 
 Plant models
 ------------
@@ -118,7 +130,16 @@ groups and the large-build capture tests, take up to 14 s in the simulator.
        writes to read-only registers and windows, partial strobes, commits of an
        invalid ratio and, on the small build, of a channel it lacks, a shadow write while pending (refused), a
        shadow write in the copy clock (accepted, active bank keeps the old
-       mode), reset in the access phase and in the setup phase of a transfer
+       mode), reset in the access phase and in the setup phase of a transfer.
+       The pulse table window from the map of revision 5: busy falling at the
+       edge ending clock 510, words 0 to 2 held per channel and word 3
+       landing in the shadow half only, refused writes (active half, swap
+       pending, zero duration) changing neither the RAM nor a held word, a
+       pending swap, a reset clearing both halves, the held words and the
+       swap, and two software-triggered pulses of a one-frame and a two-frame
+       segment whose ``PULSE_STATE`` is read in every clock, with
+       ``pulse_ended`` on ``irq_o``. SEL and pulsed operation refused against
+       the shadow bank
      - 6,000
      - ``c_apb_error``, ``c_apb_first_access``, ``c_reset_in_access``
    * - ``apb-random``
@@ -127,7 +148,9 @@ groups and the large-build capture tests, take up to 14 s in the simulator.
        writes with full or partial strobes, reads, accesses outside the map,
        commits of random banks (refused for an invalid ratio) with a shadow
        write while pending, which is refused unless it lands in the copy clock.
-       The PLL stays disabled and the word below 2^47, because random loop
+       Random pulse table accesses and swap commands against a model of the
+       window, also while the clear runs, and a sweep of every segment at the
+       end. The PLL stays disabled and the word below 2^47, because random loop
        gains could otherwise pull the applied word past 2^47
      - 40,000
      - ``c_apb_error``
@@ -822,8 +845,8 @@ model's for the same pulse.
        tables at entry sizes 2^0 and 2^7 with delays of 5 and 37 frames, every
        DAC word on its edge
      - about 7,500
-     - ``c_trigger_input``, ``c_trigger_software``, ``c_accept_phase_0``,
-       ``c_accept_phase_3``
+     - ``c_trigger_input``, ``c_trigger_software``,
+       ``ub_ff_table.c_accept_phase_0``, ``ub_ff_table.c_accept_phase_3``
    * - ``ff-learn``
      - the hold gains, a beam pulse of over 20% of the setpoint repeated on
        the trigger. After 20 learned pulses the peak amplitude and phase
@@ -855,7 +878,7 @@ model's for the same pulse.
        earlier is refused with ``ff_refused`` and the running pulse untouched
        (AFF-1)
      - 36,000
-     - ``c_accept_after_tail``, ``c_refused_running``
+     - ``c_accept_after_tail``, ``ub_ff_table.c_refused_running``
    * - ``ff-host-table``
      - a 1,000-entry table, length 500 and a learned pulse, then every written
        entry read back from both halves (AFF-2)
@@ -865,7 +888,7 @@ model's for the same pulse.
      - window reads during the clear after reset take 6 wait states and read
        zero, triggers are refused until busy falls within 683 frames (AFF-3)
      - 7,000
-     - ``c_refused_busy``, ``c_read_while_busy``
+     - ``ub_ff_table.c_refused_busy``, ``ub_ff_table.c_read_while_busy``
    * - ``ff-disable``
      - a commit clearing ``FF_CTRL.enable`` at entry 400 stops play, sets the
        disable cause and ``ff_dropped``, leaves nothing pending and the table
@@ -933,7 +956,8 @@ model's for the same pulse.
        observation, in the accepting clock of a trigger and in the clock after
        a swap, then re-arm and the next pulse playing the table the rules leave
      - 36,000
-     - ``c_cause_trip``, ``c_refused_trip``, ``c_pending_dropped_at_accept``
+     - ``c_cause_trip``, ``ub_ff_table.c_refused_trip``,
+       ``c_pending_dropped_at_accept``
    * - ``ff-collapse-late``
      - a collapse declared after a clean pulse's end drops its pending half,
        and the next pulse plays the old table (AFF-8)
@@ -1101,15 +1125,34 @@ tuner cases of the earlier tables, so they take those bounds.
 Pulsed operation tests
 ----------------------
 
+The sequencer has an exact integer model, ``pulse_seq.py``, written from the
+specification. It steps one channel clock by clock from the release of reset
+and gives every output of ``ub_pulse_seq``: the clear, the acceptance and
+refusal of triggers, the swap, the delay and segment schedule with its three
+ends, stops by a trip or a mode-change strobe, the hold, the segment and its
+flags, the status and events, and the window with its held words, refusals
+and 5 wait states. A model of the controller's setpoint ramp sits on it. The
+ramp is zero in every held clock and steps at edge 4n + 3 towards the
+segment that played in clock 4n + 1, or towards the bank's setpoint when
+none did, so the model gives the ramped setpoint of every clock for a table
+and a list of triggers. ``test-pulse-seq`` compares the RTL with it in every
+clock.
+
 ``pulse.py`` runs pulses through the loop of one channel, or of a group with
-``vsum.py``'s plant, sample by sample. The setpoint of every clock comes from
-the integer model of the sequencer (``pulse_seq.py``), the loop runs from S0
-to E and is held in every other clock with its DAC words zero, and the cavity
-is filled and emptied every pulse. With a feedforward bank the I/Q loop plays
-and learns with ``ff.py``'s law. ``gen_top_expect.py`` writes the trigger
-timing, the setpoints the DAC carries in an open loop, and the flat-top
-figures of every pulse at every latency of a range into
-``build/model/pulse_expect.svh``, from ``dv/tests/cases/top_pulse.json``.
+``vsum.py``'s plant, in floating point and sample by sample: the cavities,
+converters and noise, the DDC, the detector and the I/Q or amplitude/phase
+controller with its clamps and anti-windup. The setpoint of every clock comes
+from ``pulse_seq.py``. The loop runs from S0 to E and is held in every other
+clock, with its integrators at zero, the drives in flight dropped and its DAC
+words zero, and a drive whose DAC edge falls after E is dropped. So the
+cavity is filled and decays freely every pulse. A beam pulse starts a fixed
+time after S0. With a feedforward bank the I/Q loop plays and learns with
+``ff.py``'s law on the same triggers. The model also gives the clocks of the
+pulse timing table (b, S0, the first ramp step and the first DAC word in
+either mode). ``gen_top_expect.py`` writes that trigger timing, the
+setpoints the DAC carries in an open loop, and the flat-top figures of every
+pulse at every latency of a range into ``build/model/pulse_expect.svh``,
+from ``dv/tests/cases/top_pulse.json``.
 
 The pulse tests run on the detuned cavity (30 kHz) with noise. Their I/Q gains
 are the hold test's with an 80 kHz integrator corner, so the flat top settles
@@ -1140,55 +1183,73 @@ within 8 LSB plus 0.1%, far less than any step of the tables.
    * - ``pulse-latency``
      - open-loop steps in a 200-frame segment give the I/Q and A/P latencies
        of the latency test of the same build. Triggers from the input and by
-       software at every frame phase with ``PULSE_DELAY`` 0 and 1,000 (I/Q),
-       0 and one long pulse per source (A/P): ``PULSE_STATE`` delay and
-       segment in clocks S0 - 1 and S0 + 1 or S0 - 2 and S0, ``irq_o`` from
-       ``pulse_ended`` at the edge ending E, the first DAC word of segment 0
-       at the edge of the pulse timing table in every channel and every word
-       from t to E + 8 against the model, 26 pulses
-     - 75,200
-     -
+       software at every frame phase with ``PULSE_DELAY`` 0 and 1,000, in both
+       loop modes: ``PULSE_STATE`` delay and segment in clocks S0 - 1 and
+       S0 + 1 or S0 - 2 and S0, ``irq_o`` from ``pulse_ended`` at the edge
+       ending E, the first DAC word of segment 0 at the edge of the pulse
+       timing table in every channel and every word from t to E + 8 against
+       the model, 32 pulses
+     - 92,800
+     - ``ub_pulse_seq.c_accept_phase_0``, ``ub_pulse_seq.c_accept_phase_3``,
+       ``c_end_at_last_flag``, ``c_pulse_release_ap``
    * - ``pulse-loop-iq``, ``pulse-loop-ap``
      - three pulses with fill, flat top, beam step and decay on every channel.
        Flat-top RMS and peak error within 10% and the field within 1% of the
        model's row at the measured latency, the free decay over 256 clocks
        after E within 2%, the DAC zero from E + 1 until the next pulse's first
-       drive, ``established`` reading 0. Then three open-loop pulses of a table
-       ending on its ``last`` flag and of one ending on a cleared segment,
-       with a half-turn move, a one-frame segment and targets not reached,
-       against the integer model
+       drive, ``established`` reading 0. Then four open-loop pulses against
+       the integer model, the amplitude/phase drive in amplitude and phase: a
+       table ending on its ``last`` flag, with a half-turn move, a one-frame
+       segment and targets not reached, twice a table ending on a cleared
+       segment, and a random table of 12 segments of 1 to 6 frames, a third
+       of them with steps of 0
      - 17,603
-     -
+     - ``c_one_frame_segment``, ``c_end_at_zero_duration``,
+       ``c_phase_half_turn``, ``c_segment_zero_steps``, ``c_pulse_release_iq``,
+       ``c_pulse_hold_drive_filled``
    * - ``pulse-period``
-     - 100 input triggers at N = ``PULSE_DELAY`` + sum(d) + 2 frames all
-       accepted, then one a frame early refused with ``pulse_refused`` and
-       the count unchanged. Every pulse's drive against the model, with the
-       fitted rotation of all pulses within 0.2 degree
-     - 12,584
-     -
+     - 100 input triggers at N = ``PULSE_DELAY`` + sum(d) + 2 frames from
+       frame phase 2, so each is accepted in clock E + 1 of the pulse before,
+       all accepted, then one a frame early refused with ``pulse_refused``
+       and the count unchanged. Every pulse's drive against the model, the
+       fitted rotation of all pulses within 0.2 degree and every frame's
+       drive within two DAC steps of the first pulse's
+     - 12,586
+     - ``ub_pulse_seq.c_refused_running``, ``c_source_to_segment``,
+       ``c_pulse_hold_entry``, ``c_pulse_release``, ``c_segment_step``
    * - ``pulse-swap``
-     - five tables of 1 to 4 segments and 46 to 60 frames, each written and
-       swapped in on channel 0 during the running pulse at that pulse's
-       shortest period. Every pulse plays one table whole on channel 0, the
-       other channels keep table 0, writes to the active half and to the
-       shadow while a swap is pending are refused with 5 wait states and
-       leave the word, and a pulse without a swap plays the same half again
+     - five tables of 1 to 4 segments and 46 to 60 frames and six pulses,
+       each at the shortest period of the pulse before. Channel 0 writes the
+       next table and swaps it in during every pulse but the last, so the
+       sixth pulse plays table 0 again. Every pulse plays one table whole on
+       channel 0, the other channels keep table 0, and writes to the active
+       half and to the shadow while a swap is pending are refused with 5 wait
+       states and leave the word
      - 5,648
-     -
+     - ``c_swap_at_trigger``, ``c_write_refused_active``,
+       ``c_write_refused_pending``, ``c_landing``, ``c_pulse_swap``,
+       ``c_pulse_write``, ``c_pulse_write_refused``
    * - ``pulse-mode``
      - ``CH_CTRL`` SEL and ``PULSE_CTRL.enable`` refused in both orders.
        Pulsed operation on in idle from a CW field (DAC zero from the first
        clock showing the bank, no collapse trip), the enable cleared on a
-       flat top (``pulse_stopped``, drive step within the mode switch bound,
-       CW after), a mode change in a pulse (held), the enable cleared in idle
-       (DAC zero through the copy clock + 13, then the CW field). A reset in a
-       pulse: state, count and bank at reset values, busy until clock 510,
+       flat top in I/Q and in A/P mode (``pulse_stopped``, every channel's
+       drive step within the mode switch bound, CW after), a mode change in a
+       pulse (held), the enable cleared in idle and in a pulse's delay (DAC
+       zero through the copy clock + 13, then the CW field). A reset in a
+       pulse with a swap pending: state, count and bank at reset values, busy
+       until clock 510,
        both halves zero, the DAC zero, and a window write and a read as the
        first transfer after a release, each refused or zero after 5 wait
        states. A reference dropout in a pulse: hold, and the pulse drives to
        E with ``pulse_ended``
      - 70,000
-     -
+     - ``c_pulsed_entry``, ``c_pulsed_exit_held``, ``c_pulsed_exit_running``,
+       ``c_pulse_stop_by_mode``, ``c_stop_by_mode_change``,
+       ``c_source_to_bank``, ``c_pulse_bank_copy``, ``c_sel_refused``,
+       ``c_pulse_refused``, ``c_pulse_ctrl_error``,
+       ``ub_pulse_seq.c_read_while_busy``, ``c_pulse_read``,
+       ``c_wait_settled_sets``
    * - ``pulse-trip``
      - every channel pulsed from one table (a flagged fill, settle, flat top and
        decay to half the field, then an unflagged decay to zero). Interlock and
@@ -1207,10 +1268,18 @@ within 8 LSB plus 0.1%, far less than any step of the tables.
        without one pending, in the first access clock of a landing write, in
        clocks 510 and 511 and in clocks E and E + 1, and trips first seen in
        the last clock of a segment, the first of the next and E. Leaving pulsed
-       operation in idle, in the fill and in either decay runs CW to the
-       setpoint without a trip, and ``established`` reads 0 in every pulse
+       operation in idle, in the fill, on the flat top and in either decay
+       runs CW to the setpoint without a trip, with ``established`` read clear
+       up to the detector output two clocks after the ramp reaches ``SP_AMP``
+       and set within a frame after it. ``established`` reads 0 in every pulse
+       and again after a return to pulsed operation
      - 99,640
-     -
+     - ``c_pulsed_collapse_trip``, ``c_run_done_unflagged``,
+       ``c_unflagged_decay``, ``ub_pulse_seq.c_refused_trip``,
+       ``ub_pulse_seq.c_refused_busy``, ``c_refused_at_end``,
+       ``c_swap_command_at_trigger``, ``c_stop_in_delay``,
+       ``c_stop_at_segment_end``, ``c_end_at_zero_first_segment``,
+       ``c_wait_unsettled_above``, ``c_pulse_event_set``
    * - ``pulse-ff``
      - 20 pulses on every channel with a beam on the flat top and the table on
        the settle and the flat top, each feedforward pulse taking its RF
@@ -1222,7 +1291,8 @@ within 8 LSB plus 0.1%, far less than any step of the tables.
        E: ``FF_STATE`` running at E - 3 and idle at E + 2 with nothing
        pending, ``FF_CAUSE`` bit 7 alone and ``ff_dropped``
      - 32,339
-     -
+     - ``c_pulsed_accept``, ``c_refused_with_sequencer``,
+       ``c_pulse_end_with_pending``
    * - ``pulse-tuner``
      - every cavity detuned by 21 to 30 kHz and coupled to its motor, 20
        pulses whose 90 flat-top frames carry the ``tuner`` flag, windows of
@@ -1233,7 +1303,8 @@ within 8 LSB plus 0.1%, far less than any step of the tables.
        window asking for none. ``TUNER_STEPS`` and the pulse rules of the CW
        tests hold
      - 28,880
-     -
+     - ``c_unflagged_frame``, ``c_unflagged_low_amp``, ``c_pulsed_step``,
+       ``c_step_between_pulses``
    * - ``pulse-capture``
      - channel 0 with the capture option and a post count of 240: the buffer
        freezes at the edge writing the 240th frame after the last frame
@@ -1243,7 +1314,8 @@ within 8 LSB plus 0.1%, far less than any step of the tables.
        the pointer at 239 and ``capture_replaced``. A trip during a pulse count
        restarts the count from its trip frame, with ``capture_replaced``
      - 10,960
-     -
+     - ``c_pulse_freeze``, ``c_pulse_count_replaced``,
+       ``c_pulse_freeze_replaced``
    * - ``pulse-vs``
      - the groups of ``vs-loop`` (two on the large build), each leader
        pulsed from the table at its own flat-top setpoint with the beam of
@@ -1253,7 +1325,8 @@ within 8 LSB plus 0.1%, far less than any step of the tables.
        collapse in the flat top trips it, the leader one clock later with the
        group cause, and stops the pulse in segment 2, the other group untouched
      - 15,059
-     -
+     - ``c_follower_takes_leader_pulse``, ``c_pulsed_change_in_follower``,
+       ``c_leave_group_pulsed``
 
 The trip, feedforward, tuner, capture and group tests on pulses take their
 figures from ``pulse_ops.py``, which runs ``pulse.py`` on its own table and
@@ -1275,15 +1348,18 @@ Unit tests
    * - target
      - unit
      - checks
+     - cover points
    * - ``test-model``
      - reference model
      - the self-checks listed above
+     -
    * - ``test-ddc``
      - front end, DDC and detector
      - stimulus from the model, results compared with it, CORDIC angle table
        checked against its generator. Nine tap banks land at slot boundaries
        and every output is checked against the rule that one bank serves an
        output whole
+     -
    * - ``test-ctrl``
      - channel controller, polar to I/Q and upconverter
      - segments of stimulus from a script, dumped drives and integrators
@@ -1307,25 +1383,41 @@ Unit tests
        the follower hold in every mode, and commits ``OUT_LIMIT``, ``KI`` and
        ``INT_LIMIT`` in loop phase 3 while the drive is clamped and the
        integrators wind, so that every part of a frame must use the bank of
-       the clock that reads its measurement
+       the clock that reads its measurement. In both loop modes it plays
+       pulses that start and end in every loop frame phase, with the ramp on
+       the playing segment, trips and re-arms in pulsed operation, pulsed
+       operation left while a segment plays and while held, a mode change
+       in pulsed operation, and a pulsed follower that leaves its group
+     -
    * - ``test-ctrl-phase-wrap``
      - channel controller
      - repeated phase moves in amplitude/phase mode with the limits at half
        scale
+     -
    * - ``test-synth``
      - rational synthesizer and ratio NCOs
      - a compiled run of 10,000,000 clocks against the exact integer model,
        then 50,000 clocks in the simulator from a random start state
+     -
    * - ``test-fault``
      - fault manager and DAC trip gate
      - trips, first causes, added causes, re-arms and trip latency cases
-       against the trip rules in the bench
+       against the trip rules in the bench. In pulsed operation: a pulse that
+       never fills, a collapse late in a flat top that completes its run in
+       the decay, a normal decay, one-frame segments, runs ended by a trip or
+       a change of pulsed operation, the established flag after leaving
+       pulsed operation or a group (the wait for a settled ramp, a re-arm
+       ending it and a re-arm in the clock of leaving), and random pulses.
+       The run fails unless each kind of pulsed case was reached
+     - ``c_change_ends_run``, ``c_leave_beats_set``, ``c_rearm_meets_leaving``,
+       ``c_wait_ended_by_rearm``
    * - ``test-pll``
      - reference PLL
      - detector sweep, loop filter, hold, lock and closed loop against vectors
        from the model, reference frames in flight when hold rises or falls,
        and the monitor run on the PLL's own power with the integrator checked
        across the loss frame (DR-23)
+     -
    * - ``test-regfile``
      - register file
      - both channel counts, with an access phase without its own setup phase
@@ -1334,26 +1426,39 @@ Unit tests
        fields, the reserved mode (also in the copy clock and without a setup
        phase), ``SEL_FREQ`` and the ``CH_STATE`` and ``CH_STATUS`` bits, and the
        three forms of the SEL ratio refusal, one in hold, with the load request
-       never raised
+       never raised. ``PULSE_CTRL`` and ``PULSE_DELAY`` through shadow and
+       copy, SEL and pulsed operation refused in a shadow bank whichever is
+       written first, the pulse events as sticky bits and their interrupt,
+       one-clock ``PULSE_CMD`` swaps, and the pulse table windows against a
+       stand-in for each channel's sequencer, with exactly 5 wait states
+     -
    * - ``test-sincos``
      - ``ub_sincos``
      - every 20-bit phase against the rounded result, table checked against
        its generator
+     -
    * - ``test-header``
      - software register header
      - header against the register map, and its revision, status and state
        bits and mode values against the specification's field text
+     -
    * - ``test-monitor``
      - reference monitor
      - loss, debounce, thresholds equal to the power and set the wrong way
        round, arming, PLL disable, count saturation, reset in traffic and
        20,000 random frames against rules in the bench
+     -
    * - ``test-capture``
      - capture buffer and RAM wrapper
      - runs on every source with decimation, triggers, trips and re-arms under
        window reads, source changes with frames 1 to 3 clocks apart, freeze
        timing and pointer, every stored word read back against a model of the
-       capture rules
+       capture rules. Pulse triggers: a pulse freeze held against host and
+       pulse triggers and replaced by a trip, a trip during a pulse count and
+       in the clock of its last write, a re-arm in the trip clock, a re-arm
+       ending a pulse record, and a pulse trigger in the clock of a host
+       trigger or a trip
+     - ``c_replaced_at_count_end``, ``c_pulse_rearm_in_trip_clock``
    * - ``test-tuner``
      - tuner
      - averaging, deadband, pulse width and interval, direction lead,
@@ -1362,7 +1467,11 @@ Unit tests
        In SEL: estimates at the deadband and one LSB either side of both signs,
        the full 32-bit compare, one decision per window, clears by the valid
        bit, a trip, the enable and a mode change, the amplitude stop, limits,
-       and a whole new phase window after a handover
+       and a whole new phase window after a handover. In pulsed operation:
+       windows of flagged frames spanning two pulses, with garbled flags and
+       with an empty cavity between flat tops, leaving pulsed operation, a
+       flagged frame below ``TUNER_MIN_AMP`` and a trip between pulses
+     -
    * - ``test-freq-track``
      - frequency tracker
      - every output clock by clock against a model of the tracker rules, with
@@ -1371,6 +1480,7 @@ Unit tests
        of both signs with an odd sum, and ``SEL_WINDOW`` at and one below the
        estimate's magnitude, -2^31 included. The run fails unless every kind
        of window, clear and edge case was reached
+     -
    * - ``test-ff-table``
      - feedforward table
      - every output in every clock against ``ff_law.py``: the learning law at
@@ -1380,8 +1490,12 @@ Unit tests
        in every pulse phase, while pending and in the accepting clock, the
        refusal rules, the clear of all 2,048 words read back through both
        halves, the window's latch across swaps, writes to both halves, reset
-       mid-pulse and a random soak. The generator fails unless each kind of
-       case was reached
+       mid-pulse and a random soak. In pulsed operation triggers are taken
+       only with the sequencer's accept, and an RF pulse ends in every part
+       of a feedforward pulse and after a clean one. The generator fails
+       unless each kind of case was reached
+     - ``c_sequencer_accepts_alone``, ``c_pulse_end_in_play``,
+       ``c_pulse_end_in_tail``
    * - ``test-pulse-seq``
      - pulse sequencer
      - every output in every clock against ``pulse_seq.py``: triggers in each
@@ -1398,15 +1512,19 @@ Unit tests
        with an access in clock 0 or 1 after them, and a random soak. The
        generator fails unless each kind of case was reached. It runs 440,000
        clocks in about 9 s in the simulator and in Verilator
+     - ``c_one_frame_run``, ``c_end_after_all_segments``,
+       ``c_refused_no_table``, ``c_write_refused_zero``,
+       ``ub_pulse_seq.c_refused_running``
    * - ``test-ram``, ``test-ram-macro``
      - RAM wrapper
      - the behavioral model and the SRAM macros' models against one bench, for
        the 4,096 x 32 capture RAM and the 2,048 x 64 feedforward table
+     -
 
 Formal proofs
 -------------
 
-``make formal`` runs six SymbiYosys proofs at reduced sizes. Each property is
+``make formal`` runs seven SymbiYosys proofs at reduced sizes. Each property is
 also written as concurrent SVA in the RTL and runs in every simulation; the
 group trip path is asserted in ``ub_llrf`` for every follower and leader
 (``a_follower_interlock_zeroes_leader``, ``a_tripped_dac_zero``,
@@ -1444,6 +1562,18 @@ group trip path is asserted in ``ub_llrf`` for every follower and leader
        follower is tripped. The upconverter's products are cut to free values
        in the proof and kept in the cover run
      - unbounded
+   * - ``formal-pulse``
+     - one ``ub_pulse_seq`` with its RAM and every input free, so the design
+       writes, refuses, swaps and clears its own table. The active half does
+       not change from the edge ending the accepting clock t until the pulse
+       is idle, a pulse is idle by clock t + 4 (D + sum(d)) + 8, a pulse that
+       is not stopped ends in clock E and no other, and segment 0 starts in
+       clock S0. At 4 segments per half (and 2 in a second task), durations
+       of 1 to 3 frames, delays of 0 to 3 frames and a 16-word RAM, with
+       window accesses and swap commands spaced as APB transfers allow
+     - unbounded (k-induction of length 8), and a cover task at 2 segments
+       that reaches a swap at a trigger, a refusal, a zero-duration end, a
+       stop in a segment and a played pulse within 44 clocks
 
 Mutants
 -------
@@ -1452,7 +1582,7 @@ Mutants
 ``dv/mutants/draw.sh`` with a fixed key across the units, about half in
 control logic, each with the test that must catch it. ``make mutants`` plants
 each one in a copy of the tree under ``build/mutants`` and runs its test. Of
-the 82 rows, 76 are killed, 4 are proved equivalent with eqy (M15, M22, M67,
+the 109 rows, 103 are killed, 4 are proved equivalent with eqy (M15, M22, M67,
 M72) and 2 are waived with the reason in the table (M05, M24). Rows whose line has
 gone were removed (M17, M19, and M11, whose bank refusal input now also takes
 the SEL refusal), and the monitor, capture and tuner added two rows each. M43
@@ -1554,10 +1684,70 @@ file, 26 in all, was run against its test on the release RTL
 (``dv/mutants/run.sh`` with their names), and all were killed once M87 had
 its test.
 
+Pulsed operation added 27 rows (M95 to M121), drawn over the lines new or
+changed since the last commit of release 1.3.1 (3ec03bd):
+
+- seven in ``ub_pulse_seq.sv`` against ``test-pulse-seq``, three of them in
+  the datapath,
+- five in ``ub_fault_mgr.sv`` against ``test-fault``, one of them in the
+  datapath,
+- four in ``ub_setpoint_ramp.sv`` against ``test-ctrl``, two of them in the
+  datapath,
+- three each in ``ub_tuner.sv`` (``test-tuner``), ``ub_capture.sv``
+  (``test-capture``) and ``ub_regfile_core.sv`` (``test-regfile``),
+- two in ``ub_ff_table.sv`` against ``test-ff-table``.
+
+The draws were made with these commands::
+
+   export DRAW_SINCE=3ec03bd
+   bash dv/mutants/draw.sh pulse_seq test-pulse-seq 4 3 rtl/ub_pulse_seq.sv
+   bash dv/mutants/draw.sh tuner test-tuner 3 0 rtl/ub_tuner.sv
+   bash dv/mutants/draw.sh capture test-capture 3 0 rtl/ub_capture.sv
+   bash dv/mutants/draw.sh feedforward test-ff-table 2 0 rtl/ub_ff_table.sv
+   bash dv/mutants/draw.sh regfile test-regfile 3 0 \
+     rtl/ub_regfile_core.sv rtl/ub_regfile_bank_chan.sv
+   bash dv/mutants/draw.sh controller test-ctrl 2 2 \
+     rtl/ub_setpoint_ramp.sv rtl/ub_chan_ctrl.sv
+   bash dv/mutants/draw.sh fault test-fault 4 1 rtl/ub_fault_mgr.sv
+
+Only six rows are in the datapath, because the changed lines of the tuner,
+the capture unit, the feedforward table and the register file hold no
+datapath candidate, and those of the fault manager hold one. The changed
+lines of the register file's channel bank hold no candidate at all. Those of
+``ub_vsum.sv`` hold two, both in the cover block that synthesis drops, so no
+row was drawn there. The timing changes of ``ub_ff_learn.sv`` and
+``ub_upconv.sv`` and the wiring of ``ub_channel.sv``, ``ub_llrf.sv`` and
+``ub_regfile.sv`` were not drawn over. Two of the register file rows (M110,
+M111) sit on ``write_ok`` and ``read_ok``, which changed only because the
+reset port left them for timing.
+
+All 27 are killed. M95 presets the landing count of a pulse table write to 3
+instead of 2. The landing then first writes the entry's first RAM word where
+the second belongs, writes both again and ends one host clock late, after
+clock a + 4. Only the assertion ``a_window_served`` catches it, because the
+landing still ends before the next window access, which comes at least 7
+clocks later, and no port shows the difference. Every other new row also
+fails a bench check when the design's assertions are left out
+(``UB_NO_ASSERT``). That was checked by hand and is not part of the runner.
+
+The changes of this release moved 37 rows, and they were pointed at their
+lines again. Two of those lines were rewritten. M14 now sits on the zero-step
+test of ``amp_step``, which selects the segment's step in pulsed operation,
+and M80 on the controller's trip input, which now also takes the pulse hold.
+Both keep their operators. ``make mutants-check`` (``dv/mutants/check.sh``)
+lists every row whose old text is not at its line and fails on any. The
+runner refuses to start under ``make -n``, ``-q`` or ``-t``, because make
+runs a recipe that names ``$(MAKE)`` even then and every mutant would pass
+without a build.
+
+All 109 rows were run against their tests on the release 1.4 RTL with
+``dv/mutants/run.sh`` (``MUTANT_JOBS=3``). The proofs of M15, M22, M67 and
+M72 were run again with the rest.
+
 Running
 -------
 
-``make test`` runs every unit and top-level target and summarizes them: 223
+``make test`` runs every unit and top-level target and summarizes them: 248
 targets. The vector-sum tests take 2 to 20 s each. The dropout tests take 5 to 14 s each in the simulator, the capture
 tests 2 to 14 s, the tuner tests 1 to 5 s, the SEL tests 1 to 8 s, the
 feedforward tests 1 to 11 s on the small build and up to 64 s on the large one
@@ -1602,7 +1792,8 @@ The mutants step is the longest because of the proof of M67, whose 7,720
 partitions take about 5 minutes on eight cores and most of the step on two.
 
 ``make coverage`` measures line and branch coverage of ``rtl/`` in Verilator
-and counts the cover points of the top-level table. The small-build bench is
+and counts the cover points named in the cover-points columns of the
+top-level and unit tables. The small-build bench is
 built once, with line coverage and its cover points, and every small-build
 top-level test runs on that build through its own make target, so a new test
 is included with its arguments and order. The unit benches listed in
@@ -1613,15 +1804,22 @@ because Verilator evaluates ``disable iff`` only at clock edges and failed
 ``a_count_held`` on a reset that began and ended between two edges.
 Testbench code is left out of the build's coverage.
 
-The report in ``build/coverage/report.txt`` gives the figures per file, every
-exclusion of ``dv/coverage/exclusions.txt`` with its reason, and the count of
-every cover point named in the table. The target fails on a failed build, run
-or model check, an unreadable coverage file, lines or branches under 90%, and
-a cover point of the table that no run reached or that the build lacks. CI
-runs it after the mutants.
+The report in ``coverage/report.txt`` under the build folder gives the
+figures per file, every exclusion of ``dv/coverage/exclusions.txt`` with its
+reason, and the count of every cover point named in the tables. The target
+fails on a failed build, run or model check, an unreadable coverage file,
+lines or branches under 90%, and a cover point of the tables that no run
+reached or that the build lacks. CI runs it after the mutants.
 
-The figures below are from the ``coverage`` step of the eight-core CI run
-above.
+Some names are used by two modules, because the pulse sequencer and the
+feedforward table have the same refusal and acceptance points. Such a point
+is named with its module in front (``ub_pulse_seq.c_refused_running``), and
+a bare name that two modules use fails the report, because its count could
+come from either of them.
+
+The figures below are from ``make coverage`` on the release 1.4 tree, with
+the 16 unit benches and the 121 small-build top-level tests. The times are
+those of the release 1.3 CI runs above.
 
 .. list-table::
    :header-rows: 1
@@ -1629,19 +1827,37 @@ above.
    * - figure
      - measured
    * - lines of ``rtl/``
-     - 99.9% (1,735 of 1,736)
+     - 99.9% (1,953 of 1,954)
    * - branches of ``rtl/``
-     - 99.6% (1,338 of 1,344)
-   * - time within ``.ci/run`` on 8 / 2 cores
+     - 99.6% (1,464 of 1,470)
+   * - cover points of the tables reached
+     - 146 of 148
+   * - time within ``.ci/run`` on 8 / 2 cores (release 1.3)
      - 2 min 43 s / 7 min 18 s
 
-The SEL and feedforward cover points count each test and unit bench that
-reaches them. ``c_window_longest`` is reached by ``test-freq-track`` and
-``sel-avg``, the three SEL refusal points by ``test-regfile`` and
-``sel-ratio-refuse``, and ``c_trigger_both_sources`` once, by
-``ff-both-triggers``. ``c_dac_rail`` follows the random register draws of
-``apb-random``, which change with every new register: 3,946 at release 1.0,
-167 at release 1.1 and 1,794 now.
+The target is missed on two cover points of ``pulse-vs``.
+``c_pulsed_change_in_follower`` needs a follower whose leader enters or
+leaves pulsed operation while the group stands, but ``pulse-vs`` forms its
+groups in the commit that enables the leader's pulses and never changes that
+bank again. ``c_leave_group_pulsed`` needs a follower whose own
+``PULSE_CTRL.enable`` is set to leave its group, so that it enters pulsed
+operation on its own in the landing clock, and no test does that. Both
+conditions are continuous assignments in ``ub_channel.sv``, which line
+coverage does not mark, so the line and branch figures do not show the gap.
+
+The cover points count each test and unit bench that reaches them.
+``c_window_longest`` is reached by ``test-freq-track`` and ``sel-avg``, the
+three SEL refusal points by ``test-regfile`` and ``sel-ratio-refuse``, and
+``c_trigger_both_sources`` once, by ``ff-both-triggers``. Of the pulsed
+points, ``c_one_frame_run``, ``c_end_after_all_segments``,
+``c_replaced_at_count_end``, ``c_pulse_rearm_in_trip_clock``,
+``c_change_ends_run``, ``c_leave_beats_set``, ``c_rearm_meets_leaving``,
+``c_sequencer_accepts_alone``, ``c_pulse_end_in_play`` and
+``c_pulse_end_in_tail`` are reached by their unit benches only, and
+``c_refused_no_table`` by ``test-pulse-seq`` and once by ``apb``.
+``c_dac_rail`` follows the random register draws of ``apb-random``, which
+change with every new register: 3,946 at release 1.0, 167 at release 1.1,
+1,794 at release 1.2, 2,233 at release 1.3 and 3,190 now.
 
 .. list-table::
    :header-rows: 1
@@ -1649,161 +1865,308 @@ reaches them. ``c_window_longest`` is reached by ``test-freq-track`` and
    * - cover point
      - count
    * - ``c_apb_error``
-     - 929
+     - 1,081
    * - ``c_apb_first_access``
-     - 129
+     - 147
    * - ``c_reset_in_access``
      - 5
    * - ``c_irq_rise``
-     - 202
+     - 235
    * - ``c_trip_rise``
-     - 129
+     - 160
    * - ``c_trip_irq``
      - 21
    * - ``c_trip_on_copy``
-     - 18
+     - 23
    * - ``c_dac_rail``
-     - 2,233
+     - 3,190
    * - ``c_not_live_frame``
-     - 4,265
+     - 7,282
    * - ``c_sel_step_up``
      - 968
    * - ``c_sel_step_down``
      - 446
    * - ``c_sel_entry_from_iq``
-     - 71
+     - 70
    * - ``c_sel_entry_from_ap``
-     - 13
+     - 15
    * - ``c_sel_refuse_from_active``
-     - 2,816
+     - 2,350
    * - ``c_sel_refuse_into_sel``
-     - 96
+     - 407
    * - ``c_sel_refuse_within_sel``
-     - 3,499
+     - 2,310
    * - ``c_clear_by_mode``
-     - 144
+     - 165
    * - ``c_in_window_event``
-     - 1,181
+     - 1,180
    * - ``c_clear_by_dead_frame``
-     - 2,210
+     - 2,485
    * - ``c_window_longest``
      - 3
    * - ``c_clear_by_trip``
-     - 419
+     - 446
    * - ``c_table_in_sum``
-     - 41,373
+     - 47,133
    * - ``c_trigger_input``
-     - 235
+     - 483
    * - ``c_trigger_software``
-     - 60
-   * - ``c_accept_phase_0``
-     - 256
-   * - ``c_accept_phase_3``
-     - 153
+     - 79
+   * - ``ub_ff_table.c_accept_phase_0``
+     - 286
+   * - ``ub_ff_table.c_accept_phase_3``
+     - 148
    * - ``c_learned``
-     - 712
+     - 766
    * - ``c_swap``
-     - 655
+     - 706
    * - ``c_smooth_update``
-     - 20,707
+     - 20,780
    * - ``c_ff_clamped``
-     - 5,621
+     - 9,799
    * - ``c_hold_high``
-     - 1,497
+     - 1,523
    * - ``c_accept_after_tail``
-     - 139
-   * - ``c_refused_running``
-     - 1,173
-   * - ``c_refused_busy``
+     - 144
+   * - ``ub_ff_table.c_refused_running``
+     - 1,036
+   * - ``ub_ff_table.c_refused_busy``
      - 25
-   * - ``c_read_while_busy``
-     - 48
+   * - ``ub_ff_table.c_read_while_busy``
+     - 44
    * - ``c_cause_disabled``
-     - 31
+     - 26
    * - ``c_cause_ratio``
-     - 51
+     - 60
    * - ``c_latch_hit``
-     - 13,612
+     - 13,609
    * - ``c_leak_exact_half``
-     - 5,915
+     - 5,903
    * - ``c_cause_err_limit``
-     - 315
+     - 284
    * - ``c_clear_mid_pulse``
-     - 10
+     - 11
    * - ``c_trigger_both_sources``
      - 1
    * - ``c_write_refused``
-     - 174
+     - 148
    * - ``c_refused_host_write``
-     - 66
+     - 64
    * - ``c_cause_trip``
-     - 46
-   * - ``c_refused_trip``
+     - 34
+   * - ``ub_ff_table.c_refused_trip``
      - 5
    * - ``c_pending_dropped_at_accept``
      - 3
    * - ``c_pending_dropped``
-     - 35
+     - 38
    * - ``c_refused_mode``
-     - 51
+     - 52
    * - ``c_cause_mode``
-     - 29
+     - 36
    * - ``c_cause_hold``
-     - 1,377
+     - 1,273
    * - ``c_leader_two_followers``
-     - 64,028
+     - 73,505
    * - ``c_role_leader_read``
-     - 248
+     - 240
    * - ``c_role_follower_read``
-     - 296
+     - 303
    * - ``c_follower_entry``
-     - 43
+     - 47
    * - ``c_sum_saturated``
-     - 304
+     - 881
    * - ``c_vs_overflow_set``
-     - 161
+     - 150
    * - ``c_mode_change_at_iq_input``
-     - 157
+     - 185
    * - ``c_follower_steps_in_sel``
      - 32
    * - ``c_follower_group_event``
-     - 14
+     - 15
    * - ``c_leader_group_level``
-     - 12,921
+     - 6,613
    * - ``c_group_trip``
-     - 77
+     - 68
    * - ``c_group_trip_set``
-     - 184
+     - 166
    * - ``c_follower_interlock``
      - 13
    * - ``c_group_cause_added``
      - 68
    * - ``c_group_rearm_refused``
-     - 48
+     - 39
    * - ``c_rearm_group_set``
-     - 158
+     - 148
    * - ``c_invalid_channel``
-     - 4,325
+     - 7,974
    * - ``c_role_change``
-     - 4
+     - 3
    * - ``c_leader_refused``
-     - 169
+     - 170
    * - ``c_leader_error``
-     - 169
+     - 170
    * - ``c_role_invalid_read``
-     - 90
+     - 99
    * - ``c_follower_exit``
-     - 15
+     - 16
    * - ``c_follower_exit_same_mode``
-     - 14
+     - 15
    * - ``c_follower_drive_filled``
-     - 49,645
+     - 58,428
+   * - ``ub_pulse_seq.c_accept_phase_0``
+     - 543
+   * - ``ub_pulse_seq.c_accept_phase_3``
+     - 220
+   * - ``c_end_at_last_flag``
+     - 1,034
+   * - ``c_pulse_release_ap``
+     - 88
+   * - ``c_one_frame_segment``
+     - 1,126
+   * - ``c_end_at_zero_duration``
+     - 24
+   * - ``c_phase_half_turn``
+     - 22
+   * - ``c_segment_zero_steps``
+     - 46,616
+   * - ``c_pulse_release_iq``
+     - 702
+   * - ``c_pulse_hold_drive_filled``
+     - 101,892
+   * - ``ub_pulse_seq.c_refused_running``
+     - 941
+   * - ``c_source_to_segment``
+     - 776
+   * - ``c_pulse_hold_entry``
+     - 808
+   * - ``c_pulse_release``
+     - 790
+   * - ``c_segment_step``
+     - 83,959
+   * - ``c_swap_at_trigger``
+     - 213
+   * - ``c_write_refused_active``
+     - 146
+   * - ``c_write_refused_pending``
+     - 34
+   * - ``c_landing``
+     - 1,599
+   * - ``c_pulse_swap``
+     - 200
+   * - ``c_pulse_write``
+     - 1,615
+   * - ``c_pulse_write_refused``
+     - 632
+   * - ``c_pulsed_entry``
+     - 79
+   * - ``c_pulsed_exit_held``
+     - 14
+   * - ``c_pulsed_exit_running``
+     - 11
+   * - ``c_pulse_stop_by_mode``
+     - 4
+   * - ``c_stop_by_mode_change``
+     - 240
+   * - ``c_source_to_bank``
+     - 11
+   * - ``c_pulse_bank_copy``
+     - 671
+   * - ``c_sel_refused``
+     - 138
+   * - ``c_pulse_refused``
+     - 97
+   * - ``c_pulse_ctrl_error``
+     - 96
+   * - ``ub_pulse_seq.c_read_while_busy``
+     - 22
+   * - ``c_pulse_read``
+     - 2,596
+   * - ``c_wait_settled_sets``
+     - 108
+   * - ``c_pulsed_collapse_trip``
+     - 94
+   * - ``c_run_done_unflagged``
+     - 29
+   * - ``c_unflagged_decay``
+     - 45,393
+   * - ``ub_pulse_seq.c_refused_trip``
+     - 12
+   * - ``ub_pulse_seq.c_refused_busy``
+     - 5
+   * - ``c_refused_at_end``
+     - 18
+   * - ``c_swap_command_at_trigger``
+     - 6
+   * - ``c_stop_in_delay``
+     - 147
+   * - ``c_stop_at_segment_end``
+     - 75
+   * - ``c_end_at_zero_first_segment``
+     - 4
+   * - ``c_wait_unsettled_above``
+     - 1,029
+   * - ``c_pulse_event_set``
+     - 695
+   * - ``c_pulsed_accept``
+     - 153
+   * - ``c_refused_with_sequencer``
+     - 43
+   * - ``c_pulse_end_with_pending``
+     - 80
+   * - ``c_unflagged_frame``
+     - 12,161
+   * - ``c_unflagged_low_amp``
+     - 3,854
+   * - ``c_pulsed_step``
+     - 229
+   * - ``c_step_between_pulses``
+     - 66
+   * - ``c_pulse_freeze``
+     - 21
+   * - ``c_pulse_count_replaced``
+     - 19
+   * - ``c_pulse_freeze_replaced``
+     - 8
+   * - ``c_follower_takes_leader_pulse``
+     - 5,956
+   * - ``c_pulsed_change_in_follower``
+     - 0, not reached
+   * - ``c_leave_group_pulsed``
+     - 0, not reached
+   * - ``c_change_ends_run``
+     - 7
+   * - ``c_leave_beats_set``
+     - 25
+   * - ``c_rearm_meets_leaving``
+     - 3
+   * - ``c_wait_ended_by_rearm``
+     - 180
+   * - ``c_replaced_at_count_end``
+     - 7
+   * - ``c_pulse_rearm_in_trip_clock``
+     - 6
+   * - ``c_sequencer_accepts_alone``
+     - 13
+   * - ``c_pulse_end_in_play``
+     - 15
+   * - ``c_pulse_end_in_tail``
+     - 16
+   * - ``c_one_frame_run``
+     - 294
+   * - ``c_end_after_all_segments``
+     - 3
+   * - ``c_refused_no_table``
+     - 36
+   * - ``c_write_refused_zero``
+     - 21
 
-The branches not reached are the else branches at ``ub_fault_mgr.sv`` 86 and
-111, ``ub_ref_monitor.sv`` 80 and ``ub_ref_pll.sv`` 187, the if branch at
+The branches not reached are the else branches at ``ub_fault_mgr.sv`` 134
+and 158, ``ub_ref_monitor.sv`` 80 and ``ub_ref_pll.sv`` 187, the if branch at
 ``ub_ref_pll.sv`` 376, and the default arm of the RAM slot case in
-``ub_ff_table.sv`` (line 481), which no frame phase selects. That arm is the
-one line not reached.
+``ub_ff_table.sv`` (line 507), which no frame phase selects. That arm is the
+one line not reached. They are the arms missed at release 1.3, on moved
+lines.
 
 Most of the build time used to go to Verilator inlining the bench's tasks at
 every call, which made one C++ function of 39 MB. The coverage build keeps the

@@ -7,7 +7,8 @@ from collections import defaultdict
 from pathlib import Path
 
 RECORD = re.compile(r"^C '(.*)' (\d+)$")
-NAME = re.compile(r"``(\w+)``")
+# A cover point of the plan, bare or after the file name of its module (ub_pulse_seq.c_landing)
+NAME = re.compile(r"``((?:\w+\.)?\w+)``")
 # Line points with these comments open one arm of an if or a case
 ARM_COMMENTS = {"if", "else", "elsif", "case"}
 
@@ -113,10 +114,10 @@ def main():
     # A point counts once per source position, hit if any instance hit it
     lines = defaultdict(lambda: defaultdict(dict))
     arms = defaultdict(dict)
-    covers = defaultdict(int)
+    covers = defaultdict(lambda: defaultdict(int))
     for fields in parse(args.data):
         if fields["t"] == "user":
-            covers[fields["o"]] += fields["count"]
+            covers[fields["o"]][Path(fields["f"]).stem] += fields["count"]
         source = Path(os.path.normpath(root / fields["f"])) if not os.path.isabs(fields["f"]) \
             else Path(os.path.normpath(fields["f"]))
         try:
@@ -186,12 +187,25 @@ def main():
     for name, line in sorted(used_exclusions):
         out.append(f"  {name} {'whole file' if line == 0 else f'line {line}'}: "
                    f"{exclusions[(name, line)]}")
+    # A bare name that two modules use cannot tell which one was reached, so it fails.
     planned = plan_cover_points(args.plan)
-    unreached = [name for name in planned if covers.get(name, 0) == 0]
+    counts = {}
+    ambiguous = []
+    for name in planned:
+        module, _, point = name.rpartition(".")
+        if point not in covers or (module and module not in covers[point]):
+            counts[name] = None
+        elif module:
+            counts[name] = covers[point][module]
+        else:
+            counts[name] = sum(covers[point].values())
+            if len(covers[point]) > 1:
+                ambiguous.append(f"{name} ({', '.join(sorted(covers[point]))})")
+    unreached = [name for name in planned if not counts[name]]
     out += ["", f"cover points of {args.plan}:"]
     for name in planned:
-        count = covers.get(name)
-        out.append(f"  {name:30s} {'not in the build' if count is None else count}")
+        count = counts[name]
+        out.append(f"  {name:40s} {'not in the build' if count is None else count}")
     if not planned:
         out.append("  none, the plan has no cover-points column with names")
     if args.report:
@@ -208,8 +222,10 @@ def main():
     print("\n".join(out))
     for name in unreached:
         print(f"cover point {name} never reached")
+    for name in ambiguous:
+        print(f"cover point {name} is in more than one module, name its module")
     met = line_pct >= args.target and arm_pct >= args.target and not unused and not absent \
-        and planned and not unreached
+        and planned and not unreached and not ambiguous
     print(f"coverage {'met' if met else 'missed'}: lines {line_pct:.1f}%, branches {arm_pct:.1f}%, "
           f"{len(planned) - len(unreached)} of {len(planned)} planned cover points reached")
     sys.exit(0 if met else 1)
