@@ -1582,8 +1582,8 @@ Mutants
 ``dv/mutants/draw.sh`` with a fixed key across the units, about half in
 control logic, each with the test that must catch it. ``make mutants`` plants
 each one in a copy of the tree under ``build/mutants`` and runs its test. Of
-the 109 rows, 103 are killed, 4 are proved equivalent with eqy (M15, M22, M67,
-M72) and 2 are waived with the reason in the table (M05, M24). Rows whose line has
+the 112 rows, 105 are killed, 5 are proved equivalent with eqy (M15, M22, M67,
+M72, M124) and 2 are waived with the reason in the table (M05, M24). Rows whose line has
 gone were removed (M17, M19, and M11, whose bank refusal input now also takes
 the SEL refusal), and the monitor, capture and tuner added two rows each. M43
 survived the first capture bench and is killed since the bench models the
@@ -1715,9 +1715,8 @@ the capture unit, the feedforward table and the register file hold no
 datapath candidate, and those of the fault manager hold one. The changed
 lines of the register file's channel bank hold no candidate at all. Those of
 ``ub_vsum.sv`` hold two, both in the cover block that synthesis drops, so no
-row was drawn there. The timing changes of ``ub_ff_learn.sv`` and
-``ub_upconv.sv`` and the wiring of ``ub_channel.sv``, ``ub_llrf.sv`` and
-``ub_regfile.sv`` were not drawn over. Two of the register file rows (M110,
+row was drawn there. The wiring of ``ub_channel.sv``, ``ub_llrf.sv`` and
+``ub_regfile.sv`` was not drawn over. Two of the register file rows (M110,
 M111) sit on ``write_ok`` and ``read_ok``, which changed only because the
 reset port left them for timing.
 
@@ -1740,9 +1739,24 @@ runner refuses to start under ``make -n``, ``-q`` or ``-t``, because make
 runs a recipe that names ``$(MAKE)`` even then and every mutant would pass
 without a build.
 
-All 109 rows were run against their tests on the release 1.4 RTL with
-``dv/mutants/run.sh`` (``MUTANT_JOBS=3``). The proofs of M15, M22, M67 and
-M72 were run again with the rest.
+The timing changes of this release added three rows, drawn with the same
+``DRAW_SINCE``::
+
+   bash dv/mutants/draw.sh upconv test-ctrl 0 2 rtl/ub_upconv.sv
+   bash dv/mutants/draw.sh feedforward test-ff-table 1 0 rtl/ub_ff_learn.sv
+
+M122 and M123 turn an add of the upconverter's lower product parts into a
+subtract, and both are killed. M124 turns the arithmetic shift of the
+smoothing window into a logical one. The cast to the error width keeps bits
+2 and up of a sum that is two bits wider, so both shifts give the same bits,
+and prove.sh found the synthesized unit unchanged.
+
+All 109 earlier rows were run against their tests on the release 1.4 RTL
+with ``dv/mutants/run.sh`` (``MUTANT_JOBS=3``), and the three timing rows
+after them. The proofs of M15, M22, M67 and M72 were run again with the rest.
+``prove.sh`` now also finds a bench folder named with underscores
+(``dv/unit/ff_table`` for ``test-ff-table``), which no proved row had needed
+before M124.
 
 Running
 -------
@@ -2050,6 +2064,8 @@ change with every new register: 3,946 at release 1.0, 167 at release 1.1,
      - 146
    * - ``c_write_refused_pending``
      - 34
+   * - ``ub_pulse_seq.c_write_refused_busy``
+     - 18
    * - ``c_landing``
      - 1,599
    * - ``c_pulse_swap``
@@ -2129,11 +2145,11 @@ change with every new register: 3,946 at release 1.0, 167 at release 1.1,
    * - ``c_pulse_freeze_replaced``
      - 8
    * - ``c_follower_takes_leader_pulse``
-     - 5,956
+     - 8,668
    * - ``c_pulsed_change_in_follower``
-     - 0, not reached
+     - 4
    * - ``c_leave_group_pulsed``
-     - 0, not reached
+     - 1
    * - ``c_change_ends_run``
      - 7
    * - ``c_leave_beats_set``
@@ -2157,7 +2173,7 @@ change with every new register: 3,946 at release 1.0, 167 at release 1.1,
    * - ``c_end_after_all_segments``
      - 3
    * - ``c_refused_no_table``
-     - 36
+     - 37
    * - ``c_write_refused_zero``
      - 21
 

@@ -25,6 +25,8 @@ cd "$root"
 # A row whose test runs at the top level reads the small build's list.
 unit=${target#test-}
 list=dv/unit/$unit/files.f
+# Bench folders name multi-word units with underscores (test-ff-table runs dv/unit/ff_table)
+[[ -f $list ]] || list=dv/unit/${unit//-/_}/files.f
 [[ $target == test-top-* ]] && list=rtl/ub_llrf_small.f
 [[ -f $list ]] || { echo "prove: no file list $list" >&2; exit 1; }
 sources=()
