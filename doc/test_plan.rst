@@ -141,7 +141,8 @@ groups and the large-build capture tests, take up to 14 s in the simulator.
        ``pulse_ended`` on ``irq_o``. SEL and pulsed operation refused against
        the shadow bank
      - 6,000
-     - ``c_apb_error``, ``c_apb_first_access``, ``c_reset_in_access``
+     - ``c_apb_error``, ``c_apb_first_access``, ``c_reset_in_access``,
+       ``ub_pulse_seq.c_write_refused_busy``
    * - ``apb-random``
      - 4,000 random operations on every read-write and shadowed register of
        the build against a register model of widths, signs and reset values:
@@ -1323,8 +1324,19 @@ within 8 LSB plus 0.1%, far less than any step of the tables.
        10% of the model. Collapse thresholds from each member's flat top, and
        no member trips while its field decays between pulses. A follower's
        collapse in the flat top trips it, the leader one clock later with the
-       group cause, and stops the pulse in segment 2, the other group untouched
-     - 15,059
+       group cause, and stops the pulse in segment 2, the other group
+       untouched. Group 0 is re-armed, and its leader's ``PULSE_CTRL.enable``
+       is committed off in idle with the group standing: the leader's DAC
+       zero to the landing and then driven to the CW setpoint, the members'
+       established flags clear until each field is read above its threshold,
+       a trigger ignored, and every member's ``VS_AMP`` within 5% of the
+       setpoint after 3,000 clocks with no trip. The enable committed on
+       again clears every flag, the fields decay without a trip, and the next
+       group pulse plays as the timing table gives with the followers' DAC
+       zero. Follower 2 then leaves with its own enable set: a trigger
+       refused for want of a table, then after a swap its own pulse played
+       whole with its DAC timing and the established flag clear
+     - 21,779
      - ``c_follower_takes_leader_pulse``, ``c_pulsed_change_in_follower``,
        ``c_leave_group_pulsed``
 
@@ -1845,19 +1857,13 @@ those of the release 1.3 CI runs above.
    * - branches of ``rtl/``
      - 99.6% (1,464 of 1,470)
    * - cover points of the tables reached
-     - 146 of 148
+     - 149 of 149
    * - time within ``.ci/run`` on 8 / 2 cores (release 1.3)
      - 2 min 43 s / 7 min 18 s
 
-The target is missed on two cover points of ``pulse-vs``.
-``c_pulsed_change_in_follower`` needs a follower whose leader enters or
-leaves pulsed operation while the group stands, but ``pulse-vs`` forms its
-groups in the commit that enables the leader's pulses and never changes that
-bank again. ``c_leave_group_pulsed`` needs a follower whose own
-``PULSE_CTRL.enable`` is set to leave its group, so that it enters pulsed
-operation on its own in the landing clock, and no test does that. Both
-conditions are continuous assignments in ``ub_channel.sv``, which line
-coverage does not mark, so the line and branch figures do not show the gap.
+``c_pulsed_change_in_follower`` and ``c_leave_group_pulsed`` are continuous
+conditions in ``ub_channel.sv``, which line coverage does not mark, so only
+the cover points show that ``pulse-vs`` reaches them.
 
 The cover points count each test and unit bench that reaches them.
 ``c_window_longest`` is reached by ``test-freq-track`` and ``sel-avg``, the
@@ -1868,7 +1874,8 @@ points, ``c_one_frame_run``, ``c_end_after_all_segments``,
 ``c_change_ends_run``, ``c_leave_beats_set``, ``c_rearm_meets_leaving``,
 ``c_sequencer_accepts_alone``, ``c_pulse_end_in_play`` and
 ``c_pulse_end_in_tail`` are reached by their unit benches only, and
-``c_refused_no_table`` by ``test-pulse-seq`` and once by ``apb``.
+``c_refused_no_table`` by ``test-pulse-seq``, once by ``apb`` and once by
+``pulse-vs``.
 ``c_dac_rail`` follows the random register draws of ``apb-random``, which
 change with every new register: 3,946 at release 1.0, 167 at release 1.1,
 1,794 at release 1.2, 2,233 at release 1.3 and 3,190 now.

@@ -596,6 +596,7 @@ module ub_pulse_seq
   `UB_COVER(c_write_refused_active, access_i.req && access_i.write
                                     && access_i.half == active_half_q)
   `UB_COVER(c_write_refused_pending, access_i.req && access_i.write && pending_q)
+  `UB_COVER(c_write_refused_busy, access_i.req && access_i.write && busy_q)
   `UB_COVER(c_write_refused_zero, access_i.req && access_i.write && access_i.word == 2'd3
                                   && held_duration == '0)
   `UB_COVER(c_landing, host_write && land_left_q == 2'd1)

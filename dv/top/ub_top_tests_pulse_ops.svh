@@ -12,7 +12,7 @@
       "pulse-ff":      budget = OPS_FF_END_CLOCK + 4 * OPS_PULSE_CLOCKS + 2000;
       "pulse-tuner":   budget = 2000 + 24 * OPS_PULSE_CLOCKS;
       "pulse-capture": budget = 2000 + 8 * OPS_PULSE_CLOCKS;
-      "pulse-vs":      budget = OPS_VS_END_CLOCK + 4 * OPS_PULSE_CLOCKS + 2000;
+      "pulse-vs":      budget = OPS_VS_END_CLOCK + 10 * OPS_PULSE_CLOCKS + 2000;
       default: begin
         budget = 0;
         return 1'b0;
@@ -1722,6 +1722,280 @@
     end
   endtask
 
+  // LEADER'S PULSED OPERATION OFF AND ON
+  // The leader's enable is committed off in idle and on again while the group stands, and
+  // the followers leave and enter pulsed operation with it. Off, the leader starts as after
+  // a re-arm whose R is the copy clock: its DAC is zero through edge R + 13, and with no
+  // ramp step the frame whose vector-sum output comes in clock R + 13 takes the whole
+  // setpoint to the DAC at edge R + 26. Each member's established flag then waits for its
+  // own field. A follower's ramp is held at zero and its SP_AMP is 0, so its flag needs
+  // only the field.
+  localparam int OPS_GROUP_FILL = 1200;  // clocks of established and field reads after the landing
+  localparam int OPS_GROUP_CW = 3000;  // clocks from the landing to the CW checks
+
+  task automatic ops_group_enable(input int threshold[NUM_CHANNELS]);
+    ops_pulse_t p;
+    int leader;
+    int members[$];
+    int ch;
+    int tripped;
+    int quiet;
+    int early[NUM_CHANNELS];
+    int late[NUM_CHANNELS];
+    longint set_at[NUM_CHANNELS];
+    longint above_at[NUM_CHANNELS];
+    longint count_before;
+    longint count;
+    longint boundary;
+    longint done;
+    longint from;
+    longint first;
+    logic [31:0] value;
+    logic [31:0] field;
+    real setpoint_drive;
+    real drive;
+    string what;
+
+    leader = VSUM_GROUP_LEADER[0];
+    for (int j = 0; j < VSUM_MEMBERS; j++) members.push_back(VSUM_GROUP_CHANNEL[0][j]);
+    setpoint_drive = real'(VSUM_SP_AMP[0]) / CORDIC_GAIN;
+    ops_read_count(leader, count_before);
+    ops_clear_dac();
+    record_dac = 1'b1;
+    from = clock_count + 2;
+
+    // Off in idle
+    what = $sformatf("leader %0d pulsed operation off in idle", leader);
+    write_chan(leader, REG_PULSE_CTRL, ops_ctrl(1'b0, 1'b0));
+    boundary = ((clock_count + 40) / SLOT_CLOCKS + 1) * SLOT_CLOCKS;
+    commit_at(32'h1 << (COMMIT_CHAN_BIT + leader), boundary);
+    foreach (members[j]) begin
+      set_at[members[j]] = -1;
+      above_at[members[j]] = -1;
+      early[members[j]] = 0;
+      late[members[j]] = 0;
+    end
+    tripped = 0;
+    done = clock_count;
+    while (done < boundary + OPS_GROUP_FILL) begin
+      foreach (members[j]) begin
+        ch = members[j];
+        timed_read(chan_addr(ch, REG_CH_STATE), value, done);
+        if (value[CH_STATE_TRIPPED]) tripped++;
+        if (value[CH_STATE_ESTABLISHED] && set_at[ch] < 0) set_at[ch] = done;
+        if (!value[CH_STATE_ESTABLISHED] && above_at[ch] >= 0 && done > above_at[ch] + FRAME_CLOCKS + 2) late[ch]++;
+        timed_read(chan_addr(ch, REG_CAV_AMP), field, done);
+        if (value[CH_STATE_ESTABLISHED] && int'(field[17:0]) <= threshold[ch]) early[ch]++;
+        if (int'(field[17:0]) > threshold[ch] && above_at[ch] < 0) above_at[ch] = done;
+      end
+    end
+    check(tripped == 0, $sformatf("%s: %0d CH_STATE reads show a trip", what, tripped));
+    foreach (members[j]) begin
+      ch = members[j];
+      note($sformatf("%s: landing in clock %0d, channel %0d field first read above %0d in clock %0d, established first read in clock %0d",
+                     what, boundary, ch, threshold[ch], above_at[ch], set_at[ch]));
+      check(early[ch] == 0 && late[ch] == 0 && set_at[ch] > boundary && above_at[ch] > boundary,
+            $sformatf("%s: channel %0d established first read in clock %0d, field above %0d from clock %0d, landing %0d; %0d reads set before the field, %0d clear over a frame after it",
+                      what, ch, set_at[ch], threshold[ch], above_at[ch], boundary, early[ch], late[ch]));
+    end
+
+    // The leader's DAC from the landing
+    ops_expect_dac_zero(leader, from, boundary + 12, what);
+    for (longint e = boundary + 13; e <= boundary + 28; e++) begin
+      drive = ops_dac_drive(leader, e);
+      check(e <= boundary + 24 ? drive >= 0.0 && drive < 0.5 * setpoint_drive : drive > 0.5 * setpoint_drive,
+            $sformatf("%s: leader drive %.0f at edge %0d, landing %0d, whole setpoint %.0f", what, drive, e, boundary,
+                      setpoint_drive));
+    end
+
+    // A trigger in CW is ignored by every member, and the leader's drive runs on through it.
+    ops_trigger_at(ops_next_edge(40), p);
+    wait_clock(p.e + 8);
+    quiet = 0;
+    for (longint e = p.t; e <= p.e + 4; e++) if (ops_dac_drive(leader, e) <= real'(OPS_DRIVE_FLOOR)) quiet++;
+    check(quiet == 0, $sformatf("%s: %0d leader DAC words without a drive from the ignored trigger's clock %0d to %0d",
+                                what, quiet, p.t, p.e + 4));
+    ops_read_count(leader, count);
+    check(count == count_before, $sformatf("%s: leader PULSE_COUNT %0d, %0d before", what, count, count_before));
+    ops_expect_state(leader, PULSE_IDLE, -1, -1, 1'b0, what);
+    foreach (members[j]) ops_expect_events(members[j], 1'b0, 1'b0, 1'b0, 1'b0, $sformatf("%s, trigger ignored", what));
+
+    // CW on the group's sum
+    wait_clock(boundary + OPS_GROUP_CW);
+    foreach (members[j]) begin
+      ch = members[j];
+      read_chan(ch, REG_VS_AMP, field);
+      check(real'(field[17:0]) > 0.95 * real'(VSUM_SP_AMP[0]) && real'(field[17:0]) < 1.05 * real'(VSUM_SP_AMP[0]),
+            $sformatf("%s: channel %0d VS_AMP %0d in CW, setpoint %0d", what, ch, field[17:0], VSUM_SP_AMP[0]));
+      expect_state(ch, 1'b0, 1'b1, $sformatf("%s, CW", what));
+      vsum_expect_role(ch, ch == leader ? VS_LEADER : VS_FOLLOWER, what);
+    end
+
+    // On again: every member held with the flag clear, and the field decays without a trip.
+    what = $sformatf("leader %0d pulsed operation on again", leader);
+    write_chan(leader, REG_PULSE_CTRL, ops_ctrl(1'b1, 1'b0));
+    boundary = ((clock_count + 40) / SLOT_CLOCKS + 1) * SLOT_CLOCKS;
+    commit_at(32'h1 << (COMMIT_CHAN_BIT + leader), boundary);
+    wait_clock(boundary + 1);
+    foreach (members[j]) expect_state(members[j], 1'b0, 1'b0, $sformatf("%s, first reads", what));
+    wait_clocks(OPS_REARM_WAIT + 4 * 3 * OPS_COLLAPSE_FRAMES);
+    foreach (members[j]) begin
+      ch = members[j];
+      expect_state(ch, 1'b0, 1'b0, $sformatf("%s, field decayed", what));
+      read_chan(ch, REG_CAV_AMP, field);
+      check(int'(field[17:0]) < threshold[ch], $sformatf("%s: channel %0d field %0d after the decay, threshold %0d", what,
+                                                         ch, field[17:0], threshold[ch]));
+      ops_expect_events(ch, 1'b0, 1'b0, 1'b0, 1'b0, what);
+    end
+    ops_expect_state(leader, PULSE_IDLE, -1, -1, 1'b0, what);
+    for (longint e = boundary - 4; e < boundary; e++) begin
+      check(ops_dac_drive(leader, e) > real'(OPS_DRIVE_FLOOR),
+            $sformatf("%s: leader drive %.0f at edge %0d before the landing", what, ops_dac_drive(leader, e), e));
+    end
+
+    // The next pulse of the group plays whole with the flags clear on its flat top.
+    what = $sformatf("group 0 pulse after leader %0d pulsed operation on again", leader);
+    ops_trigger_at(ops_next_edge(40), p);
+    wait_clock(ops_segment_start(p.s0, 2) + 160);
+    foreach (members[j]) begin
+      ch = members[j];
+      read_chan(ch, REG_CAV_AMP, field);
+      read_chan(ch, REG_CH_STATE, value);
+      check(!value[CH_STATE_ESTABLISHED] && !value[CH_STATE_TRIPPED] && int'(field[17:0]) > threshold[ch],
+            $sformatf("%s: channel %0d CH_STATE %h with the field %0d on the flat top, threshold %0d", what, ch, value,
+                      field[17:0], threshold[ch]));
+    end
+    wait_clock(p.e + 4);
+    ops_expect_state(leader, PULSE_IDLE, OPS_SEGMENTS - 1, -1, 1'b0, what);
+    ops_expect_events(leader, 1'b0, 1'b1, 1'b0, 1'b0, what);
+    ops_read_count(leader, count);
+    check(count == count_before + 1, $sformatf("%s: leader PULSE_COUNT %0d, %0d before the enable fell", what, count,
+                                               count_before));
+    ops_expect_dac_zero(leader, boundary, p.s0 + OPS_FIRST_DRIVE - 1, what);
+    first = ops_first_drive(leader, p.s0 + OPS_FIRST_DRIVE, p.e);
+    check(first >= p.s0 + OPS_FIRST_DRIVE && first <= p.s0 + OPS_DRIVE_BY,
+          $sformatf("%s: leader first drive at edge %0d, S0 %0d", what, first, p.s0));
+    ops_expect_dac_zero(leader, p.e + 1, p.e + 3, what);
+    foreach (members[j]) begin
+      ch = members[j];
+      if (ch == leader) continue;
+      ops_expect_events(ch, 1'b0, 1'b0, 1'b0, 1'b0, what);
+      ops_read_count(ch, count);
+      check(count == 0, $sformatf("%s: follower %0d PULSE_COUNT %0d", what, ch, count));
+      ops_expect_dac_zero(ch, from, p.e + 3, $sformatf("%s, follower", what));
+    end
+    record_dac = 1'b0;
+    foreach (members[j]) ops_clear_status(members[j]);
+  endtask
+
+  // LEAVING A GROUP IN PULSED OPERATION
+  // A follower whose own enable is set leaves the group in the leader's idle. It is in its
+  // own pulsed operation from the landing, held with the established flag clear. The table
+  // written while it followed is not valid until a swap, so the next trigger is refused
+  // and the one after a swap command plays it.
+  task automatic ops_group_leave(input int ch, input int threshold[NUM_CHANNELS]);
+    ops_pulse_t p;
+    pulse_state_t st;
+    pulse_table_t segments;
+    int leader;
+    int amps[OPS_SEGMENTS];
+    longint boundary;
+    longint from;
+    longint first;
+    longint count;
+    longint leader_count;
+    logic [31:0] value;
+    logic [31:0] field;
+    string what;
+
+    leader = VSUM_GROUP_LEADER[0];
+    what = $sformatf("follower %0d leaves group 0 with its own enable set", ch);
+    for (int k = 0; k < OPS_SEGMENTS; k++) amps[k] = OPS_VS_AMP[0][k];
+    segments = ops_table(amps, OPS_VS_PHASE[0], 1'b0);
+    for (int j = 0; j < VSUM_MEMBERS; j++) ops_clear_status(VSUM_GROUP_CHANNEL[0][j]);
+
+    // Table into the shadow half while the channel follows
+    pulse_read_state(ch, st);
+    check(st.active_half == 1'b0 && !st.valid && !st.pending,
+          $sformatf("%s: PULSE_STATE half %0d valid %0d pending %0d before the table", what, st.active_half, st.valid,
+                    st.pending));
+    pulse_write_table(ch, 1'b1, segments, $sformatf("%s, table", what));
+    foreach (segments[k]) pulse_expect_segment(ch, 1'b1, k, segments[k], $sformatf("%s, table", what));
+
+    // Own bank: standalone, pulsed, with the pulsed gains
+    write_chan(ch, REG_KP_RE, 32'(OPS_KP_RE));
+    write_chan(ch, REG_KP_IM, 32'(OPS_KP_IM));
+    write_chan(ch, REG_KI_RE, 32'(OPS_KI_RE));
+    write_chan(ch, REG_KI_IM, 32'(OPS_KI_IM));
+    write_chan(ch, REG_PULSE_DELAY, 32'(OPS_DELAY));
+    write_chan(ch, REG_PULSE_CTRL, ops_ctrl(1'b1, 1'b0));
+    write_chan(ch, REG_VS_CTRL, vsum_ctrl_word(ch, 0));
+    ops_clear_dac();
+    record_dac = 1'b1;
+    from = clock_count + 2;
+    boundary = ((clock_count + 40) / SLOT_CLOCKS + 1) * SLOT_CLOCKS;
+    commit_at(32'h1 << (COMMIT_CHAN_BIT + ch), boundary);
+    wait_clock(boundary + 1);
+    expect_state(ch, 1'b0, 1'b0, what);
+    vsum_expect_role(ch, VS_STANDALONE, what);
+    vsum_expect_role(leader, VS_LEADER, what);
+    pulse_read_state(ch, st);
+    check(st.state == PULSE_IDLE && st.active_half == 1'b0 && !st.valid && !st.pending && !st.busy,
+          $sformatf("%s: PULSE_STATE state %0d half %0d valid %0d pending %0d busy %0d at the landing", what, st.state,
+                    st.active_half, st.valid, st.pending, st.busy));
+    ops_expect_events(ch, 1'b0, 1'b0, 1'b0, 1'b0, what);
+
+    // No valid table and no swap pending: refused, while the leader plays its pulse
+    ops_read_count(leader, leader_count);
+    ops_trigger_at(ops_next_edge(40), p);
+    wait_clock(ops_segment_start(p.s0, 2) + 160);
+    read_chan(ch, REG_CAV_AMP, field);
+    read_chan(ch, REG_CH_STATE, value);
+    check(!value[CH_STATE_ESTABLISHED] && !value[CH_STATE_TRIPPED] && int'(field[17:0]) > threshold[ch],
+          $sformatf("%s: CH_STATE %h with the field %0d in the leader's flat top, threshold %0d", what, value,
+                    field[17:0], threshold[ch]));
+    ops_expect_state(ch, PULSE_IDLE, -1, 0, 1'b0, $sformatf("%s, trigger refused", what));
+    wait_clock(p.e + 4);
+    ops_expect_events(ch, 1'b0, 1'b0, 1'b0, 1'b1, $sformatf("%s, trigger refused", what));
+    ops_read_count(ch, count);
+    check(count == 0, $sformatf("%s: PULSE_COUNT %0d after the refused trigger", what, count));
+    ops_expect_events(leader, 1'b0, 1'b1, 1'b0, 1'b0, $sformatf("%s, leader", what));
+    ops_read_count(leader, count);
+    check(count == leader_count + 1, $sformatf("%s: leader PULSE_COUNT %0d, %0d before", what, count, leader_count));
+    expect_tripped(VSUM_GROUP_CHANNEL[0][1], 1'b0, $sformatf("%s, remaining follower", what));
+
+    // Swap commanded: the next trigger swaps the table in and plays it
+    ops_clear_status(ch);
+    ops_swap(ch);
+    ops_expect_state(ch, PULSE_IDLE, -1, 0, 1'b1, $sformatf("%s, swap commanded", what));
+    ops_trigger_at(ops_next_edge(40), p);
+    wait_clock(ops_segment_start(p.s0, 2) + 160);
+    ops_expect_state(ch, PULSE_SEGMENT, 2, 1, 1'b0, $sformatf("%s, own pulse", what));
+    read_chan(ch, REG_CAV_AMP, field);
+    read_chan(ch, REG_CH_STATE, value);
+    check(!value[CH_STATE_ESTABLISHED] && !value[CH_STATE_TRIPPED] && int'(field[17:0]) > threshold[ch],
+          $sformatf("%s: CH_STATE %h with the field %0d on its own flat top, threshold %0d", what, value, field[17:0],
+                    threshold[ch]));
+    wait_clock(p.e + 4);
+    pulse_read_state(ch, st);
+    check(st.state == PULSE_IDLE && st.segment == OPS_SEGMENTS - 1 && st.active_half == 1'b1 && st.valid
+          && !st.pending && !st.busy,
+          $sformatf("%s: PULSE_STATE state %0d segment %0d half %0d valid %0d pending %0d busy %0d after its pulse", what,
+                    st.state, st.segment, st.active_half, st.valid, st.pending, st.busy));
+    ops_expect_events(ch, 1'b0, 1'b1, 1'b0, 1'b0, $sformatf("%s, own pulse", what));
+    ops_read_count(ch, count);
+    check(count == 1, $sformatf("%s: PULSE_COUNT %0d after its own pulse", what, count));
+    ops_expect_dac_zero(ch, from, p.s0 + OPS_FIRST_DRIVE - 1, what);
+    first = ops_first_drive(ch, p.s0 + OPS_FIRST_DRIVE, p.e);
+    check(first >= p.s0 + OPS_FIRST_DRIVE && first <= p.s0 + OPS_DRIVE_BY,
+          $sformatf("%s: first drive of its own pulse at edge %0d, S0 %0d", what, first, p.s0));
+    ops_expect_dac_zero(ch, p.e + 1, p.e + 3, $sformatf("%s, after E", what));
+    expect_state(ch, 1'b0, 1'b0, $sformatf("%s, after its own pulse", what));
+    record_dac = 1'b0;
+    note($sformatf("%s: trigger refused without a valid table, then its own pulse from S0 %0d, first drive at edge %0d",
+                   what, p.s0, first));
+  endtask
+
   task automatic test_pulse_vs();
     ops_pulse_t pulses[OPS_VS_PULSES];
     ops_pulse_t p;
@@ -1829,4 +2103,15 @@
     end
     note($sformatf("%s: follower trips at %0d, the leader at %0d and its pulse stops in segment 2", what, trip_time,
                    leader_time));
+
+    // Group 0 re-armed, followers first, with the follower's pickup back
+    adc_forced[1+2*follower] = 1'b0;
+    for (int j = 0; j < VSUM_MEMBERS; j++) begin
+      if (VSUM_GROUP_CHANNEL[0][j] != leader) ops_rearm(VSUM_GROUP_CHANNEL[0][j], what);
+    end
+    ops_rearm(leader, what);
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) ops_clear_status(ch);
+
+    ops_group_enable(threshold);
+    ops_group_leave(VSUM_GROUP_CHANNEL[0][2], threshold);
   endtask
