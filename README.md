@@ -1,4 +1,4 @@
-# Umbriel-LLRF 1.3.1
+# Umbriel-LLRF 1.4
 
 Umbriel-LLRF is a multi-channel digital low-level RF controller in
 SystemVerilog for IHP SG13G2, on one 80 MHz clock. Its 16-bit ADC inputs
@@ -12,7 +12,10 @@ feedforward plays a drive table in step with a trigger and learns it from the
 loop error of earlier pulses, so the repetitive part of beam loading shrinks
 from pulse to pulse. Vector-sum control drives several cavities from one
 amplifier: the leader's loop regulates the calibrated sum of its group's
-cavity fields, while every cavity keeps its own tuner, trips and capture. Two
+cavity fields, while every cavity keeps its own tuner, trips and capture. In
+pulsed operation each channel plays the setpoint of every RF pulse (fill,
+flat top, decay) from a table of ramp segments, started by the block's trigger,
+with its loop closed through the pulse and held between pulses. Two
 builds ship: `ub_llrf_small` (3 channels, 7 inputs) and `ub_llrf_large` (6 channels,
 13 inputs).
 
@@ -40,9 +43,11 @@ builds ship: `ub_llrf_small` (3 channels, 7 inputs) and `ub_llrf_large` (6 chann
                                   ├──► capture buffer (SRAM)                 │
                                   └──► tuner ─► step[k], dir[k]              │
  ff_trigger ─► sync ─► feedforward table (SRAM) ◄─► controller               │
+            └────────► pulse sequencer (SRAM) ─► controller, fault manager,  │
+                                                 tuner, capture              │
  interlock[k] ─► sync ─► fault manager ─► trip ─► vector sum (group trips) ──┘
 
- APB4 ─► register file (shadow and active banks, commit, status, irq, capture and table windows)
+ APB4 ─► register file (shadow and active banks, commit, status, irq, capture, feedforward and pulse table windows)
 ```
 
 The specification is [doc/interface.rst](doc/interface.rst). The design review
@@ -59,7 +64,8 @@ the second, adaptive feedforward for repetitive beam loading, and release 1.3
 the third, vector-sum control of several cavities from one amplifier. Release
 1.3.1 gives the polar-to-I/Q conversion a register stage, so both builds meet
 the slow corner, and runs every amplitude/phase and SEL frame on the bank of
-one clock. Each feature below
+one clock. Release 1.4 adds the fourth item of the later work, pulsed
+operation from ramp tables. Each feature below
 is built in both builds and exercised at the top level by the tests named
 beside it (`make test-top-<name>-small` and `-large`, or `-small` alone where
 marked).
@@ -93,6 +99,11 @@ marked).
 | Loops on the sum: I/Q and A/P regulate it, SEL tracks the leader's own cavity with the sum's amplitude and phase setpoint, feedforward plays and learns on the leader | `vs-loop`, `vs-sel`, `vs-ff` |
 | Followers: loop held idle with the DAC at zero, triggers refused, tuner on the cavity-forward phase, both DDCs on the leader's oscillator, selected from the next phase with no added clock | `vs-ratio`, `vs-tuner`, `vs-dropout`, `vs-ff` |
 | Group trips: a level in the leader while any follower is tripped, an event in the followers, the leader's DAC gated by its followers' trips, the leader's re-arm refused while a follower is tripped | `vs-trip`, `vs-trip-commit`, `vs-rearm`, `vs-join-tripped` |
+| Pulse sequencer per channel: the feedforward trigger accepted or refused (pulse running, table clear busy, tripped, no valid table) with its event, `PULSE_DELAY` and a fixed first frame, up to 64 ramp segments with amplitude and phase targets, steps, durations and flags, ended by the `last` flag, segment 63 or a zero duration, status, pulse count and interrupts | `pulse-latency`, `pulse-period`, `pulse-loop-iq`, `pulse-loop-ap` |
+| Pulse table of 256 x 64 bits per channel in one SRAM macro, two halves, cleared after reset, host window at 5 wait states with the segment landing whole at its last word, writes to the active half and zero durations refused, a swap command applied at the next accepted trigger | `apb`, `apb-random`, `pulse-swap`, `pulse-mode` |
+| Controller in pulsed operation: the ramp takes its targets and steps from the playing segment, the loop held between pulses, pulsed operation on and off in idle and mid-pulse, SEL with pulsed operation refused, every feedback latency as in CW | `pulse-latency`, `pulse-loop-iq`, `pulse-loop-ap`, `pulse-mode` |
+| Trips in pulsed operation: collapse runs started in `collapse`-flagged frames lined up with the detector sample, the established flag kept clear, and after leaving pulsed operation or a group set again only once the ramp has settled | `pulse-trip` |
+| Feedforward, tuner, capture and groups in pulsed operation: the table's trigger taken only with the sequencer's and a pulse past its RF pulse dropped with cause bit 7, tuner windows of `tuner`-flagged frames only, the pulse-start capture freeze replaced by a trip, the leader's pulse state to its followers | `pulse-ff`, `pulse-tuner`, `pulse-capture`, `pulse-vs` |
 
 The unit benches, the proofs and the mutants of `make ci` are described in
 [doc/test_plan.rst](doc/test_plan.rst).
@@ -146,13 +157,27 @@ Each figure names the make target that measured it.
 | 20 learned pulses on a group leader: peak amplitude / phase error of the sum, RMS against the model | `make test-top-vs-ff-small` and `-large` | 20%, within 10% | 10% / 9%, RMS 1,766 to 110 against the model's 1,758 to 113 |
 | any source of any member to the leader's DAC zero, counted as for its own sources | `make test-top-vs-trip-small` and `-large`, `make formal-group` | 4 clocks | 4 clocks, every member tripped and its capture frozen |
 | SEL entry and handover on a group leader whose own pickup reads half the sum | `make test-top-vs-sel-small` and `-large` | switch bound, members within 2% | passed |
-| worst setup slack at the slow corner, netlist, small / large build | `make synth-ub_llrf_small`, `make synth-ub_llrf_large` | 0 ns | +0.702 / +0.287 ns |
-| worst setup slack at the slow corner, layout estimate, small / large build | same | 0 ns | +2.00 / +0.69 ns |
-| layout of 18 units: nets routed, router DRC violations (4 laid out for this release: `ub_chan_ctrl`, `ub_freq_track`, `ub_ff_table` and `ub_fault_mgr`; 14 with unchanged RTL carried from earlier releases) | `make pnr` (each unit run as `make pnr-<unit>`) | all, 0 | all, 0 |
-| least setup slack after layout, slow / fast corner | same | 0 ns | +2.645 / +4.631 ns (`ub_regfile_bank_chan`) |
-| least hold slack after layout, slow / fast corner | same | 0 ns | +0.147 (`ub_capture`) / +0.168 ns (`ub_chan_ctrl`) |
-| routed netlist of every laid-out unit equal to its RTL | `make equiv-<unit>` for the 4 units laid out again, `make equiv-probe` | all, probe refused | 4 of 4 proved, the 14 carried units proved at earlier releases; the probe's planted difference reported not equivalent |
-| small and large build netlists, `latency`, `pll-lock`, `sel-latency`, `ff-latency`, `ff-trigger`, `vs-latency` and `vs-trip` tests from unknown state | `make gate-sim` | pass | 14 of 14 passed, 30 / 51 / 51 / 30 clocks in both, 30 / 51 / 51 in every group configuration, trigger and group trip timing as specified |
+| pulse trigger setup edge to the first clock of segment 0, frame phase 0 / 1 / 2 / 3, every channel and pulse, `PULSE_DELAY` 0 and 1,000 frames, input and software triggers, both builds | `make test-top-pulse-latency-small test-top-pulse-latency-large` | fixed per phase, as specified | 9 / 8 / 11 / 10 clocks plus 4 per frame of delay, in all 32 pulses |
+| same, to the first DAC word of segment 0 in an open loop, I/Q / A/P | same | fixed per phase, as specified | 33 / 32 / 35 / 34 and 34 / 33 / 36 / 35 clocks |
+| cavity input to DAC latency inside a pulse, I/Q / A/P | same | 32 / 64 clocks, equal to CW | 30 / 51 clocks |
+| closed loop over whole pulses (fill, flat top with a beam step, decay), flat-top rms and peak error against the model, I/Q mode | `make test-top-pulse-loop-iq-small` and `-large` | within 10% | rms 281.6 against 281.5, peak 643.8 against 645.9 |
+| same, A/P mode | `make test-top-pulse-loop-ap-small` and `-large` | within 10% | rms 508.6 against 508.1, peak 946.3 against 936.1 |
+| ramped setpoint of the sequencer against the integer model, random tables, triggers and swaps | `make test-pulse-seq` | no mismatch | none in 438,715 output checks over 396,856 result clocks, 734 pulses accepted and 980 triggers refused |
+| 100 pulses at the shortest trigger period, then a trigger one frame early | `make test-top-pulse-period-small` and `-large` | none refused, then refused with its event | 100 pulses every 23 frames, none refused, the early trigger refused with `pulse_refused` |
+| tables of changing length written and swapped during running pulses | `make test-top-pulse-swap-small` and `-large` | every pulse one whole table, active half refused | 6 pulses on 5 swaps, each its own table whole, every write to the active half refused |
+| drive step when pulsed operation is left mid-pulse, I/Q / A/P, small build | `make test-top-pulse-mode-small` | the switch bound | 21 to 43 of 534 to 571 LSB / 82 to 139 of 350 to 417 LSB |
+| feedforward learning over 20 pulses: rms error of the flat top against the model, peak amplitude / phase error against the first pulse | `make test-top-pulse-ff-small` and `-large` | within 10%, 20% | rms 720 to 67 against the model's 720 to 65, peak 582 to 81 LSB (14%) and 4.14 to 0.44 deg (11%) |
+| tuner pull-in over pulses with windows spanning pulses | `make test-top-pulse-tuner-small` and `-large` | no step in the wrong direction | none in 14 windows, cavity phase within 1.71 deg at the end |
+| one whole pulse captured on the pulse-start freeze, then a trip in a later pulse | `make test-top-pulse-capture-small` and `-large` | the frozen count exact, the trip's record with `capture_replaced` | frozen at the edge writing the 240th frame after S0, every frame within 1% of the model pulse, replaced with the pointer at 239 and the bit set |
+| pulsed group of three (two groups in the large build), flat-top rms and peak error of the sum against the model | `make test-top-pulse-vs-small` and `-large` | within 10% | rms 1,656 against 1,657, peak 2,253 against 2,191; second group rms 1,824 against 1,822, peak 2,367 against 2,347 |
+| active half held through a pulse, pulse end within its bound, at small widths | `make formal-pulse` | proved | proved by k-induction of depth 8 at 4 and at 2 segments a half, every cover reached within 44 clocks |
+| worst setup slack at the slow corner, netlist, small / large build | `make synth-ub_llrf_small`, `make synth-ub_llrf_large` | 0 ns | +0.694 / +0.305 ns |
+| worst setup slack at the slow corner, layout estimate, small / large build | same | 0 ns | +2.11 / +0.50 ns |
+| layout of 19 units: nets routed, router DRC violations (12 laid out for this release, the new `ub_pulse_seq` with its 256 x 64 macro among them; 7 with unchanged RTL carried from earlier releases) | `make pnr` (each unit run as `make pnr-<unit>`) | all, 0 | all, 0 |
+| least setup slack after layout, slow / fast corner | same | 0 ns | +2.718 / +4.656 ns (`ub_regfile_bank_chan`) |
+| least hold slack after layout, slow / fast corner | same | 0 ns | +0.170 (`ub_ff_table`) / +0.160 ns (`ub_regfile_bank_chan`) |
+| routed netlist of every laid-out unit equal to its RTL | `make equiv-<unit>` for the 12 units laid out again, `make equiv-probe` | all, probe refused | 12 of 12 proved, the 7 carried units proved at earlier releases; the probe's planted difference reported not equivalent |
+| small and large build netlists, `latency`, `pll-lock`, `sel-latency`, `ff-latency`, `ff-trigger`, `vs-latency`, `vs-trip` and `pulse-latency` tests from unknown state | `make gate-sim` | pass | 16 of 16 passed, 30 / 51 / 51 / 30 clocks in both, 30 / 51 / 51 in every group configuration, trigger and group trip timing as specified, segment 0 and its first DAC word of all 32 pulses in the clocks of the RTL run |
 | outputs of the small / large build netlist known after reset from unknown state | `make gate-xcheck` | no unknown bit | none in 5,252 / 6,020 clocks |
 | line and branch coverage of `rtl/`, small build | `make coverage` | 90 % | 99.9 % lines, 99.6 % branches |
 | cover points named in the test plan, each reached | same | 75 of 75 | 75 of 75 |
@@ -203,7 +228,7 @@ None of these is a loss of data, a hang or a missing feature.
   laid out instead, and the read path from the banks through the core to
   `prdata_o` is timed only by the whole-build synthesis.
 - Both builds meet the slow corner in the netlist, the large one with
-  +0.287 ns (`make synth-ub_llrf_large`). The latest path of the large
+  +0.305 ns (`make synth-ub_llrf_large`). The latest path of the large
   build's layout estimate is the register file's read path from the
   registered address to `prdata_o`, which meets the clock but not the aim
   that synthesis is given. In the small build's estimate the latest path runs
@@ -211,10 +236,12 @@ None of these is a loss of data, a hang or a missing feature.
   clock, to its read register. The whole-build netlist moves by up to a
   nanosecond in units that a change does not touch, so a later change can
   bring a path under +0.1 ns again; `doc/timing.rst` gives each run.
-- Hold repair in `ub_capture` leaves +0.147 ns at the slow corner, and in
-  `ub_chan_ctrl` +0.168 ns and `ub_regfile_core_large` +0.169 ns at the fast
-  corner, with other units also between 0.17 and 0.2 ns at one corner, under the 0.2 ns margin that
-  the flow aims at but positive. The
+- Hold repair in `ub_ff_table` leaves +0.170 ns at the slow corner, and in
+  `ub_regfile_bank_chan` +0.160 ns and `ub_vsum` +0.167 ns at the fast
+  corner, with other units also between 0.17 and 0.2 ns at one corner, under
+  the 0.2 ns margin that the flow aims at but positive. In `ub_pulse_seq` hold
+  repair added 600 buffers, a fifth of its layout, only 56 of them in front
+  of the macro, and the reason was not looked into. The
   kit's KLayout DRC and LVS decks are not part of `make pnr` and were not run
   for this release. One run of the DRC deck on `ub_capture` at release 1.0,
   without its extra and density rules, flagged 512 off-grid Metal1 pins inside
@@ -324,11 +351,10 @@ None of these is a loss of data, a hang or a missing feature.
   forward by three clocks, and the buffer skips it as it skips any frame
   that comes less than 4 clocks after the one before, so that window writes
   no word. The specification states it and `capture-drive-trip` checks it.
-- The fault manager bench (`make test-fault`) fails on 3 of 16 seeds (10, 14
-  and 15) in its assertions on interlock latency within about 3 clocks of an
-  asynchronous reset that the bench releases in mid-clock; the reference
-  checks find no mismatch there, seed 15 fails the same way at release 1.3,
-  and CI runs seed 1.
+- The fault manager's latency assertions and the fault bench's interlock
+  checks skip the clock edge that releases reset, where the synchronizer is
+  still held and a low interlock sample is lost by design. `make test-fault`
+  passes on seeds 1 to 16; CI runs seed 1.
 - `vs-detector` holds the 0.02% and 0.02 degree bounds on a follower's own
   stream with no synthesizer word, so every carrier stands at its alignment
   phase and the inputs are constant words. A running carrier on a follower's
@@ -353,3 +379,28 @@ None of these is a loss of data, a hang or a missing feature.
 - A membership change steps the leader's measurement in one frame, so the
   host must change groups with the leader's drive off; nothing in the block
   enforces it.
+- The established flag after leaving pulsed operation or a group waits for
+  the ramped amplitude to reach `SP_AMP`, so the channel has no collapse
+  protection while its CW ramp climbs after the change, as the specification
+  gives. `pulse-trip` times the flag to within one frame of the
+  specified clock, and `test-fault` and `formal-trip` check it to the clock.
+- `pulse-period` compares every pulse's open-loop drive at the DAC with the
+  first pulse's to within 8 LSB rather than bit for bit, because the carrier
+  phase differs from pulse to pulse. The setpoint sequence is bit-exact
+  against the integer model in `test-pulse-seq` and the controller bench, and
+  the top-level open-loop checks see it through the DAC to about 8 LSB and
+  0.1%.
+- `pulse-mode` sets its switch bound from `CAV_AMP` and `CAV_PHASE` read back
+  over a window, so the bound is loose against the measured steps (about 700
+  against 30 LSB in I/Q mode). `pulse-swap` swaps the table of channel 0
+  only, because a whole table per channel takes longer to write than the
+  shortest period. `pulse-ff` checks learning over 20 pulses and the drop of
+  a pulse past its RF pulse; learning off, leak and smoothing over 100 pulses
+  and the feedforward latencies are tested in CW only.
+- `formal-pulse` proves the sequencer at 2-bit durations, a delay of at most
+  3 frames and 4 segments per half. `PULSE_COUNT` is not run to its wrap in
+  any test. `make gate-xcheck` does not read the pulse table windows, which
+  the clear after reset leaves zero by clock 511.
+- A window write to the shadow half is refused while a swap is pending,
+  because the pending half can become active at any trigger. The host must
+  write the next table after the swap has been taken.
