@@ -1150,8 +1150,8 @@ cavity is filled and decays freely every pulse. A beam pulse starts a fixed
 time after S0. With a feedforward bank the I/Q loop plays and learns with
 ``ff.py``'s law on the same triggers. The model also gives the clocks of the
 pulse timing table (b, S0, the first ramp step and the first DAC word in
-either mode). ``gen_top_expect.py`` writes that trigger timing, the
-setpoints the DAC carries in an open loop, and the flat-top figures of every
+either mode). ``gen_top_expect.py`` writes S0 and the first DAC words of
+that table, the setpoints the DAC carries in an open loop, and the flat-top figures of every
 pulse at every latency of a range into ``build/model/pulse_expect.svh``,
 from ``dv/tests/cases/top_pulse.json``.
 

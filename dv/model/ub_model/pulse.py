@@ -16,7 +16,6 @@ Segment = pulse_seq.Segment
 
 # TIMING
 INPUT_ACCEPT = 3  # an input edge that first meets setup at edge s is accepted in clock s + 3
-SOFT_ACCEPT = 2  # a trigger write that completes in clock w is accepted in clock w + 2
 # Clock in which the loop of each mode reads frame m, as an offset from 4m: y(m) in I/Q mode and
 # its detector output in amplitude/phase mode
 INPUT_CLOCK = {"iq": 20, "ap": 35}
@@ -494,10 +493,10 @@ def pulse_stats(result, group):
 
 
 def _run_loop(job):
-    path, mode, latency, beam_on = job
+    path, mode, latency = job
     spec = load_spec(path)
     case = loop_case(spec, mode)
-    case["beam_on"] = [beam_on] * len(case["triggers"])
+    case["beam_on"] = [True] * len(case["triggers"])
     result = simulate(case, latency, seed=7)
     return pulse_stats(result, spec["loop"])
 
@@ -533,14 +532,6 @@ def ff_case(spec, learn=True, beam=True):
 
 def ff_window(spec):
     return dict(spec["loop"], ref_window=spec["ff"]["ref_window"], error_window=spec["ff"]["error_window"])
-
-
-def _run_ff(job):
-    path, learn, beam = job
-    spec = load_spec(path)
-    case = ff_case(spec, learn, beam)
-    result = simulate(case, LATENCY["iq"], seed=5)
-    return pulse_stats(result, ff_window(spec)), result["played"]
 
 
 # PULSED GROUP
@@ -582,17 +573,6 @@ def group_case(spec):
     return case
 
 
-def _run_group(job):
-    path, beam = job
-    spec = load_spec(path)
-    case = group_case(spec)
-    case["beam_on"] = [beam] * len(case["triggers"])
-    result = simulate(case, LATENCY["iq"], seed=11)
-    return pulse_stats(result, spec["loop"]), [float(abs(env).max()) for env in result["envelope"]], \
-        [[float(abs(result["envelope"][k, field_frame(end + spec["loop"]["decay_clocks"])]))
-          for _, end in result["pulses"]] for k in range(len(case["members"]))]
-
-
 # BENCH CONSTANTS
 
 def _ints(values):
@@ -621,13 +601,12 @@ def padded_rows(rows, width):
     return list(rows) + [(0, 0)] * (width - len(rows))
 
 
-def open_loop_lines(prefix, tables, delay):
-    """Expected setpoints at the DAC of each table in both modes, padded to one width."""
+def open_loop_lines(prefix, tables, delay, modes=("iq", "ap")):
+    """Expected setpoints at the DAC of each table in the given modes, padded to one width."""
     lines = []
-    results = {mode: [open_loop_frames(mode, table, delay) for table in tables] for mode in ("iq", "ap")}
+    results = {mode: [open_loop_frames(mode, table, delay) for table in tables] for mode in modes}
     width = max(len(rows) for mode in results for _, _, rows in results[mode])
     count = len(tables)
-    lines.append(f"localparam int {prefix}_FRAMES_MAX = {width};")
     for mode, runs in results.items():
         tag = mode.upper()
         lines += [
@@ -649,10 +628,7 @@ def top_lines(path=CASES):
     carrier = carrier_of(plant)
     words = loop_words(spec, carrier)
     lines = [
-        f"localparam int PULSE_LATENCY_IQ = {LATENCY['iq']};",
-        f"localparam int PULSE_LATENCY_AP = {LATENCY['ap']};",
         f"localparam int PULSE_INPUT_TO_ACCEPT = {INPUT_ACCEPT};",
-        f"localparam int PULSE_SOFT_TO_ACCEPT = {SOFT_ACCEPT};",
         f"localparam real PULSE_DETUNE_HZ = {spec['common']['detune_hz']:.3f};",
         f"localparam int PULSE_KP_RE = {int(words['kp'].real)};",
         f"localparam int PULSE_KP_IM = {int(words['kp'].imag)};",
@@ -670,13 +646,10 @@ def top_lines(path=CASES):
     table = table_of(timing["table"])
     rows = [timing_row(4 * 1000 + p, 0, table) for p in range(4)]
     lines += [
-        f"localparam int PULSE_TIMING_B [4] = {_ints(r['b'] for r in rows)};",
         f"localparam int PULSE_TIMING_S0 [4] = {_ints(r['s0'] for r in rows)};",
-        f"localparam int PULSE_TIMING_STEP [4] = {_ints(r['step'] for r in rows)};",
         f"localparam int PULSE_TIMING_DAC_IQ [4] = {_ints(r['iq'] for r in rows)};",
         f"localparam int PULSE_TIMING_DAC_AP [4] = {_ints(r['ap'] for r in rows)};",
         f"localparam longint PULSE_TIMING_FIRST_EDGE = {timing['first_edge']};",
-        f"localparam int PULSE_TIMING_SPACING = {timing['spacing']};",
         f"localparam int PULSE_TIMING_LONG_DELAY = {timing['long_delay']};",
     ]
     lines += table_lines("PULSE_TIMING_TABLE", table)
@@ -692,12 +665,9 @@ def top_lines(path=CASES):
     # Open-loop setpoint sequences, the last table random
     open_spec = spec["open_loop"]
     tables = [table_of(rows) for rows in open_spec["tables"]] + [random_table(spec["open_random"])]
-    lines += [f"localparam int PULSE_OPEN_DELAY = {open_spec['delay']};",
-              f"localparam int PULSE_OPEN_TABLES = {len(tables)};",
-              f"localparam int PULSE_OPEN_SEGMENTS_MAX = {max(len(t) for t in tables)};"]
+    lines.append(f"localparam int PULSE_OPEN_DELAY = {open_spec['delay']};")
     for k, table in enumerate(tables):
         lines += table_lines(f"PULSE_OPEN_TABLE{k}", table)
-        lines.append(f"localparam int PULSE_OPEN_PERIOD{k} = {shortest_period(open_spec['delay'], table)};")
     lines += open_loop_lines("PULSE_OPEN", tables, open_spec["delay"])
 
     # Shortest period
@@ -708,7 +678,7 @@ def top_lines(path=CASES):
               f"localparam longint PULSE_PERIOD_FIRST_EDGE = {period['first_edge']};",
               f"localparam int PULSE_PERIOD_FRAMES = {shortest_period(period['delay'], table)};"]
     lines += table_lines("PULSE_PERIOD_TABLE", table)
-    lines += open_loop_lines("PULSE_PERIOD_OPEN", [table], period["delay"])
+    lines += open_loop_lines("PULSE_PERIOD_OPEN", [table], period["delay"], ("iq",))
 
     # Swaps during running pulses
     swap = spec["swap"]
@@ -717,14 +687,13 @@ def top_lines(path=CASES):
     lines += [f"localparam int PULSE_SWAP_DELAY = {swap['delay']};",
               f"localparam longint PULSE_SWAP_FIRST_EDGE = {swap['first_edge']};",
               f"localparam int PULSE_SWAP_TABLES = {len(tables)};",
-              f"localparam int PULSE_SWAP_SEGMENTS_MAX = {width};",
               f"localparam int PULSE_SWAP_PERIOD [{len(tables)}] = "
               f"{_ints(shortest_period(swap['delay'], t) for t in tables)};"]
     for name in ("amp", "phase", "amp_step", "phase_step", "duration", "last"):
         lines.append(f"localparam int PULSE_SWAP_{name.upper()} [{len(tables)}][{width}] = "
                      + _nest(_ints([getattr(s, name) for s in t] + [0] * (width - len(t))) for t in tables) + ";")
     lines.append(f"localparam int PULSE_SWAP_COUNT [{len(tables)}] = {_ints(len(t) for t in tables)};")
-    lines += open_loop_lines("PULSE_SWAP_OPEN", tables, swap["delay"])
+    lines += open_loop_lines("PULSE_SWAP_OPEN", tables, swap["delay"], ("iq",))
 
     # Mode changes, a dropout and a reset in a pulse of the loop table
     mode = spec["mode"]
@@ -739,23 +708,13 @@ def top_lines(path=CASES):
     jobs = []
     for mode in ("iq", "ap"):
         low, high = spec["common"]["latencies"][mode]
-        jobs += [(str(path), mode, latency, True) for latency in range(low, high + 1)]
-        jobs.append((str(path), mode, LATENCY[mode], False))
-    ff_spec = spec["ff"]
-    ff_jobs = [(str(path), True, True), (str(path), False, True), (str(path), True, False)]
-    group_jobs = [(str(path), True), (str(path), False)]
+        jobs += [(str(path), mode, latency) for latency in range(low, high + 1)]
     with Pool(min(len(jobs), os.cpu_count() or 1)) as pool:
-        loop_async = pool.map_async(_run_loop, jobs)
-        ff_async = pool.map_async(_run_ff, ff_jobs)
-        group_async = pool.map_async(_run_group, group_jobs)
-        loop_runs = loop_async.get()
-        ff_runs = ff_async.get()
-        group_runs = group_async.get()
+        loop_runs = pool.map(_run_loop, jobs)
     lines += [
         f"localparam int PULSE_LOOP_DELAY = {group['delay']};",
         f"localparam int PULSE_LOOP_PULSES = {group['pulses']};",
         f"localparam longint PULSE_LOOP_EDGES [{len(edges)}] = {_ints(edges)};",
-        f"localparam int PULSE_LOOP_PERIOD = {group['period']};",
         f"localparam int PULSE_LOOP_END_CLOCK = {triggers[-1] + FRAME * group['period']};",
         f"localparam real PULSE_LOOP_BEAM_AMP = {group['beam']['amp']:.3f};",
         f"localparam real PULSE_BEAM_PHASE_DEG = {spec['common']['beam_phase_deg']:.3f};",
@@ -777,8 +736,7 @@ def top_lines(path=CASES):
         low, high = spec["common"]["latencies"][mode]
         latencies = list(range(low, high + 1))
         runs = loop_runs[position:position + len(latencies)]
-        free = loop_runs[position + len(latencies)]
-        position += len(latencies) + 1
+        position += len(latencies)
         pulses = group["pulses"]
         nominal = runs[latencies.index(LATENCY[mode])]
         lines += [
@@ -792,63 +750,9 @@ def top_lines(path=CASES):
             + _nest(_reals(r["field"] for r in run) for run in runs) + ";",
             f"localparam real PULSE_LOOP_DECAY_{tag} [{len(latencies)}][{pulses}] = "
             + _nest(_reals(r["decay_field"] / r["end_field"] for r in run) for run in runs) + ";",
-            f"localparam real PULSE_LOOP_FREE_RMS_{tag} [{pulses}] = {_reals(r['rms'] for r in free)};",
         ]
-        results["loop"][mode] = {"latencies": latencies, "runs": runs, "free": free}
+        results["loop"][mode] = {"latencies": latencies, "runs": runs}
         summary.append(f"{mode} flat top field {nominal[0]['field']:.0f}, rms {nominal[0]['rms']:.1f}"
-                       f" peak {nominal[0]['peak']:.1f} at {LATENCY[mode]} clocks (no beam rms {free[0]['rms']:.1f})")
+                       f" peak {nominal[0]['peak']:.1f} at {LATENCY[mode]} clocks")
 
-    # Feedforward learned over pulses, with the table on the flat top
-    learned, unlearned, floor = ff_runs
-    first, last = learned[0][0], learned[0][-1]
-    results["ff"] = {"learn": learned[0], "learn_off": unlearned[0], "floor": floor[0]}
-    bank = ff_case(spec)["ff"]
-    pulses = ff_spec["pulses"]
-    lines += [
-        f"localparam int PULSE_FF_PULSES = {pulses};",
-        f"localparam int PULSE_FF_ENTRY_LOG2 = {bank['entry_log2']};",
-        f"localparam int PULSE_FF_LENGTH = {bank['length']};",
-        f"localparam int PULSE_FF_DELAY = {bank['delay']};",
-        f"localparam int PULSE_FF_ADVANCE = {bank['advance']};",
-        f"localparam int PULSE_FF_GAIN_RE = {int(bank['gain'].real)};",
-        f"localparam int PULSE_FF_GAIN_IM = {int(bank['gain'].imag)};",
-        f"localparam real PULSE_FF_BEAM_AMP = {ff_spec['beam']['amp']:.3f};",
-        f"localparam int PULSE_FF_BEAM_OFFSET = {ff_spec['beam']['offset']};",
-        f"localparam int PULSE_FF_BEAM_WIDTH = {ff_spec['beam']['width']};",
-        f"localparam int PULSE_FF_REF_START = {ff_spec['ref_window'][0]};",
-        f"localparam int PULSE_FF_REF_END = {ff_spec['ref_window'][1]};",
-        f"localparam int PULSE_FF_ERR_START = {ff_spec['error_window'][0]};",
-        f"localparam int PULSE_FF_ERR_END = {ff_spec['error_window'][1]};",
-        f"localparam real PULSE_FF_RMS [{pulses}] = {_reals(r['rms'] for r in learned[0])};",
-        f"localparam real PULSE_FF_PEAK_AMP [{pulses}] = {_reals(r['peak_amp'] for r in learned[0])};",
-        f"localparam real PULSE_FF_PEAK_PHASE [{pulses}] = {_reals((r['peak_phase_deg'] for r in learned[0]), 4)};",
-        f"localparam real PULSE_FF_OFF_RMS [{pulses}] = {_reals(r['rms'] for r in unlearned[0])};",
-        f"localparam real PULSE_FF_FLOOR [{pulses}] = {_reals(r['rms'] for r in floor[0])};",
-    ]
-
-    # A group in pulsed operation on one amplifier
-    (group_stats, group_peaks, group_decay), (group_free, _, _) = group_runs
-    results["group"] = {"stats": group_stats, "free": group_free, "member_peak": group_peaks,
-                        "member_decay": group_decay}
-    case = group_case(spec)
-    count = len(group_stats)
-    lines += [
-        f"localparam int PULSE_GROUP_PULSES = {count};",
-        f"localparam int PULSE_GROUP_SP_AMP = {case['table'][1].amp};",
-        f"localparam int PULSE_GROUP_SP_PHASE = {case['table'][1].phase};",
-        f"localparam int PULSE_GROUP_FILL_STEP = {case['table'][0].amp_step};",
-        f"localparam int PULSE_GROUP_KI_RE = {int(case['ki'].real)};",
-        f"localparam int PULSE_GROUP_KI_IM = {int(case['ki'].imag)};",
-        f"localparam real PULSE_GROUP_BEAM_AMP [{len(case['members'])}] = {_reals(case['beam']['amp'], 1)};",
-        f"localparam real PULSE_GROUP_RMS [{count}] = {_reals(r['rms'] for r in group_stats)};",
-        f"localparam real PULSE_GROUP_PEAK [{count}] = {_reals(r['peak'] for r in group_stats)};",
-        f"localparam real PULSE_GROUP_FIELD [{count}] = {_reals(r['field'] for r in group_stats)};",
-        f"localparam real PULSE_GROUP_MEMBER_DECAY [{len(group_decay)}][{count}] = "
-        + _nest(_reals(row, 1) for row in group_decay) + ";",
-    ]
-    summary.append(f"ff on pulses rms {first['rms']:.0f} to {last['rms']:.0f}, peak amplitude"
-                   f" {learned[0][0]['peak_amp']:.0f} to {learned[0][-1]['peak_amp']:.0f}"
-                   f" (without learning {unlearned[0][-1]['rms']:.0f}, floor {floor[0][-1]['rms']:.0f})")
-    summary.append(f"group sum {group_stats[0]['field']:.0f}, rms {group_stats[0]['rms']:.1f}"
-                   f" peak {group_stats[0]['peak']:.1f}")
     return lines, results, "pulse: " + "; ".join(summary)

@@ -173,9 +173,9 @@ def top_lines():
     phase_ff = beam_phase(ff_case)
     phase_vs = [beam_phase(group_case(name, 1)) for name in ("a", "b")]
     jobs = [("ff", "", True, True, phase_ff), ("ff", "", True, False, phase_ff), ("ff", "", False, True, phase_ff)]
-    jobs += [("vs", name, True, beam, phase_vs[k]) for beam in (True, False) for k, name in enumerate(("a", "b"))]
+    jobs += [("vs", name, True, True, phase_vs[k]) for k, name in enumerate(("a", "b"))]
     with Pool(min(len(jobs), os.cpu_count() or 1)) as pool:
-        learn, floor, frozen, group_a, group_b, free_a, free_b = pool.map(_run, jobs)
+        learn, floor, frozen, group_a, group_b = pool.map(_run, jobs)
     case = learn["case"]
     table = case["table"]
     threshold = int(round(COLLAPSE_RATIO * table[2].amp))
@@ -210,7 +210,6 @@ def top_lines():
         f"localparam int OPS_KI_IM = {int(case['ki'].imag)};",
         f"localparam int OPS_COLLAPSE_THRESHOLD = {threshold};",
         f"localparam int OPS_COLLAPSE_FRAMES = {COLLAPSE_FRAMES};",
-        f"localparam int OPS_FILL_BELOW = {worst_fill};",
         f"localparam int OPS_BEAM_OFFSET = {BEAM_OFFSET};",
         f"localparam int OPS_BEAM_WIDTH = {BEAM_WIDTH};",
         f"localparam int OPS_REF_START = {REF_WINDOW[0]};",
@@ -234,15 +233,12 @@ def top_lines():
         f"localparam real OPS_FF_PEAK_AMP [{FF_PULSES}] = {_reals(s['peak_amp'] for s in stats)};",
         f"localparam real OPS_FF_PEAK_PHASE [{FF_PULSES}] = {_reals((s['peak_phase_deg'] for s in stats), 4)};",
         f"localparam real OPS_FF_FLOOR [{FF_PULSES}] = {_reals(s['rms'] for s in floor['stats'])};",
-        f"localparam real OPS_FF_FROZEN_RMS [{FF_PULSES}] = {_reals(s['rms'] for s in frozen['stats'])};",
         f"localparam int OPS_CAPTURE_LEAD = {CAPTURE_LEAD};",
-        f"localparam int OPS_CAPTURE_FRAMES = {CAPTURE_FRAMES};",
         f"localparam real OPS_CAPTURE_AMP [{CAPTURE_FRAMES}] = {_reals(floor['trace'], 1)};",
     ]
 
     # Groups
     groups = (group_a, group_b)
-    free = (free_a, free_b)
     lines += [
         f"localparam int OPS_VS_PULSES = {VS_PULSES};",
         f"localparam longint OPS_VS_EDGES [{VS_PULSES}] = {_ints(group_a['case']['edges'])};",
@@ -253,8 +249,6 @@ def top_lines():
         f"localparam real OPS_VS_RMS [2][{VS_PULSES}] = {_pair(_reals(s['rms'] for s in g['stats']) for g in groups)};",
         f"localparam real OPS_VS_PEAK [2][{VS_PULSES}] = "
         f"{_pair(_reals(s['peak'] for s in g['stats']) for g in groups)};",
-        f"localparam real OPS_VS_FREE_RMS [2][{VS_PULSES}] = "
-        f"{_pair(_reals(s['rms'] for s in g['stats']) for g in free)};",
     ]
 
     summary = (f"pulse_ops: the flagged fill is below the collapse threshold for {worst_fill} of {COLLAPSE_FRAMES}"
