@@ -1843,9 +1843,9 @@ is named with its module in front (``ub_pulse_seq.c_refused_running``), and
 a bare name that two modules use fails the report, because its count could
 come from either of them.
 
-The figures below are from ``make coverage`` on the release 1.4 tree, with
-the 16 unit benches and the 121 small-build top-level tests. The times are
-those of the release 1.3 CI runs above.
+The figures below are from the coverage step of a ``.ci/run`` of release 1.4
+from a fresh clone, with the 16 unit benches and the 121 small-build
+top-level tests. The times are those of the release 1.3 CI runs above.
 
 .. list-table::
    :header-rows: 1

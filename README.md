@@ -180,7 +180,7 @@ Each figure names the make target that measured it.
 | small and large build netlists, `latency`, `pll-lock`, `sel-latency`, `ff-latency`, `ff-trigger`, `vs-latency`, `vs-trip` and `pulse-latency` tests from unknown state | `make gate-sim` | pass | 16 of 16 passed, 30 / 51 / 51 / 30 clocks in both, 30 / 51 / 51 in every group configuration, trigger and group trip timing as specified, segment 0 and its first DAC word of all 32 pulses in the clocks of the RTL run |
 | outputs of the small / large build netlist known after reset from unknown state | `make gate-xcheck` | no unknown bit | none in 5,252 / 6,020 clocks |
 | line and branch coverage of `rtl/`, small build | `make coverage` | 90 % | 99.9 % lines, 99.6 % branches |
-| cover points named in the test plan, each reached | same | 75 of 75 | 75 of 75 |
+| cover points named in the test plan, each reached | same | 149 of 149 | 149 of 149 |
 
 The layout table per unit is in [doc/timing.rst](doc/timing.rst) and the
 equivalence and gate-level runs in [doc/signoff.rst](doc/signoff.rst).
@@ -205,7 +205,13 @@ the longest, mostly for the equivalence proof of one mutant in the register
 file core; the test plan gives the step times. Release 1.3.1's run, also from
 a fresh clone with an empty HOME, passed in 2,948 s on eight cores that
 synthesis, layout and simulation jobs shared, so it is no measure of the
-time on an idle machine, and it was not run on two cores.
+time on an idle machine, and it was not run on two cores. Release 1.4 was
+run from fresh clones with an empty HOME on one eight-core machine, once
+pinned to six cores with `taskset -c 2-7` and once to two with
+`taskset -c 0,1`, both at the same time: 2,335 s on six cores and 6,195 s
+on two, with the mutants step at 112 rows. A second six-core run of the
+final tree took 2,418 s. No run on an idle machine was made for this
+release.
 
 The release runs stay outside CI. `make synth` synthesizes both builds at the
 slow corner. `make pnr` lays out every unit to GDS at both corners,
@@ -401,6 +407,11 @@ None of these is a loss of data, a hang or a missing feature.
   3 frames and 4 segments per half. `PULSE_COUNT` is not run to its wrap in
   any test. `make gate-xcheck` does not read the pulse table windows, which
   the clear after reset leaves zero by clock 511.
+- The two-core CI time of release 1.4, 6,195 s with the other six cores
+  running a second CI at the same time, is inside the two hours that CI must
+  keep on two cores but well above release 1.3's 4,202 s on an idle
+  machine. The pulsed top-level tests and the 30 new mutant rows account for
+  most of the growth. It was not measured on an idle machine.
 - A window write to the shadow half is refused while a swap is pending,
   because the pending half can become active at any trigger. The host must
   write the next table after the swap has been taken.
