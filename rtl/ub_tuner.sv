@@ -174,13 +174,13 @@ module ub_tuner
   assign window_last   = frame_index_q == frame_index_t'((1 << window_log2_q) - 1);
   assign low_next      = {1'b0, first_frame ? low_t'(0) : low_q} + {1'b0, error_q[LOW_W-1:0]};
 
-  // The decision of a window reads its deadband no later than the clock of the
-  // next window's first frame, before that frame replaces it.
+  // A frame in a clock that restarts the window is the first of the next one.
+  // A decision reads its deadband before the next window's first frame lands.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       window_log2_q     <= '0;
       window_deadband_q <= '0;
-    end else if (fwd_valid_i && first_frame) begin
+    end else if (fwd_valid_i && (first_frame || !frame_enabled)) begin
       window_log2_q     <= bank_i.tuner_avg_log2;
       window_deadband_q <= bank_i.tuner_deadband;
     end
