@@ -408,10 +408,14 @@ module ub_ctrl_iq
   `UB_STATIC_ASSERT(s_table_fits, FF_W + FF_SHIFT < RAW_W)
 
   // The sum takes the table value of its own clock. Outside the edge that
-  // ends phase 2 the value can only fall to zero.
+  // ends phase 2 the value can only fall to zero. In pulsed operation the
+  // table plays on through frames in which the loop is held, and the sum then
+  // takes no table value.
   `UB_ASSERT(a_table_steady, phase_i != 2'd3 && $changed(ff_value_i) |-> ff_value_i == '0)
-  `UB_ASSERT(a_table_i_in_sum, phase_i == 2'd0 |-> raw_table_q == ff_value_i.i)
-  `UB_ASSERT(a_table_q_in_sum, phase_i == 2'd2 |-> raw_table_q == ff_value_i.q)
+  `UB_ASSERT(a_table_i_in_sum, phase_i == 2'd0
+                               |-> raw_table_q == ($past(trip_i || !active_i) ? '0 : ff_value_i.i))
+  `UB_ASSERT(a_table_q_in_sum, phase_i == 2'd2
+                               |-> raw_table_q == ($past(trip_i || !active_i) ? '0 : ff_value_i.q))
 
   // Loop error, once per frame at phase 0
   `UB_ASSERT_KNOWN(a_error_valid_known, error_valid_o)
