@@ -1476,6 +1476,9 @@ Unit tests
      - averaging, deadband, pulse width and interval, direction lead,
        limits, stops, the step count and its load, and banks and trips
        changing in the clock of a forward frame, against rules in the bench.
+       Window restarts by a mode, follower or pulsed-operation change, the
+       enable or a trip in each clock of a frame, with a new ``avg_log2`` or
+       ``TUNER_DEADBAND``, the first pulse against a model of the windows.
        In SEL: estimates at the deadband and one LSB either side of both signs,
        the full 32-bit compare, one decision per window, clears by the valid
        bit, a trip, the enable and a mode change, the amplitude stop, limits,

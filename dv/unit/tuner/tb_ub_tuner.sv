@@ -239,6 +239,7 @@ module tb_ub_tuner;
   // load at an edge takes the loaded value plus the step due there.
   logic signed [31:0] expected_steps = 0;
   int                 step_due[longint];  // +1 or -1 by the edge that counts it
+  longint             rise_edges[$];      // edge at which each pulse rose
 
   function automatic int unsigned eff_width();
     return (bank.tuner_pulse_width == 0) ? 1 : bank.tuner_pulse_width;
@@ -322,6 +323,7 @@ module tb_ub_tuner;
         last_rise   = clocks;
         last_period = eff_period();
         pulse_width = eff_width();
+        rise_edges.push_back(clocks);
         width_run   = 0;
       end
       if (step) begin
@@ -333,6 +335,73 @@ module tb_ub_tuner;
       end
       step_q = step;
       dir_q = dir;
+    end
+  end
+
+  // WINDOW MODEL
+  // Phase windows and their decisions in the locked modes and for a
+  // follower, taken at the edge that ends each clock with the bank, strobe,
+  // trip and flags of that clock. Inputs of a scenario that uses the model
+  // must change at a falling edge or by a nonblocking assignment, so that
+  // this block and the tuner see the same clock.
+  typedef struct {
+    longint at;     // edge ending clock c + 5 for a last frame in clock c
+    int     value;  // +1 up, -1 down, 0 inside the deadband
+  } decision_t;
+
+  decision_t                 model_decisions[$];
+  int unsigned               model_index = 0;  // frames taken by the window under way
+  int unsigned               model_log2 = 0;
+  longint                    model_deadband = 0;
+  longint                    model_sum = 0;
+  logic        [PHASE_W-1:0] model_cav_phase = '0;
+  logic        [  AMP_W-1:0] model_cav_amp = '0;
+
+  always @(posedge clk) begin
+    logic                      windows_run;
+    logic                      counts;
+    logic signed [PHASE_W-1:0] error;
+    longint                    average;
+    if (!rst_n) begin
+      model_index = 0;
+      model_sum   = 0;
+      model_decisions.delete();
+    end else begin
+      windows_run = bank.tuner_enable && (bank.mode != MODE_SEL || follower);
+      if (mode_change || !windows_run) begin
+        model_index = 0;
+        model_sum   = 0;
+      end
+
+      if (fwd_valid && windows_run) begin
+        counts = !pulse.pulsed || presented_flagged;
+        if (trip || (counts && model_cav_amp < bank.tuner_min_amp)) begin
+          model_index = 0;
+          model_sum   = 0;
+        end else if (counts) begin
+          if (model_index == 0) begin
+            model_log2     = bank.tuner_avg_log2;
+            model_deadband = longint'(bank.tuner_deadband);
+          end
+          error = model_cav_phase - fwd_phase - bank.tuner_setpoint;
+          model_sum += error;
+          model_index++;
+          if (model_index == 1 << model_log2) begin
+            average = model_sum >>> model_log2;
+            model_decisions.push_back('{
+                at: longint'(clocks) + 6,
+                value: (average > model_deadband) ? 1 : (average < -model_deadband) ? -1 : 0
+            });
+            model_index = 0;
+            model_sum   = 0;
+          end
+        end
+      end
+
+      if (cav_valid) begin
+        model_cav_phase = cav_polar.phase;
+        model_cav_amp   = cav_polar.amp;
+      end
     end
   end
 
@@ -468,6 +537,167 @@ module tb_ub_tuner;
     scenarios++;
     check(pulses - earlier >= low && pulses - earlier <= high, $sformatf(
           "%s: %0d pulses, expected %0d to %0d", what, pulses - earlier, low, high));
+  endtask
+
+  // WINDOW RESTARTS
+  // A restart that falls in the clock of a forward frame makes that frame
+  // the first of the new window, with avg_log2 and TUNER_DEADBAND of the bank
+  // of that clock. The enable and the trip restart the window in two steps:
+  // the fall of the enable or the rise of the trip lands with the new fields
+  // in the clock of a forward frame, and the restart follows at the offset.
+  typedef enum int {
+    RESTART_TO_AP,
+    RESTART_TO_IQ,
+    RESTART_JOIN,
+    RESTART_LEAVE,
+    RESTART_PULSED_ON,
+    RESTART_PULSED_OFF,
+    RESTART_ENABLE,
+    RESTART_TRIP
+  } restart_e;
+
+  localparam int FIELD_CHANGES = 5;
+  localparam int unsigned LOG2_BEFORE[FIELD_CHANGES] = '{2, 3, 2, 2, 2};
+  localparam int unsigned LOG2_AFTER[FIELD_CHANGES] = '{3, 2, 2, 2, 3};
+  localparam int unsigned DEADBAND_BEFORE[FIELD_CHANGES] = '{100, 100, 100, 200, 200};
+  localparam int unsigned DEADBAND_AFTER[FIELD_CHANGES] = '{100, 100, 200, 100, 100};
+  localparam int signed CHANGE_ERROR[FIELD_CHANGES] = '{5000, -5000, 150, 150, 150};
+
+  // Waits from a falling edge for the rising edge after which a change shows
+  // first in the clock offset clocks after a forward frame.
+  task automatic edge_before_offset(input int unsigned offset);
+    do begin
+      @(negedge clk);
+      #1;
+    end while (phase != (FWD_PHASE + offset) % FRAME_CLOCKS);
+    @(posedge clk);
+  endtask
+
+  task automatic restart_case(input restart_e kind, input int change, input int unsigned offset);
+    string       name;
+    chan_bank_t  landing;
+    logic        pulsed_kind;
+    logic        two_step;
+    logic        found;
+    int unsigned first_offset;
+    int unsigned first_pulse;
+    longint      strobe_edge;
+    longint      last_event;
+    int unsigned period;
+    logic        dir_at_strobe;
+    longint      expected;
+    int          want;
+
+    name = $sformatf("%s, avg_log2 %0d to %0d, deadband %0d to %0d, error %0d, offset %0d",
+                     kind.name(), LOG2_BEFORE[change], LOG2_AFTER[change],
+                     DEADBAND_BEFORE[change], DEADBAND_AFTER[change], CHANGE_ERROR[change], offset);
+    pulsed_kind  = kind inside {RESTART_PULSED_ON, RESTART_PULSED_OFF};
+    two_step     = kind inside {RESTART_ENABLE, RESTART_TRIP};
+    first_offset = two_step ? 0 : offset;
+
+    // Direction set up in I/Q mode
+    @(negedge clk);
+    bank.mode           = MODE_IQ;
+    bank.tuner_enable   = 1'b1;
+    bank.tuner_avg_log2 = 4'd2;
+    bank.tuner_deadband = PHASE_W'(100);
+    follower            = 1'b0;
+    pulsed_set          = 1'b0;
+    pattern_on          = 1'b0;
+    trip                = 1'b0;
+    frame_edge();
+    set_error((CHANGE_ERROR[change] > 0) ? 5000 : -5000);
+    frames(24);
+    check(dir == (CHANGE_ERROR[change] > 0), $sformatf("%s: direction not set up", name));
+
+    // State before the change, settled over two whole windows
+    @(negedge clk);
+    bank.mode           = (kind == RESTART_TO_IQ) ? MODE_AP : MODE_IQ;
+    bank.tuner_avg_log2 = 4'(LOG2_BEFORE[change]);
+    bank.tuner_deadband = PHASE_W'(DEADBAND_BEFORE[change]);
+    follower            = kind == RESTART_LEAVE;
+    pulsed_set          = kind == RESTART_PULSED_OFF;
+    pattern_on          = pulsed_kind;
+    gap_error           = CHANGE_ERROR[change];
+    frame_edge();
+    set_error(CHANGE_ERROR[change]);
+    frames(pulsed_kind ? 72 : 24);
+
+    // The change must fall inside a window, with no decision of the window
+    // before it still on its way, and away from a pulse that the old
+    // decision would start. A strobe frame of pulsed operation needs its flag.
+    found = 1'b0;
+    for (int tries = 0; tries < 2000 && !found; tries++) begin
+      @(negedge clk);
+      #1;
+      found = phase == (FWD_PHASE + first_offset) % FRAME_CLOCKS &&
+              model_index != 0 && model_index + 1 != 1 << model_log2 &&
+              (!moving || longint'(clocks) - last_rise <= 12) &&
+              (kind != RESTART_PULSED_ON || first_offset != 0 || presented_flagged);
+    end
+    check(found, $sformatf("%s: no clock inside a window for the change", name));
+    model_decisions.delete();
+
+    @(posedge clk);
+    landing                = bank;
+    landing.tuner_avg_log2 = 4'(LOG2_AFTER[change]);
+    landing.tuner_deadband = PHASE_W'(DEADBAND_AFTER[change]);
+    case (kind)
+      RESTART_TO_AP:      landing.mode = MODE_AP;
+      RESTART_TO_IQ:      landing.mode = MODE_IQ;
+      RESTART_JOIN:       follower <= 1'b1;
+      RESTART_LEAVE:      follower <= 1'b0;
+      RESTART_PULSED_ON:  pulsed_set = 1'b1;  // driven at the next falling edge, in the same clock
+      RESTART_PULSED_OFF: pulsed_set = 1'b0;
+      RESTART_ENABLE:     landing.tuner_enable = 1'b0;
+      default:            trip <= 1'b1;
+    endcase
+    bank <= landing;
+    strobe_edge   = longint'(clocks) + 2;
+    first_pulse   = rise_edges.size();
+    last_event    = (last_rise > last_turn) ? last_rise : last_turn;
+    period        = last_period;
+    dir_at_strobe = dir;
+
+    if (two_step) begin
+      frames(3);
+      edge_before_offset(offset);
+      landing.tuner_enable = 1'b1;
+      bank <= landing;
+      trip <= 1'b0;
+    end
+
+    // Three windows, which in pulsed operation take four flagged frames in twelve
+    frames(((kind == RESTART_PULSED_ON) ? 9 : 3) << LOG2_AFTER[change]);
+    frames(12);
+
+    // First pulse after the change against the first decision to step
+    expected = -1;
+    want     = 0;
+    foreach (model_decisions[i]) begin
+      if (expected < 0 && model_decisions[i].at >= strobe_edge && model_decisions[i].value != 0) begin
+        expected = model_decisions[i].at;
+        want     = model_decisions[i].value;
+      end
+    end
+    scenarios++;
+    if (expected < 0) begin
+      check(rise_edges.size() == first_pulse, $sformatf(
+            "%s: pulse at strobe edge + %0d, none expected", name,
+            (rise_edges.size() > first_pulse) ? rise_edges[first_pulse] - strobe_edge : 0));
+    end else begin
+      check(dir_at_strobe == (want > 0), $sformatf("%s: direction not set before the change", name));
+      check(expected - last_event >= period, $sformatf(
+            "%s: an interval delays the first pulse", name));
+      if (rise_edges.size() == first_pulse) begin
+        check(1'b0, $sformatf("%s: no pulse, expected at strobe edge + %0d", name,
+                              expected - strobe_edge));
+      end else begin
+        check(rise_edges[first_pulse] == expected, $sformatf(
+              "%s: first pulse at strobe edge + %0d, expected + %0d", name,
+              rise_edges[first_pulse] - strobe_edge, expected - strobe_edge));
+      end
+    end
   endtask
 
   initial begin
@@ -1127,6 +1357,30 @@ module tb_ub_tuner;
     pattern_on = 1'b0;
     gap_amp    = '0;
     gap_error  = 0;
+    frames(20);
+
+    // WINDOW RESTARTS
+    bank.tuner_pulse_width = 16'd3;
+    bank.tuner_interval    = 16'd20;
+    bank.tuner_min_amp     = AMP_W'(1000);
+    cav_amp_next           = AMP_W'(5000);
+    gap_amp                = AMP_W'(5000);
+    limit_n                = 2'b11;
+    for (int kind = RESTART_TO_AP; kind <= RESTART_TRIP; kind++) begin
+      for (int change = 0; change < FIELD_CHANGES; change++) begin
+        for (int offset = 0; offset < FRAME_CLOCKS; offset++) begin
+          restart_case(restart_e'(kind), change, offset);
+        end
+      end
+    end
+    @(negedge clk);
+    pattern_on = 1'b0;
+    pulsed_set = 1'b0;
+    follower   = 1'b0;
+    trip       = 1'b0;
+    gap_amp    = '0;
+    gap_error  = 0;
+    bank.mode  = MODE_IQ;
     frames(20);
 
     $display("pulses %0d (%0d up, %0d down), loads %0d", pulses, pulses_up, pulses_down, loads);
