@@ -30,7 +30,7 @@ module ub_chan_ctrl
   output logic                         amp_settled_o,     // ramp amplitude at SP_AMP a clock ago
   // FEEDFORWARD TABLE
   input  ff_value_t                    ff_value_i,
-  input  logic                         ff_clear_i,
+  input  logic                         ff_stop_i,         // the table stops its pulse
   output ff_error_t                    ff_error_o,
   output logic                         ff_error_valid_o,  // clock 4m + 21
   output ff_clamp_t                    ff_clamp_o,
@@ -269,13 +269,8 @@ module ub_chan_ctrl
   );
 
   // I/Q LOOP
-  // Besides the hold and the mode, which the loop sees itself, a clear or a
-  // disable stops a pulse, and none runs while the active bank is disabled
   iq_t  iq_drive;
   logic iq_drive_valid;
-  logic ff_stop;
-
-  assign ff_stop = ff_clear_i || !bank_i.ff.enable;
 
   ub_ctrl_iq u_ctrl_iq (
     .clk_i         (clk_i),
@@ -295,7 +290,7 @@ module ub_chan_ctrl
     .out_limit_i   (bank_i.out_limit),
     .load_i        (drive_o.iq),
     .ff_value_i    (ff_value_i),
-    .ff_stop_i     (ff_stop),
+    .ff_stop_i     (ff_stop_i),
     .gain_a_o      (iq_gain_a),
     .value_a_o     (iq_value_a),
     .gain_b_o      (iq_gain_b),

@@ -364,6 +364,7 @@ module ub_channel
 
   // CONTROLLER
   ff_value_t ff_value;
+  logic      ff_stop;
   ff_error_t ff_error;
   logic      ff_error_valid;
   ff_clamp_t ff_clamp;
@@ -396,7 +397,7 @@ module ub_channel
       .drive_valid_o      (drive_valid),
       .amp_settled_o      (amp_settled),
       .ff_value_i         (ff_value),
-      .ff_clear_i         (ff_clear_i),
+      .ff_stop_i          (ff_stop),
       .ff_error_o         (ff_error),
       .ff_error_valid_o   (ff_error_valid),
       .ff_clamp_o         (ff_clamp),
@@ -426,6 +427,7 @@ module ub_channel
       .clamp_i       (ff_clamp),
       .clamp_valid_i (ff_clamp_valid),
       .value_o       (ff_value),
+      .stop_o        (ff_stop),
       .access_i      (ff_access_i),
       .rdata_o       (ff_rdata_o),
       .refused_o     (ff_refused_o),

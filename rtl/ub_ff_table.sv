@@ -21,6 +21,7 @@ module ub_ff_table
     input  ff_clamp_t         clamp_i,
     input  logic              clamp_valid_i,
     output ff_value_t         value_o,
+    output logic              stop_o,          // the pulse stops at the end of this clock
     input  ff_access_t        access_i,
     output logic       [31:0] rdata_o,
     output logic              refused_o,
@@ -307,6 +308,7 @@ module ub_ff_table
   end
 
   assign value_o = value_q;
+  assign stop_o  = stop;
 
   // LEARNING
   logic      learn_read;

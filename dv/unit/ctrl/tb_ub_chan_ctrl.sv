@@ -127,7 +127,7 @@ module tb_ub_chan_ctrl;
     .drive_valid_o      (drive_valid),
     .amp_settled_o      (amp_settled),
     .ff_value_i         (ff_value),
-    .ff_clear_i         (1'b0),
+    .ff_stop_i          (1'b0),
     .ff_error_o         (ff_error),
     .ff_error_valid_o   (ff_error_valid),
     .ff_clamp_o         (ff_clamp),

@@ -61,6 +61,7 @@ module tb_ub_ff_table;
       .clamp_i       (clamp),
       .clamp_valid_i (clamp_valid),
       .value_o       (value),
+      .stop_o        (),
       .access_i      (access),
       .rdata_o       (rdata),
       .refused_o     (refused),
