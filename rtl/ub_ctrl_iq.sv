@@ -57,7 +57,9 @@ module ub_ctrl_iq
   // FRAME PIPELINE FLAGS
   // A frame runs when it enters in I/Q mode, and a trip stops every frame
   // in flight, so none updates an integrator or presents a drive from data
-  // older than a re-arm
+  // older than a re-arm. A switch within I/Q mode falls in the clock of an I
+  // write, which the load replaces, and that frame read its Q integrator
+  // before the load, so its Q write is dropped too.
   logic [Q_WRITE:0] run_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -66,7 +68,8 @@ module ub_ctrl_iq
     end else if (trip_i) begin
       run_q <= '0;
     end else begin
-      run_q <= {run_q[Q_WRITE-1:0], cav_iq_valid_i && active_i};
+      run_q <= {run_q[Q_WRITE-1:I_WRITE+1], run_q[I_WRITE] && !switch_i, run_q[I_WRITE-1:0],
+                cav_iq_valid_i && active_i};
     end
   end
 
@@ -382,6 +385,9 @@ module ub_ctrl_iq
                              |-> integrator_q[0] == $signed({$past(load_i.i), HALF})
                              && integrator_q[1] == $signed({$past(load_i.q), HALF}))
   `UB_ASSERT(a_write_phases, (!write[0] || phase_i == 2'd3) && (!write[1] || phase_i == 2'd1))
+  `UB_ASSERT(a_switch_in_i_write_phase, switch_i |-> phase_i == 2'd3)
+  `UB_ASSERT(a_switch_q_load_kept, switch_i && active_i && !trip_i ##1 active_i && !trip_i
+                                   ##1 active_i && !trip_i |=> integrator_q[1] == $past(integrator_q[1], 2))
   `UB_ASSERT(a_valid_latency, valid_o |-> $past(cav_iq_valid_i, LATENCY))
   `UB_ASSERT(a_phase_steps, $past(rst_ni) |-> phase_i == $past(phase_i) + 2'd1)
   `UB_ASSERT(a_raw_integrator, raw_integrator_q == (phase_i[1] ? integrator_q[1] : integrator_q[0]))

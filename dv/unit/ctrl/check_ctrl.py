@@ -880,7 +880,10 @@ class Checker:
 
     # Leaving pulsed operation while a segment plays loads the integrators as a
     # mode switch does, and the first drive formed after it steps by no more
-    # than its proportional term plus 0.1% of full scale from the loaded drive
+    # than its proportional term plus 0.1% of full scale from the loaded drive.
+    # In I/Q mode the frames in flight run on, so the first drive formed after
+    # the load is that of the first frame that reads its integrators after it,
+    # and that frame must read the load in both components.
     def check_pulsed_exits(self):
         drives = sorted(self.dump.records["D"].items())
         for clock, level in self.dump.pulsed_levels:
@@ -910,7 +913,11 @@ class Checker:
             if loaded != expected:
                 self.fail(f"exit from pulsed operation in clock {clock}: {name} integrators "
                           f"{loaded}, expected the load {expected}")
-            inputs = [c for c in sorted(self.dump.records[kind]) if c > clock]
+            if mode == 0:
+                inputs = [c for c in sorted(self.dump.records[kind])
+                          if c + IQ_INTEGRATOR_OFFSET > clock]
+            else:
+                inputs = [c for c in sorted(self.dump.records[kind]) if c > clock]
             first_clock = inputs[0] + delay
             first_drive = self.dump.records["D"].get(first_clock)
             if first_drive is None or first_drive[0] != mode:
@@ -921,6 +928,10 @@ class Checker:
             if mode == 0:
                 hardware = self.dump.records["I"][inputs[0] + IQ_INTEGRATOR_OFFSET]
                 integrator = complex((hardware[0] - HALF) / FRAC, (hardware[1] - HALF) / FRAC)
+                if loaded is not None and hardware[:2] != loaded:
+                    self.fail(f"exit from pulsed operation in clock {clock}: the frame of clock "
+                              f"{inputs[0]} reads integrators {hardware[:2]}, not the load "
+                              f"{loaded}")
             else:
                 hardware = self.dump.records["I"][inputs[0] + AP_INTEGRATOR_OFFSET]
                 integrator = ctrl.polar_to_iq((hardware[2] - HALF) / FRAC,
