@@ -1294,6 +1294,23 @@ within 8 LSB plus 0.1%, far less than any step of the tables.
      - 32,339
      - ``c_pulsed_accept``, ``c_refused_with_sequencer``,
        ``c_pulse_end_with_pending``
+   * - ``pulse-ff-early``
+     - every channel pulsed from one 40-frame segment of amplitude 0 in an
+       open loop (Kp 1, no integral gain, no cavity input), with feedforward
+       of four 2-frame entries and two more past ``FF_LENGTH``, all distinct
+       in I and Q. ``PULSE_DELAY`` D of 1 to 3 with every ``FF_DELAY`` from 0
+       to D + 2, one ``FF_TRIGGER`` write per pulse at turning frame phases,
+       15 pulses with the carrier at phase 0 and 15 with the synthesizer
+       running. Every DAC word of each run is zero while the loop is held,
+       carries from the first drive of segment 0 (pulse frame D + 2) the
+       entry of its pulse frame and nothing after the play. At phase 0 both
+       samples are within 2 LSB of I (2^17 - 1) / 2^19, and Q is not seen.
+       With the carrier running each word's I and Q are within 8 LSB plus
+       0.1% after one rotation fitted per channel. Every pulse ends with
+       ``pulse_ended`` alone, the feedforward count one higher and
+       ``FF_CAUSE`` zero
+     - 19,132
+     -
    * - ``pulse-tuner``
      - every cavity detuned by 21 to 30 kHz and coupled to its motor, 20
        pulses whose 90 flat-top frames carry the ``tuner`` flag, windows of

@@ -191,16 +191,17 @@
     write_chan(ch, REG_AP_KI_PHASE, 32'd0);
   endtask
 
-  // Every channel in pulsed operation with the given delay and the table in half 1, swapped in
+  // Every channel in pulsed operation with the given delay and the table in half 1, swapped in.
+  // Without the synthesizer the carrier stays at phase 0.
   task automatic pulse_open_start(input bit ap_mode, input int delay, input pulse_table_t segments, input string what,
-                                  input bit ap_phase = 1'b1);
+                                  input bit ap_phase = 1'b1, input bit with_synth = 1'b1);
     longint command;
     plant_on = 1'b0;
     force_all_inputs(16'sd0);
     for (int ch = 0; ch < NUM_CHANNELS; ch++) dac_log[ch].delete();
     trip_log.delete();
     irq_log.delete();
-    start_synth(HOLD_IQ_FREQ_WORD);
+    if (with_synth) start_synth(HOLD_IQ_FREQ_WORD);
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
       pulse_open_gains(ch, ap_mode, ap_phase);
       pulse_write_bank(ch, 1'b1, 1'b0, delay);

@@ -5,11 +5,16 @@
   // CLOCK BUDGETS
   localparam int OPS_FRAMES = 226;  // frames of the table, checked against OPS_DURATION at the start
   localparam int OPS_PULSE_CLOCKS = 4 * OPS_PERIOD_FRAMES;
+  localparam int OPS_EARLY_DURATION = 40;  // frames of the pulse-ff-early table
+  localparam int OPS_EARLY_DELAY_COUNT = 3;
+  localparam int OPS_EARLY_PULSES = 15;  // FF_DELAY 0 to D + 2 for D of 1 to 3
+  localparam int OPS_EARLY_PULSE_CLOCKS = 4 * (3 + 2 + OPS_EARLY_DURATION) + 300;  // with its reads and commit
 
   function automatic bit pulse_ops_budget(input string name, output longint budget);
     case (name)
       "pulse-trip":    budget = 1000 + 36 * 2 * OPS_PULSE_CLOCKS + 3 * 6000;
       "pulse-ff":      budget = OPS_FF_END_CLOCK + 4 * OPS_PULSE_CLOCKS + 2000;
+      "pulse-ff-early": budget = 4 * FF_CLEAR_FRAMES + 2 * OPS_EARLY_PULSES * OPS_EARLY_PULSE_CLOCKS + 2000;
       "pulse-tuner":   budget = 2000 + 24 * OPS_PULSE_CLOCKS;
       "pulse-capture": budget = 2000 + 8 * OPS_PULSE_CLOCKS;
       "pulse-vs":      budget = OPS_VS_END_CLOCK + 10 * OPS_PULSE_CLOCKS + 2000;
@@ -26,6 +31,7 @@
     case (name)
       "pulse-trip":    test_pulse_trip();
       "pulse-ff":      test_pulse_ff();
+      "pulse-ff-early": test_pulse_ff_early();
       "pulse-tuner":   test_pulse_tuner();
       "pulse-capture": test_pulse_capture();
       "pulse-vs":      test_pulse_vs();
@@ -1408,6 +1414,249 @@
     end
     note($sformatf("pulse-ff: RF pulse with E %0d drops its feedforward pulse, FF_STATE %h before and %h after E",
                    p.e, state_before, state_after));
+  endtask
+
+  // PULSE-FF-EARLY
+  // An open loop with a zero setpoint and no cavity input forms zero drives, so each
+  // DAC word shows only the table entry its frame adds. Feedforward delays from 0 to
+  // PULSE_DELAY + 2 start the play while the loop is still held. Entries 4 and 5 lie past
+  // FF_LENGTH and must never play.
+  localparam int OPS_EARLY_ENTRY_LOG2 = 1;
+  localparam int OPS_EARLY_LENGTH = 4;
+  localparam int OPS_EARLY_ENTRIES = 6;
+  localparam int OPS_EARLY_I [OPS_EARLY_ENTRIES] = '{12000, -7000, -20000, 9000, 30000, -30000};  // drive LSB
+  localparam int OPS_EARLY_Q [OPS_EARLY_ENTRIES] = '{5000, 16000, -9000, -14000, 30000, 30000};
+  localparam int OPS_EARLY_DELAYS [OPS_EARLY_DELAY_COUNT] = '{1, 2, 3};  // PULSE_DELAY
+
+  typedef struct {
+    longint s;
+    longint t;
+    longint m0;         // loop frame of feedforward pulse frame 0
+    longint s0;
+    longint e;
+    longint first_run;  // first loop frame whose drive is formed in segment 0
+    int     delay;
+    int     ff_delay;
+  } ops_early_pulse_t;
+
+  function automatic pulse_table_t ops_early_table();
+    pulse_table_t segments;
+    segments.push_back(pulse_segment(0, 0, 0, 0, OPS_EARLY_DURATION, 1'b0, 1'b0, 1'b1));
+    return segments;
+  endfunction
+
+  // Entry that the table adds to the drive of loop frame m, or -1
+  function automatic int ops_early_entry(input ops_early_pulse_t p, input longint m);
+    longint f;
+    if (m < p.first_run || 4 * m + SUM_OUT_CLOCK > p.e) return -1;
+    f = m - p.m0 - longint'(p.ff_delay);
+    if (f < 0 || f >= (longint'(OPS_EARLY_LENGTH) << OPS_EARLY_ENTRY_LOG2)) return -1;
+    return int'(f >> OPS_EARLY_ENTRY_LOG2);
+  endfunction
+
+  // The two delays committed, then one software trigger whose edge s has frame phase `phase`
+  task automatic ops_early_pulse(input int delay, input int ff_delay, input int phase, inout int accepted,
+                                 output ops_early_pulse_t p);
+    string what;
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      write_chan(ch, REG_PULSE_DELAY, 32'(delay));
+      write_chan(ch, REG_FF_DELAY, 32'(ff_delay));
+    end
+    pulse_commit(pulse_all_channels());
+
+    pulse_trigger_soft(phase, p.s);
+    p.t = pulse_accept(p.s);
+    p.m0 = ff_frame0(p.t);
+    p.s0 = pulse_s0(p.s, delay);
+    p.e = pulse_end(p.s0, OPS_EARLY_DURATION);
+    p.first_run = (p.s0 - SUM_OUT_CLOCK + FRAME_CLOCKS - 1) / FRAME_CLOCKS;
+    p.delay = delay;
+    p.ff_delay = ff_delay;
+    accepted++;
+    what = $sformatf("PULSE_DELAY %0d, FF_DELAY %0d, trigger accepted in clock %0d", delay, ff_delay, p.t);
+    check(p.first_run == p.m0 + delay + 2,
+          $sformatf("%s: first drive of segment 0 in pulse frame %0d, the rule gives D + 2", what, p.first_run - p.m0));
+
+    wait_clock(p.e + 12);
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      pulse_expect_events(ch, 1'b1, 1'b0, 1'b0, what);
+      pulse_clear_events(ch);
+      ff_check_counts(ch, accepted, 0, 1'b0, 1'b0);
+    end
+  endtask
+
+  // Every DAC word of channel ch from edge `from` to E + 8 of the last pulse. With the
+  // carrier at phase 0 each sample is I (2^17 - 1) / 2^19 and Q is not seen. With the
+  // carrier running each word pair gives I and Q, after one rotation fitted to every
+  // table word of the channel, because the bench does not fix the NCO's phase origin.
+  task automatic ops_early_check(input int ch, input ops_early_pulse_t pulses[$], input longint from, input bit carrier,
+                                 input string what, output real worst);
+    longint first;
+    longint last;
+    longint e;
+    int k;
+    int bad;
+    int words;
+    real re;
+    real im;
+    real sum_re;
+    real sum_im;
+    real rotation;
+    real expected;
+    real error;
+    real tolerance;
+    real seen[2];
+
+    rotation = 0.0;
+    if (carrier) begin
+      sum_re = 0.0;
+      sum_im = 0.0;
+      foreach (pulses[j]) begin
+        for (e = pulses[j].t; e <= pulses[j].e + 8; e++) begin
+          k = ops_early_entry(pulses[j], ff_dac_frame(e));
+          if (k < 0 || !dac_log[ch].exists(e)) continue;
+          pulse_dac_drive(ch, e, re, im);
+          sum_re += re * real'(OPS_EARLY_I[k]) + im * real'(OPS_EARLY_Q[k]);
+          sum_im += im * real'(OPS_EARLY_I[k]) - re * real'(OPS_EARLY_Q[k]);
+        end
+      end
+      rotation = $atan2(sum_im, sum_re);
+    end
+
+    bad = 0;
+    words = 0;
+    worst = 0.0;
+    foreach (pulses[j]) begin
+      first = (j == 0) ? from : pulses[j-1].e + 9;
+      last = pulses[j].e + 8;
+      for (e = first; e <= last; e++) begin
+        if (!dac_log[ch].exists(e)) begin
+          check(1'b0, $sformatf("%s: channel %0d no DAC record at edge %0d", what, ch, e));
+          return;
+        end
+        k = ops_early_entry(pulses[j], ff_dac_frame(e));
+        if (k < 0) begin
+          if (dac_log[ch][e] !== '0) begin
+            bad++;
+            if (bad <= 4) note($sformatf("%s: channel %0d DAC word %h at edge %0d (pulse %0d frame %0d), zero expected",
+                                         what, ch, dac_log[ch][e], e, j, ff_dac_frame(e) - pulses[j].m0));
+          end
+          continue;
+        end
+        words++;
+        if (!carrier) begin
+          expected = real'(OPS_EARLY_I[k]) * DAC_SCALE;
+          seen[0] = real'(dac_log[ch][e].s0);
+          seen[1] = real'(dac_log[ch][e].s1);
+          error = max_real(abs_real(seen[0] - expected), abs_real(seen[1] - expected));
+          tolerance = FF_HOST_DAC_TOLERANCE;
+        end else begin
+          pulse_dac_drive(ch, e, re, im);
+          seen[0] = re * $cos(rotation) + im * $sin(rotation);
+          seen[1] = im * $cos(rotation) - re * $sin(rotation);
+          error = hypot(seen[0] - real'(OPS_EARLY_I[k]), seen[1] - real'(OPS_EARLY_Q[k]));
+          tolerance = 8.0 + 0.001 * hypot(real'(OPS_EARLY_I[k]), real'(OPS_EARLY_Q[k]));
+        end
+        worst = max_real(worst, error);
+        if (!(error <= tolerance)) begin
+          bad++;
+          if (bad <= 4) note($sformatf("%s: channel %0d DAC edge %0d (pulse %0d frame %0d) entry %0d seen (%.1f, %.1f), expected %s",
+                                       what, ch, e, j, ff_dac_frame(e) - pulses[j].m0, k, seen[0], seen[1],
+                                       carrier ? $sformatf("(%0d, %0d)", OPS_EARLY_I[k], OPS_EARLY_Q[k])
+                                               : $sformatf("%.1f in both samples", real'(OPS_EARLY_I[k]) * DAC_SCALE)));
+        end
+      end
+    end
+    check(bad == 0 && words > 0, $sformatf("%s: channel %0d %0d DAC words off the rule, %0d with a table entry", what, ch,
+                                           bad, words));
+    if (carrier) note($sformatf("%s: channel %0d fitted rotation %.2f deg, worst drive error %.1f LSB over %0d words",
+                                what, ch, rotation * 180.0 / PI, worst, words));
+  endtask
+
+  // The first table word of every pulse on channel ch, as the DAC shows it
+  function automatic void ops_early_report(input int ch, input ops_early_pulse_t pulses[$], input bit carrier,
+                                           input string what);
+    longint e;
+    int k;
+    real re;
+    real im;
+    foreach (pulses[j]) begin
+      e = ff_dac_edge(pulses[j].first_run);
+      k = ops_early_entry(pulses[j], pulses[j].first_run);
+      if (!dac_log[ch].exists(e - 1) || !dac_log[ch].exists(e)) continue;
+      if (carrier) begin
+        pulse_dac_drive(ch, e, re, im);
+        note($sformatf("%s: D %0d FF_DELAY %0d, channel %0d, edge %0d word %h after %h, entry %0d, drive magnitude %.0f for %.0f",
+                       what, pulses[j].delay, pulses[j].ff_delay, ch, e, dac_log[ch][e], dac_log[ch][e-1], k,
+                       hypot(re, im), k < 0 ? 0.0 : hypot(real'(OPS_EARLY_I[k]), real'(OPS_EARLY_Q[k]))));
+      end else begin
+        note($sformatf("%s: D %0d FF_DELAY %0d, channel %0d, edge %0d samples %0d and %0d after %h, entry %0d gives %.1f",
+                       what, pulses[j].delay, pulses[j].ff_delay, ch, e, dac_log[ch][e].s0, dac_log[ch][e].s1,
+                       dac_log[ch][e-1], k, k < 0 ? 0.0 : real'(OPS_EARLY_I[k]) * DAC_SCALE));
+      end
+    end
+  endfunction
+
+  // Every PULSE_DELAY with every FF_DELAY up to D + 2, the trigger writes turning through
+  // the frame phases
+  task automatic ops_early_pass(input bit carrier, inout int accepted);
+    ops_early_pulse_t pulses[$];
+    ops_early_pulse_t p;
+    longint from;
+    real worst;
+    real worst_all;
+    string what;
+    what = carrier ? "carrier running" : "carrier at phase 0";
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) dac_log[ch].delete();
+    record_dac = 1'b1;
+    wait_clocks(2);
+    from = clock_count;
+    for (int d = 0; d < OPS_EARLY_DELAY_COUNT; d++) begin
+      for (int ff_delay = 0; ff_delay <= OPS_EARLY_DELAYS[d] + 2; ff_delay++) begin
+        ops_early_pulse(OPS_EARLY_DELAYS[d], ff_delay, pulses.size() % 4, accepted, p);
+        pulses.push_back(p);
+      end
+    end
+    record_dac = 1'b0;
+    check(pulses.size() == OPS_EARLY_PULSES, $sformatf("%0d pulses, the budget takes %0d", pulses.size(),
+                                                        OPS_EARLY_PULSES));
+    worst_all = 0.0;
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      ops_early_check(ch, pulses, from, carrier, what, worst);
+      worst_all = max_real(worst_all, worst);
+    end
+    ops_early_report(0, pulses, carrier, what);
+    ops_early_report(NUM_CHANNELS - 1, pulses, carrier, what);
+    note($sformatf("pulse-ff-early %s: %0d pulses on %0d channels, DAC edges %0d to %0d, worst error %.1f %s",
+                   what, pulses.size(), NUM_CHANNELS, from, pulses[$].e + 8, worst_all,
+                   carrier ? "drive LSB" : "DAC LSB"));
+  endtask
+
+  task automatic test_pulse_ff_early();
+    ff_bank_t bank;
+    int values_i[$];
+    int values_q[$];
+    int accepted;
+
+    pulse_open_start(1'b0, OPS_EARLY_DELAYS[0], ops_early_table(), "early table", 1'b1, 1'b0);
+    bank = ff_bank_reset();
+    bank.enable = 1'b1;
+    bank.entry_log2 = 3'(OPS_EARLY_ENTRY_LOG2);
+    bank.length = 11'(OPS_EARLY_LENGTH);
+    ff_setup(pulse_all_channels(), bank);
+    for (int k = 0; k < OPS_EARLY_ENTRIES; k++) begin
+      values_i.push_back(int'(longint'(OPS_EARLY_I[k]) * FF_HOST_UNIT));
+      values_q.push_back(int'(longint'(OPS_EARLY_Q[k]) * FF_HOST_UNIT));
+    end
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      ff_wait_idle(ch, 4 * FF_CLEAR_FRAMES);
+      ff_write_table(ch, 0, values_i, values_q);
+    end
+
+    accepted = 0;
+    ops_early_pass(1'b0, accepted);
+    start_synth(HOLD_IQ_FREQ_WORD);
+    ops_early_pass(1'b1, accepted);
   endtask
 
   // PULSE-TUNER
