@@ -125,8 +125,8 @@ Findings
        clock.
      - ``test-synth`` runs 10 million clocks of random loads, moves and
        word changes against the exact model and fails if the word is kept
-       outside hold for longer than a preparation (4 slots, where the
-       specification allows 8). ``formal-rational`` checks the
+       outside hold for longer than a preparation (4 slots, as the
+       specification gives). ``formal-rational`` checks the
        invariant at a 4-bit phase to a depth of 48 clocks with free stimulus
        and of 67 clocks for a second load with fixed ratios. The divider rate
        at 80 MHz is checked by slow-corner synthesis of both builds

@@ -661,9 +661,13 @@ Channel k runs at ``p/q`` of the base with alignment ``a``:
 
 This holds exactly at every sample, across frequency updates, rotator steps,
 ratio loads and hold. A ratio or alignment change lands whole with the rest of
-the channel bank on the slot boundary where the load applies. While a load or
-a move start is prepared, the applied word is kept and rotator steps wait,
-for at most 8 slots, and the PLL integrator keeps running.
+the channel bank on the slot boundary where the load applies. A load or a move
+start whose ``COMMIT`` completes in slot s is prepared at the boundaries of
+slots s + 2 to s + 5, unless hold, another preparation or a synthesizer commit
+that lands first delays it. The load lands at the last of these boundaries and
+the move start at the next one. At a preparation boundary the applied word is
+kept, a running move applies no step and does not count the boundary towards
+its interval, and the PLL integrator keeps running.
 
 .. list-table:: Ratio validity
    :header-rows: 1
@@ -691,8 +695,9 @@ leave the rotator alone. A move adds ``sign(ROT_COUNT) * ROT_STEP * 2^16`` to
 first step ``ROT_INTERVAL`` slots after the start. ``STATUS.rot_done`` is set
 when the last step applies, or at the start for a count of zero. A start that
 lands during a move is refused: ``STATUS.rot_refused`` is set, the running move
-continues and the rest of the bank lands. ``ROT_START`` reads back as zero once
-its commit has landed. A move pauses during hold.
+continues and the rest of the bank lands. A start that lands at the boundary of
+the running move's last step is refused too. ``ROT_START`` reads back as zero
+once its commit has landed. A move pauses during hold.
 
 Interlocks and trips
 --------------------
@@ -814,8 +819,9 @@ While a pulse plays entry k, the I/Q drive of each frame becomes
 with ``T_k`` added exactly (before the drive is rounded), and outside play
 the table adds nothing. The output clamp acts on the sum, and the integrator's
 anti-windup uses the clamped sum as in I/Q mode without feedforward. The table
-value adds no clock to the I/Q latency. Amplitude/phase mode and SEL never
-receive a table value.
+value adds no clock to the I/Q latency. Loop frame m takes ``T_k,I`` in clock
+``4m + 24`` and ``T_k,Q`` in clock ``4m + 26``. Amplitude/phase mode and SEL
+never receive a table value.
 
 Pulse
 ~~~~~
@@ -1011,11 +1017,15 @@ leaves nothing pending and a dropped pending half does not swap in.
 
 A pulse that stops returns to idle at the edge ending the clock in which its
 cause is seen. From that edge it adds no table value and none of its learning
-writes still in flight takes place. A cause seen in the accepting clock of a
-trigger that is accepted drops the pending half (no swap) and sets
-``CH_STATUS.ff_dropped``, but belongs to the old pulse and is not kept in the
-cleared ``FF_CAUSE``. A mode change and a ratio change are seen in the first
-clock that shows the new active bank, and the disable likewise.
+writes still in flight takes place. A table component taken in the clock in
+which the cause is seen is not added either, so a cause seen in clock
+``4m + 25`` or ``4m + 26`` leaves loop frame m with ``T_k,I`` alone. Leaving
+pulsed operation is the exception. The frame that takes ``T_k,I`` in the clock
+in which it is seen keeps ``T_k,I`` and gets no ``T_k,Q``. A cause seen in the
+accepting clock of a trigger that is accepted drops the pending half (no swap)
+and sets ``CH_STATUS.ff_dropped``, but belongs to the old pulse and is not kept
+in the cleared ``FF_CAUSE``. A mode change and a ratio change are seen in the
+first clock that shows the new active bank, and the disable likewise.
 
 Clear
 ~~~~~
@@ -1253,10 +1263,12 @@ every channel k, those of its group's leader, chosen by the membership of
 clock t, and in clock t + 1 channel k's two ``ub_sincos`` take them. For a
 leader or a group of one that is the channel's own phase, so every mixer and
 the upconverter see the same values in the same clock as in release 1.2, and
-the carrier timing below is unchanged. A follower mixes with its leader's
-carrier from the second clock after its bank lands. A follower's own ratio NCO
-keeps running, with its commits, its refusals and track-and-hold as before, and
-serves the channel again when it leaves the group. The leader's hold, ratio
+the carrier timing below is unchanged. A channel whose role changes at the edge
+E where a bank lands mixes its samples from sample 2E on with its leader's
+carrier when it becomes a follower, and with its own carrier again when it
+ceases to be one. A follower's own ratio NCO keeps running, with its commits,
+its refusals and track-and-hold as before, and serves the channel again when it
+leaves the group. The leader's hold, ratio
 changes and rotator steps therefore reach the whole group. The follower's
 upconverter takes the selected pair too; its drive is zero.
 
@@ -1349,7 +1361,7 @@ Where vector-sum requests meet
      - refused, ``ff_refused`` set
    * - a membership change while the leader runs
      - the sum steps in the frame whose clock ``4m + 19`` sees the new
-       membership, the oscillator in the second clock after the landing
+       membership, and the carrier changes as given under Local oscillator
    * - reset
      - every ``VS_LEADER`` takes its own index, so every channel is
        standalone
@@ -2229,7 +2241,9 @@ operation.
 - Windows are consecutive runs of ``2^avg_log2`` forward frames. The first
   starts with the first frame after reset or after ``TUNER_CTRL.enable``
   rises, and each window takes ``avg_log2`` and ``TUNER_DEADBAND`` at its
-  first frame.
+  first frame. After a change of the active mode, of the follower role or of
+  pulsed operation, the next window starts with the forward frame of the first
+  clock that shows the change, so it takes both from the new bank.
 - A frame belongs to the clock in which its forward detector output comes, and
   it uses the active bank of that clock. Its error uses that bank's
   ``TUNER_SETPOINT`` and its amplitude test that bank's ``TUNER_MIN_AMP``. A
@@ -2250,6 +2264,9 @@ operation.
 - The decision made at the end of a window holds until the end of the next,
   unless such a frame or ``TUNER_CTRL.enable`` low clears it first.
   While the average is outside the deadband, steps repeat every interval.
+  A window whose last forward frame comes in clock c decides at the edge
+  ending clock c + 4, so a first pulse or direction change that no interval
+  or stop delays shows from clock c + 6.
 - The interval is counted in clocks from the rising edge of one pulse to the
   next, and from a direction change to the first pulse. A width of 0 acts as
   1, and an interval not above the width acts as the width plus 1. A new
