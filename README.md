@@ -276,8 +276,8 @@ None of these is a loss of data, a hang or a missing feature.
 - The tuner tests place detected phases by trying up to 20 tap settings until
   both parities of the phase sum appear, so a change of the detector's
   rounding could make that search fail (it fails with a message). The bench
-  assumes a decision within 44 clocks of a window's last frame, which the
-  specification does not give.
+  accepts a decision up to 44 clocks after a window's last frame, so it does
+  not check the decision clock that the specification gives.
 - `make equiv` proves the laid-out units only, with registers matched
   freely and no clock crossing signed off, so `interlock_ni` and
   `tuner_limit_ni` are proved as if synchronous. The glue of `ub_channel` and
@@ -317,12 +317,9 @@ None of these is a loss of data, a hang or a missing feature.
   every frame, which the host would need to follow a one-frame entry as it
   plays, cannot be served by one host slot per frame at fixed wait states.
   `ff-throughput` runs reads back to back at that rate.
-- A pulse stopped by a clear or a disable in a clock between the I and Q sums
-  of a frame leaves that frame with the table value on I only. The
-  specification allows it, because a stop acts at the edge after its cause.
-  No test observes the Q half of a stop at the DAC, because the host tests run
-  with a carrier phase of zero; the Q component is checked through the window
-  and in `test-ff-table`.
+- No test observes at the DAC the Q component of a frame that a feedforward
+  stop cuts, because the host tests run with a carrier phase of zero. The Q
+  component is checked through the window and in `test-ff-table`.
 - The floating-point model learns with real arithmetic. The integer law, with
   its floors and rounding, is modelled only in `ff_law.py` for the unit bench.
   In `ff-learn-off` the model itself improves by 5% over 21 pulses at the
