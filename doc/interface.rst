@@ -1019,13 +1019,12 @@ A pulse that stops returns to idle at the edge ending the clock in which its
 cause is seen. From that edge it adds no table value and none of its learning
 writes still in flight takes place. A table component taken in the clock in
 which the cause is seen is not added either, so a cause seen in clock
-``4m + 25`` or ``4m + 26`` leaves loop frame m with ``T_k,I`` alone. Leaving
-pulsed operation is the exception. The frame that takes ``T_k,I`` in the clock
-in which it is seen keeps ``T_k,I`` and gets no ``T_k,Q``. A cause seen in the
-accepting clock of a trigger that is accepted drops the pending half (no swap)
-and sets ``CH_STATUS.ff_dropped``, but belongs to the old pulse and is not kept
-in the cleared ``FF_CAUSE``. A mode change and a ratio change are seen in the
-first clock that shows the new active bank, and the disable likewise.
+``4m + 25`` or ``4m + 26`` leaves loop frame m with ``T_k,I`` alone. A cause seen in
+the accepting clock of a trigger that is accepted drops the pending half (no
+swap) and sets ``CH_STATUS.ff_dropped``, but belongs to the old pulse and is
+not kept in the cleared ``FF_CAUSE``. A mode change and a ratio change are
+seen in the first clock that shows the new active bank, and the disable
+likewise.
 
 Clear
 ~~~~~
@@ -1733,9 +1732,11 @@ the active bank:
      - runs on. The ramp moves from its value towards the bank's setpoint at
        the bank's steps, and the integrators take the load of a mode switch,
        so the drive step stays within the mode switch bound. The mode is
-       unchanged, so the drives in flight reach the DAC. In amplitude/phase
-       mode the frames still in the loop stop at the load, as at a mode
-       switch
+       unchanged, so the drives in flight reach the DAC. In I/Q mode every
+       frame that reads its integrators after the landing reads the load,
+       and the frame whose I write falls in the landing clock writes neither
+       integrator. In amplitude/phase mode the frames still in the loop stop
+       at the load, as at a mode switch
    * - ``CH_CTRL.mode`` changed, ``PULSE_CTRL.enable`` still set
      - held
    * - the channel becomes a follower
