@@ -627,6 +627,24 @@ pulses. The motor model fails the test on a step into a closed switch.
        2^1 to 2^6 frames. At deadbands of 1,000 and 3,000 one error of each
        pair lies inside the deadband and one outside
      - 27,200
+   * - ``tuner-mode-fields``
+     - with the plant off and the held phases of ``tuner-deadband`` on
+       channel 1, windows placed off the slot grid by a trip and a re-arm, and
+       one commit that changes ``CH_CTRL.mode`` inside a window together with
+       ``avg_log2`` 2 to 3, or with ``TUNER_DEADBAND`` 100 to 200 or 200 to
+       100 against an error of 150, and the deadband committed one slot
+       before the mode change. The window after the change starts with the
+       forward frame of the first clock that shows it, so the first pulse
+       comes 6 clocks after its last frame, or none comes
+     - 3,000
+   * - ``tuner-mode-pulsed``
+     - the same with pulsed operation entered (the first window counts the
+       flagged frames of the pulse) and left with ``avg_log2`` 3 to 2
+     - 2,000
+   * - ``tuner-mode-follower``
+     - the same with channel 1 joining channel 0's group after a deadband
+       landing, and joining and leaving with ``avg_log2`` 2 to 3
+     - 2,000
 
 The tests avoid reading words never written since power-up, which read as
 unknown. The skipped frame on a source or loop mode change is covered by
