@@ -1542,8 +1542,10 @@ Unit tests
        halves, the window's latch across swaps, writes to both halves, reset
        mid-pulse and a random soak. In pulsed operation triggers are taken
        only with the sequencer's accept, and an RF pulse ends in every part
-       of a feedforward pulse and after a clean one. The generator fails
-       unless each kind of case was reached
+       of a feedforward pulse and after a clean one. ``stop_o`` is high only
+       in the clock in which the model stops a running pulse, and stops are
+       counted by cause and phase. The generator fails unless each kind of
+       case was reached
      - ``c_sequencer_accepts_alone``, ``c_pulse_end_in_play``,
        ``c_pulse_end_in_tail``
    * - ``test-pulse-seq``

@@ -271,6 +271,7 @@ class Outputs:
     results: list  # ("read", v0, v1, group) or ("write", refused) for this clock
     cause_windows: list  # (bits, first clock, last clock) in which the bits may rise
     busy_window: tuple = None  # (first busy clock, first clock it may fall, first clock it is low)
+    stop: int = 0  # causes that stop the running pulse at the end of this clock
 
 
 class Channel:
@@ -394,9 +395,11 @@ class Channel:
             self.accept(c, inputs.bank, causes, out)
         else:
             self.record(c, causes, out)
+        p = self.pulse
+        if p is not None and p.stop == c:
+            out.stop = causes & STOPPING
 
         # loop error and clamp flags of a running pulse
-        p = self.pulse
         if p is not None and p.running(c) and p.bank.learn:
             if inputs.error is not None and c >= ERROR_CLOCK:
                 m = (c - ERROR_CLOCK) // FRAME_CLOCKS

@@ -44,6 +44,7 @@ class Driver:
         self.counts = Counter()
         self.coverage = Counter()
         self.law = Counter()
+        self.stops = Counter()
 
     def line(self, *fields):
         self.lines.append(" ".join(str(f) for f in fields))
@@ -205,6 +206,13 @@ class Driver:
             self.coverage[f"error limit in {state}"] += 1
         if out.busy_window:
             self.line("B", c, *out.busy_window)
+        if out.stop:
+            self.line("D", c, out.stop)
+            self.counts["stops"] += 1
+            state = ff_law.STATE_NAMES[out.status[0]]
+            for name, bit in STOP_BITS.items():
+                if out.stop & bit:
+                    self.stops[f"{name} in {state}"] += 1
         for result in out.results:
             if result[0] == "write":
                 self.line("W", c, result[1])
@@ -236,7 +244,8 @@ class Driver:
         self.tick(16)
         self.line("END", self.clock, self.counts["learned"], self.counts["dropped"],
                   self.counts["refused"], self.counts["reads"],
-                  self.counts["writes accepted"] + self.counts["writes refused"])
+                  self.counts["writes accepted"] + self.counts["writes refused"],
+                  self.counts["stops"])
         Path(self.path).write_text("\n".join(self.lines) + "\n")
 
     def law_coverage(self, p):
@@ -287,7 +296,7 @@ class Driver:
         state = {name: copy.copy(getattr(self, name)) for name in self.SAVED}
         state.update(model=copy_channel(self.model), lines=len(self.lines), reads=deque(self.reads),
                      counts=Counter(self.counts), coverage=Counter(self.coverage),
-                     law=Counter(self.law))
+                     law=Counter(self.law), stops=Counter(self.stops))
         return state
 
     def restore(self, state):
@@ -296,6 +305,7 @@ class Driver:
         del self.lines[state["lines"]:]
         self.model, self.reads = state["model"], state["reads"]
         self.counts, self.coverage, self.law = state["counts"], state["coverage"], state["law"]
+        self.stops = state["stops"]
 
     # HELPERS
 
@@ -406,6 +416,11 @@ SCENARIO_MINIMUMS = ["error limit in play", "error limit in observation", "error
      "soak sequencer accepts", "soak pulsed changes", "soak RF pulse end"]
 COUNT_MINIMUMS = {"learned": 80, "dropped": 50, "refused": 30, "reads": 15000,
                   "reads across a swap": 8, "writes refused": 8, "resets": 3}
+
+STOP_BITS = {"trip": ff_law.CAUSE_TRIP, "mode": ff_law.CAUSE_MODE, "clear": ff_law.CAUSE_CLEAR,
+             "disable": ff_law.CAUSE_DISABLE, "RF pulse end": ff_law.CAUSE_PULSE}
+STOP_MINIMUMS = [f"{cause} in {state}" for cause in STOP_BITS
+                 for state in ff_law.STATE_NAMES[ff_law.DELAY:]]
 
 CAUSE_BITS = {"trip": ff_law.CAUSE_TRIP, "mode": ff_law.CAUSE_MODE, "hold": ff_law.CAUSE_HOLD,
               "clear": ff_law.CAUSE_CLEAR, "disable": ff_law.CAUSE_DISABLE,
@@ -1345,9 +1360,11 @@ def main():
     print(f"scenario checks: {sum(d.coverage.values())} in {len(d.coverage)} kinds")
     law = ", ".join(f"{name} {count}" for name, count in sorted(d.law.items()))
     print(f"learning law: {law}")
+    print("stops: " + ", ".join(f"{name} {d.stops[name]}" for name in STOP_MINIMUMS))
     missing = [name for name, least in LAW_MINIMUMS.items() if d.law[name] < least]
     missing += [name for name, least in COUNT_MINIMUMS.items() if directed[name] < least]
     missing += [name for name in SCENARIO_MINIMUMS if not d.coverage[name]]
+    missing += [f"stop on {name}" for name in STOP_MINIMUMS if not d.stops[name]]
     if directed["unknown reads"] or directed["unknown values"]:
         missing.append("known table values")
     if soaked["learned"] < 80 or soaked["dropped"] < 80 or soaked["unknown values"] > soaked["played"] // 100:

@@ -7,6 +7,8 @@ module tb_ub_ff_table;
   localparam int unsigned NUM_EVENTS = 3;
   localparam int unsigned MAX_FIELDS = 13;
   localparam int unsigned CAUSE_W = $bits(ff_cause_t);
+  localparam int unsigned NUM_STOPS = 5;  // trip, mode, clear, disable, RF pulse end
+  localparam int unsigned NUM_PHASES = 4;  // delay to tail
 
   typedef struct {
     int     kind;
@@ -33,6 +35,7 @@ module tb_ub_ff_table;
   ff_clamp_t         clamp;
   logic              clamp_valid;
   ff_value_t         value;
+  logic              stop;
   ff_access_t        access;
   logic       [31:0] rdata;
   logic              refused;
@@ -61,7 +64,7 @@ module tb_ub_ff_table;
       .clamp_i       (clamp),
       .clamp_valid_i (clamp_valid),
       .value_o       (value),
-      .stop_o        (),
+      .stop_o        (stop),
       .access_i      (access),
       .rdata_o       (rdata),
       .refused_o     (refused),
@@ -153,6 +156,8 @@ module tb_ub_ff_table;
   int result_group;
   logic result_refused;
   int group_choice[int];
+  longint stop_clock = -1;  // clock of the model's last stop
+  ff_cause_t stop_causes;
   expected_event_t expected_events[$];
   int lag[NUM_EVENTS] = '{0, -1, -1};  // learned, dropped, refused
 
@@ -172,7 +177,10 @@ module tb_ub_ff_table;
   int unsigned sequencer_accepts = 0;
   int unsigned pulse_ends = 0;
   int unsigned pulse_drops = 0;
-  longint end_counts[5];
+  int unsigned stops_expected = 0;
+  int unsigned stops_seen = 0;
+  int unsigned stops_by_cause[NUM_STOPS][NUM_PHASES];
+  longint end_counts[6];
 
   // INPUTS
   ff_access_t access_held;
@@ -267,6 +275,10 @@ module tb_ub_ff_table;
         status_expected.pulses      = FF_COUNT_W'(field[4]);
         status_expected.learned     = FF_COUNT_W'(field[5]);
         status_expected.cause       = ff_cause_t'(CAUSE_W'(field[6]));
+      end
+      "D": begin
+        stop_clock  = at;
+        stop_causes = ff_cause_t'(CAUSE_W'(field[0]));
       end
       "N":     expected_events.push_back('{kind: int'(field[0]), first: field[1], last: field[2]});
       "U": begin
@@ -413,6 +425,46 @@ module tb_ub_ff_table;
     end
   endtask
 
+  // The counts by cause and phase come from the model, so they show what the
+  // stimulus reached even where the design missed a stop.
+  task automatic check_stop();
+    logic expected;
+    expected = stop_clock == clock;
+    check(!$isunknown(stop), "stop_o unknown");
+    check(!(stop === 1'b1 && status_expected.state == FF_IDLE), "stop_o high with no pulse running");
+    check(stop === expected, $sformatf(
+          "stop_o %0d, expected %0d (causes %b, state %0d)",
+          stop,
+          expected,
+          expected ? stop_causes : ff_cause_t'('0),
+          status_expected.state
+          ));
+    if (stop === 1'b1) stops_seen++;
+    if (expected) begin
+      int phase;
+      stops_expected++;
+      phase = int'(status_expected.state) - int'(FF_DELAY);
+      check(phase >= 0 && phase < NUM_PHASES, "stop record outside a pulse");
+      if (phase >= 0 && phase < NUM_PHASES) begin
+        if (stop_causes.trip) stops_by_cause[0][phase]++;
+        if (stop_causes.mode) stops_by_cause[1][phase]++;
+        if (stop_causes.clear) stops_by_cause[2][phase]++;
+        if (stop_causes.disabled) stops_by_cause[3][phase]++;
+        if (stop_causes.pulse) stops_by_cause[4][phase]++;
+      end
+    end
+  endtask
+
+  function automatic string stop_name(input int cause);
+    case (cause)
+      0: return "trip";
+      1: return "mode";
+      2: return "clear";
+      3: return "disable";
+      default: return "RF pulse end";
+    endcase
+  endfunction
+
   function automatic string event_name(input int kind_index);
     case (kind_index)
       0: return "learned";
@@ -516,6 +568,7 @@ module tb_ub_ff_table;
         end_counts[2] = field[2];
         end_counts[3] = field[3];
         end_counts[4] = field[4];
+        end_counts[5] = field[5];
         done = 1'b1;
       end else if (have_record && kind == "Z" && at == clock) begin
         // reset: events that could only show within it are dropped
@@ -538,6 +591,7 @@ module tb_ub_ff_table;
         result_active = 1'b0;
         access_until  = -1;
         busy_first    = -1;
+        stop_clock    = -1;
         cause_first   = -1;
         cause_last    = -1;
         next_record();
@@ -550,6 +604,7 @@ module tb_ub_ff_table;
           if (status.state != FF_IDLE) pulse_drops++;
         end
         check_value();
+        check_stop();
         check_status();
         check_events();
         check_result();
@@ -568,6 +623,7 @@ module tb_ub_ff_table;
         "event count differs from the vectors");
     check(read_checks == end_counts[3] && write_checks == end_counts[4],
           "result count differs from the vectors");
+    check(stops_expected == end_counts[5], "stop count differs from the vectors");
     $display("clocks %0d in %0d segments, resets %0d", total_clocks, segment + 1, resets);
     $display("value checks %0d (%0d with a table value), status checks %0d", value_checks,
              value_played, status_checks);
@@ -579,6 +635,12 @@ module tb_ub_ff_table;
              busy_longest, cause_windows);
     $display("pulsed clocks %0d, sequencer accepts %0d, RF pulse ends %0d (%0d in a pulse)",
              pulsed_clocks, sequencer_accepts, pulse_ends, pulse_drops);
+    $display("stops %0d, expected %0d", stops_seen, stops_expected);
+    for (int cause = 0; cause < NUM_STOPS; cause++) begin
+      $display("stops on %s: delay %0d, play %0d, observation %0d, tail %0d", stop_name(cause),
+               stops_by_cause[cause][0], stops_by_cause[cause][1], stops_by_cause[cause][2],
+               stops_by_cause[cause][3]);
+    end
     if (errors != 0) begin
       foreach (errors_by_kind[word]) $display("mismatches of %s: %0d", word, errors_by_kind[word]);
       $fatal(1, "feedforward table check failed with %0d errors", errors);

@@ -102,6 +102,7 @@ class PulseTiming(unittest.TestCase):
         self.assertEqual(states[last + 1], ff_law.IDLE)
         self.assertEqual(outputs[last + 1].status[2], 1)
         self.assertEqual(channel.table[1][0], (7 * 16384, -7 * 16384))
+        self.assertEqual([c for c, out in enumerate(outputs) if out.stop], [])
 
 
 class PulsedOperation(unittest.TestCase):
@@ -188,12 +189,30 @@ class PulsedOperation(unittest.TestCase):
         for clock in range(t):
             channel.step(Inputs(bank=bank))
         channel.table[0][:4] = [(1, 2), (3, 4), (5, 6), (7, 8)]
-        values = [channel.step(Inputs(trigger=int(c == t), pulsed=1, pulse_accept=int(c == t),
-                                      pulse_end=int(c == end), bank=bank)).value
-                  for c in range(t, end + 10)]
+        outputs = [channel.step(Inputs(trigger=int(c == t), pulsed=1, pulse_accept=int(c == t),
+                                       pulse_end=int(c == end), bank=bank))
+                   for c in range(t, end + 10)]
+        values = [out.value for out in outputs]
         self.assertEqual(values[end - t], (3, 4))
         self.assertEqual(values[end - t + 1:], [(0, 0)] * 9)
         self.assertEqual(channel.cause, ff_law.CAUSE_PULSE)
+        self.assertEqual([t + i for i, out in enumerate(outputs) if out.stop], [end])
+        self.assertEqual(outputs[end - t].stop, ff_law.CAUSE_PULSE)
+
+    def test_stop_needs_a_running_pulse(self):
+        # a trip in the tail's last clock stops the pulse, and one clock later finds it idle
+        bank = Bank(enable=1, length=1)
+        t = self.START
+        for offset in (0, 1):
+            channel = Channel()
+            for clock in range(t):
+                channel.step(Inputs(bank=bank))
+            channel.step(Inputs(trigger=1, bank=bank))
+            last = channel.pulse.end
+            outputs = [channel.step(Inputs(bank=bank, trip=int(c >= last + offset)))
+                       for c in range(t + 1, last + 4)]
+            stops = [t + 1 + i for i, out in enumerate(outputs) if out.stop]
+            self.assertEqual(stops, [] if offset else [last])
 
 
 if __name__ == "__main__":

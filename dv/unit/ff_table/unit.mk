@@ -10,6 +10,6 @@ test-ff-table:
 	$(PYTHON) dv/unit/ff_table/test_ff_law.py
 	$(PYTHON) dv/unit/ff_table/gen_ff_table.py --seed $(FF_TABLE_SEED) -o $(FF_TABLE_DIR)/vectors.txt
 	$(call ub_sim,dv/unit/ff_table/files.f,tb_ub_ff_table,$(FF_TABLE_SEED),+vectors=$(abspath $(FF_TABLE_DIR))/vectors.txt,$(FF_TABLE_DIR)/sim.log)
-	@grep -E "^(clocks|value checks|reads|events|busy|pulsed)" $(FF_TABLE_DIR)/sim.log
+	@grep -E "^(clocks|value checks|reads|events|busy|pulsed|stops)" $(FF_TABLE_DIR)/sim.log
 
 UNIT_TESTS += test-ff-table
