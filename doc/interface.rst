@@ -3205,6 +3205,10 @@ table value to the I/Q loop. Clocks below refer to loop frame m.
        2), and at the edge ending the clock in which a stopping cause is seen,
        where it becomes zero. The controller adds I in clock ``4m + 25`` and Q
        in clock ``4m + 27``
+   * - ``stop_o``
+     - controller
+     - high in the clock in which a stopping cause is seen while a pulse
+       runs, so the controller drops the component taken in that clock
    * - ``access_i``
      - register file
      - ``ff_access_t``, ``req`` high in the first clock a of a window access
