@@ -387,7 +387,8 @@ module ub_ctrl_iq
   `UB_ASSERT(a_write_phases, (!write[0] || phase_i == 2'd3) && (!write[1] || phase_i == 2'd1))
   `UB_ASSERT(a_switch_in_i_write_phase, switch_i |-> phase_i == 2'd3)
   `UB_ASSERT(a_switch_q_load_kept, switch_i && active_i && !trip_i ##1 active_i && !trip_i
-                                   ##1 active_i && !trip_i |=> integrator_q[1] == $past(integrator_q[1], 2))
+                                   ##1 active_i && !trip_i
+                                   |=> integrator_q[1] == $signed({$past(load_i.q, 3), HALF}))
   `UB_ASSERT(a_valid_latency, valid_o |-> $past(cav_iq_valid_i, LATENCY))
   `UB_ASSERT(a_phase_steps, $past(rst_ni) |-> phase_i == $past(phase_i) + 2'd1)
   `UB_ASSERT(a_raw_integrator, raw_integrator_q == (phase_i[1] ? integrator_q[1] : integrator_q[0]))
