@@ -1329,6 +1329,29 @@ within 8 LSB plus 0.1%, far less than any step of the tables.
        ``FF_CAUSE`` zero
      - 19,132
      -
+   * - ``pulse-ff-exit``
+     - every channel pulsed from one 64-frame segment at amplitude 1,000 and
+       phase 30,000, with the same setpoint in the bank, in an open loop (Kp 1,
+       no integral gain, no cavity input), so the drive is s + T while the
+       table plays. Feedforward of sixteen 2-frame entries, distinct in I and Q
+       by thousands of LSB, plays from pulse frame D + 8. In four pulses a
+       commit clearing ``PULSE_CTRL.enable`` lands while entries 6 and 7 play.
+       One ``FF_TRIGGER`` write per pulse, at each frame phase in turn, is
+       placed so that the last frame with a table value is each of the four
+       frames of a slot in turn, which ends the table on the first and on the
+       second frame of an entry. That frame is the one whose Q sum comes in the
+       clock before the landing, and its drive still reaches the DAC. Every
+       later drive is s plus that frame's drive, with no table value, and every
+       DAC word from two frames before the play to 20 frames after the last
+       table frame is within 8 LSB plus 0.1% of the rule after one rotation
+       fitted per channel. The step from the last table frame to the first
+       frame after the load is within s plus 0.1% of full scale in each
+       component. Each pulse ends with ``pulse_stopped`` alone, the sequencer
+       idle in segment 0, and the feedforward idle with nothing pending,
+       ``FF_CAUSE`` bits 1 (mode) and 7 (pulse), ``ff_dropped`` and its count
+       one higher
+     - 12,732
+     -
    * - ``pulse-tuner``
      - every cavity detuned by 21 to 30 kHz and coupled to its motor, 20
        pulses whose 90 flat-top frames carry the ``tuner`` flag, windows of

@@ -9,12 +9,15 @@
   localparam int OPS_EARLY_DELAY_COUNT = 3;
   localparam int OPS_EARLY_PULSES = 15;  // FF_DELAY 0 to D + 2 for D of 1 to 3
   localparam int OPS_EARLY_PULSE_CLOCKS = 4 * (3 + 2 + OPS_EARLY_DURATION) + 300;  // with its reads and commit
+  localparam int OPS_EXIT_LANDINGS = 4;
+  localparam int OPS_EXIT_LANDING_CLOCKS = 1500;  // commits, trigger, landing and status reads of six channels
 
   function automatic bit pulse_ops_budget(input string name, output longint budget);
     case (name)
       "pulse-trip":    budget = 1000 + 36 * 2 * OPS_PULSE_CLOCKS + 3 * 6000;
       "pulse-ff":      budget = OPS_FF_END_CLOCK + 4 * OPS_PULSE_CLOCKS + 2000;
       "pulse-ff-early": budget = 4 * FF_CLEAR_FRAMES + 2 * OPS_EARLY_PULSES * OPS_EARLY_PULSE_CLOCKS + 2000;
+      "pulse-ff-exit": budget = 4 * FF_CLEAR_FRAMES + OPS_EXIT_LANDINGS * OPS_EXIT_LANDING_CLOCKS + 4000;
       "pulse-tuner":   budget = 2000 + 24 * OPS_PULSE_CLOCKS;
       "pulse-capture": budget = 2000 + 8 * OPS_PULSE_CLOCKS;
       "pulse-vs":      budget = OPS_VS_END_CLOCK + 10 * OPS_PULSE_CLOCKS + 2000;
@@ -32,6 +35,7 @@
       "pulse-trip":    test_pulse_trip();
       "pulse-ff":      test_pulse_ff();
       "pulse-ff-early": test_pulse_ff_early();
+      "pulse-ff-exit": test_pulse_ff_exit();
       "pulse-tuner":   test_pulse_tuner();
       "pulse-capture": test_pulse_capture();
       "pulse-vs":      test_pulse_vs();
@@ -1657,6 +1661,309 @@
     ops_early_pass(1'b0, accepted);
     start_synth(HOLD_IQ_FREQ_WORD);
     ops_early_pass(1'b1, accepted);
+  endtask
+
+  // PULSE-FF-EXIT
+  // An open loop (Kp 1, no integral gain, no cavity input) at a fixed setpoint s plays
+  // two-frame entries when a commit clears PULSE_CTRL.enable mid-segment. The table adds
+  // Q to frame m in clock 4m + 27 and stops at the edge ending the landing clock L, so a
+  // landing in clock 4 (m + 7) ends the table after frame m, whose drive still reaches
+  // the DAC. Frame m + 1 is the first to read the integrators after the load, and they
+  // hold the drive of the frame before it, s + T. Every later drive is s + (s + T) with
+  // no table value. The four landings end the table on the first and on the second
+  // frame of an entry in turn.
+  localparam int OPS_EXIT_DELAY = 1;  // PULSE_DELAY
+  localparam int OPS_EXIT_DURATION = 64;
+  localparam int OPS_EXIT_FF_DELAY = OPS_EXIT_DELAY + 8;  // play from the seventh drive of segment 0
+  localparam int OPS_EXIT_ENTRY_LOG2 = 1;
+  localparam int OPS_EXIT_LENGTH = 16;
+  localparam int OPS_EXIT_FIRST_FRAME = 12;  // play frame of the last table frame at the first landing
+  localparam int OPS_EXIT_TABLE_LAG = 7;  // frames from the last table frame to the landing
+  localparam int OPS_EXIT_AFTER = 20;  // frames checked after the last table frame
+  localparam int OPS_EXIT_SP_AMP = 1000;
+  localparam int OPS_EXIT_SP_PHASE = 30000;
+  localparam int OPS_EXIT_I [OPS_EXIT_LENGTH] = '{12000, -9000, 15000, -6000, 21000, -13000, 7000, -18000,
+                                                  10000, -4000, 24000, -11000, 5000, -16000, 19000, -8000};
+  localparam int OPS_EXIT_Q [OPS_EXIT_LENGTH] = '{-7000, 14000, -11000, 5000, -20000, 9000, -15000, 12000,
+                                                  -4500, 17000, -9500, 6000, -13500, 22000, -5500, 10500};
+
+  typedef struct {
+    longint s;
+    longint t;
+    longint m0;
+    longint s0;
+    longint e;
+    longint landing;
+    longint last_table;  // last loop frame whose drive carries a table value
+    int     frame;       // its play frame
+  } ops_exit_pulse_t;
+
+  function automatic pulse_table_t ops_exit_table();
+    pulse_table_t segments;
+    segments.push_back(pulse_segment(OPS_EXIT_SP_AMP, OPS_EXIT_SP_PHASE, 0, 0, OPS_EXIT_DURATION, 1'b0, 1'b0, 1'b1));
+    return segments;
+  endfunction
+
+  // Entry that the table adds to loop frame m while it plays, or -1
+  function automatic int ops_exit_entry(input ops_exit_pulse_t p, input longint m);
+    longint f;
+    f = m - p.m0 - OPS_EXIT_FF_DELAY;
+    if (f < 0 || f >= (longint'(OPS_EXIT_LENGTH) << OPS_EXIT_ENTRY_LOG2)) return -1;
+    return int'(f >> OPS_EXIT_ENTRY_LOG2);
+  endfunction
+
+  // Drive of loop frame m from the setpoint, the table and the integrator load
+  function automatic void ops_exit_drive(input ops_exit_pulse_t p, input longint m, output real re, output real im);
+    real s_re;
+    real s_im;
+    int k;
+    pulse_setpoint_iq(OPS_EXIT_SP_AMP, OPS_EXIT_SP_PHASE, s_re, s_im);
+    k = ops_exit_entry(p, m <= p.last_table ? m : p.last_table);
+    re = s_re;
+    im = s_im;
+    if (k >= 0) begin
+      re += real'(OPS_EXIT_I[k]);
+      im += real'(OPS_EXIT_Q[k]);
+    end
+    if (m > p.last_table) begin
+      re += s_re;
+      im += s_im;
+    end
+  endfunction
+
+  // Frames checked in each landing: two with the setpoint alone, the play up to the
+  // landing, and OPS_EXIT_AFTER frames of CW after it
+  function automatic longint ops_exit_first(input ops_exit_pulse_t p);
+    return p.m0 + OPS_EXIT_FF_DELAY - 2;
+  endfunction
+
+  function automatic longint ops_exit_last(input ops_exit_pulse_t p);
+    return p.last_table + OPS_EXIT_AFTER;
+  endfunction
+
+  function automatic string ops_exit_name(input int index, input ops_exit_pulse_t p);
+    string place;
+    if (p.frame % (1 << OPS_EXIT_ENTRY_LOG2) == 0) place = "first";
+    else place = "second";
+    return $sformatf("landing %0d (table ends on the %s frame of entry %0d)", index, place,
+                     p.frame >> OPS_EXIT_ENTRY_LOG2);
+  endfunction
+
+  // One landing. The trigger edge is chosen among four frames so that the last table
+  // frame is play frame OPS_EXIT_FIRST_FRAME + index, which turns the landing through the
+  // four frames of a slot. The shadow enable is cleared before the trigger.
+  task automatic ops_exit_landing(input int index, output ops_exit_pulse_t p);
+    longint base;
+    longint s;
+    longint last_table;
+    string what;
+
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) pulse_write_bank(ch, 1'b1, 1'b0, OPS_EXIT_DELAY);
+    pulse_commit(pulse_all_channels());
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      pulse_write_bank(ch, 1'b0, 1'b0, OPS_EXIT_DELAY);
+      apb.write_ok(chan_addr(ch, REG_CH_STATUS), 32'hFFFF);
+    end
+
+    // Trigger edge whose last table frame lands on a slot boundary
+    base = ((clock_count + 40) / SLOT_CLOCKS + 1) * SLOT_CLOCKS;
+    p.s = -1;
+    for (int q = 0; q < 4; q++) begin
+      s = base + 4 * q + index % 4;
+      last_table = ff_frame0(pulse_accept(s)) + OPS_EXIT_FF_DELAY + OPS_EXIT_FIRST_FRAME + index;
+      if ((4 * (last_table + OPS_EXIT_TABLE_LAG)) % SLOT_CLOCKS == 0) p.s = s;
+    end
+    check(p.s >= 0, $sformatf("landing %0d: no trigger edge from clock %0d puts the landing on a slot boundary", index,
+                              base));
+    if (p.s < 0) return;
+    wait_clock(p.s - 2);
+    pulse_trigger_soft(index % 4, s);
+    check(s == p.s, $sformatf("landing %0d: trigger edge %0d, planned %0d", index, s, p.s));
+    p.t = pulse_accept(p.s);
+    p.m0 = ff_frame0(p.t);
+    p.s0 = pulse_s0(p.s, OPS_EXIT_DELAY);
+    p.e = pulse_end(p.s0, OPS_EXIT_DURATION);
+    p.frame = OPS_EXIT_FIRST_FRAME + index;
+    p.last_table = p.m0 + OPS_EXIT_FF_DELAY + p.frame;
+    p.landing = 4 * (p.last_table + OPS_EXIT_TABLE_LAG);
+    what = $sformatf("%s in clock %0d, trigger accepted in clock %0d, S0 %0d, E %0d", ops_exit_name(index, p),
+                     p.landing, p.t, p.s0, p.e);
+    check(p.landing % SLOT_CLOCKS == 0 && p.landing > p.s0 + 4 * 8 && p.landing + 4 * 16 < p.e,
+          $sformatf("%s: not a slot boundary in the middle of the segment", what));
+    check(ops_exit_first(p) >= (p.s0 - SUM_OUT_CLOCK + FRAME_CLOCKS - 1) / FRAME_CLOCKS + 3,
+          $sformatf("%s: the first frame checked comes before the setpoint reaches the drive", what));
+    check(clock_count < p.landing - 6, $sformatf("%s: commit asked for in clock %0d", what, clock_count));
+    commit_at(pulse_commit_bits(pulse_all_channels()), p.landing);
+    wait_clock(ff_dac_edge(ops_exit_last(p)) + 8);
+
+    // The RF pulse stopped, and the feedforward pulse with it by both causes
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      pulse_expect_events(ch, 1'b0, 1'b1, 1'b0, what);
+      pulse_expect_state(ch, pulse_state_word(PULSE_IDLE, 0, 1'b1, 1'b1, 1'b0, 1'b0), what);
+      ff_trip_pulses[ch]++;
+      ff_trip_expect(ch, FF_CAUSE_W'((1 << FF_CAUSE_MODE) | (1 << FF_CAUSE_PULSE)), 3'b010, what);
+    end
+  endtask
+
+  // Mean drive of loop frame m over its four DAC word pairs, rotated back by `rotation`
+  function automatic void ops_exit_frame(input int ch, input longint m, input real rotation, output real re,
+                                         output real im);
+    real x_re;
+    real x_im;
+    re = 0.0;
+    im = 0.0;
+    for (longint e = ff_dac_edge(m); e < ff_dac_edge(m + 1); e++) begin
+      pulse_dac_drive(ch, e, x_re, x_im);
+      re += (x_re * $cos(rotation) + x_im * $sin(rotation)) / 4.0;
+      im += (x_im * $cos(rotation) - x_re * $sin(rotation)) / 4.0;
+    end
+  endfunction
+
+  // Every DAC word of every landing on channel ch against the rule, after one rotation
+  // fitted to the words up to the landings, and the step from the last table frame to
+  // the first drive after the load against the mode switch bound in each component
+  task automatic ops_exit_check(input int ch, input ops_exit_pulse_t pulses[$], input bit report, output real worst,
+                                output real worst_step);
+    longint e;
+    real re;
+    real im;
+    real expected_re;
+    real expected_im;
+    real seen_re;
+    real seen_im;
+    real sum_re;
+    real sum_im;
+    real rotation;
+    real error;
+    real tolerance;
+    real before_re;
+    real before_im;
+    real after_re;
+    real after_im;
+    real step_re;
+    real step_im;
+    real term_re;
+    real term_im;
+    real bound_re;
+    real bound_im;
+    int bad;
+    int words;
+    string what;
+
+    sum_re = 0.0;
+    sum_im = 0.0;
+    foreach (pulses[j]) begin
+      for (e = ff_dac_edge(ops_exit_first(pulses[j])); e < ff_dac_edge(pulses[j].last_table + 1); e++) begin
+        if (!dac_log[ch].exists(e)) continue;
+        pulse_dac_drive(ch, e, re, im);
+        ops_exit_drive(pulses[j], ff_dac_frame(e), expected_re, expected_im);
+        sum_re += re * expected_re + im * expected_im;
+        sum_im += im * expected_re - re * expected_im;
+      end
+    end
+    rotation = $atan2(sum_im, sum_re);
+
+    worst = 0.0;
+    worst_step = 0.0;
+    pulse_setpoint_iq(OPS_EXIT_SP_AMP, OPS_EXIT_SP_PHASE, term_re, term_im);
+    bound_re = abs_real(term_re) + 0.001 * 131072.0;
+    bound_im = abs_real(term_im) + 0.001 * 131072.0;
+    foreach (pulses[j]) begin
+      what = $sformatf("%s: channel %0d", ops_exit_name(j, pulses[j]), ch);
+      bad = 0;
+      words = 0;
+      for (e = ff_dac_edge(ops_exit_first(pulses[j])); e < ff_dac_edge(ops_exit_last(pulses[j]) + 1); e++) begin
+        if (!dac_log[ch].exists(e)) begin
+          check(1'b0, $sformatf("%s: no DAC record at edge %0d", what, e));
+          return;
+        end
+        pulse_dac_drive(ch, e, re, im);
+        seen_re = re * $cos(rotation) + im * $sin(rotation);
+        seen_im = im * $cos(rotation) - re * $sin(rotation);
+        ops_exit_drive(pulses[j], ff_dac_frame(e), expected_re, expected_im);
+        error = hypot(seen_re - expected_re, seen_im - expected_im);
+        tolerance = 8.0 + 0.001 * hypot(expected_re, expected_im);
+        worst = max_real(worst, error);
+        words++;
+        if (!(error <= tolerance)) begin
+          bad++;
+          if (bad <= 2) note($sformatf("%s: DAC edge %0d (frame %0d, last table frame %0d) seen (%.1f, %.1f), expected (%.1f, %.1f)",
+                                       what, e, ff_dac_frame(e), pulses[j].last_table, seen_re, seen_im, expected_re,
+                                       expected_im));
+        end
+      end
+      check(bad == 0 && words > 0, $sformatf("%s: %0d of %0d DAC words off the rule", what, bad, words));
+
+      // The proportional term of the first frame after the load is s, because no cavity
+      // input leaves e = s.
+      ops_exit_frame(ch, pulses[j].last_table, rotation, before_re, before_im);
+      ops_exit_frame(ch, pulses[j].last_table + 1, rotation, after_re, after_im);
+      step_re = after_re - before_re;
+      step_im = after_im - before_im;
+      worst_step = max_real(worst_step, max_real(abs_real(step_re) - abs_real(term_re),
+                                                 abs_real(step_im) - abs_real(term_im)));
+      check(abs_real(step_re) <= bound_re && abs_real(step_im) <= bound_im,
+            $sformatf("%s: drive (%.1f, %.1f) after the load against (%.1f, %.1f) before, a step of (%.1f, %.1f) beyond the bound (%.1f, %.1f)",
+                      what, after_re, after_im, before_re, before_im, step_re, step_im, bound_re, bound_im));
+      if (report) begin
+        note($sformatf("%s: frame %0d drive (%.1f, %.1f), first after the load (%.1f, %.1f), step (%.1f, %.1f), s (%.1f, %.1f)",
+                       what, pulses[j].last_table, before_re, before_im, after_re, after_im, step_re, step_im, term_re,
+                       term_im));
+      end
+    end
+    note($sformatf("pulse-ff-exit: channel %0d rotation %.2f deg, worst drive error %.1f LSB", ch,
+                   rotation * 180.0 / PI, worst));
+  endtask
+
+  task automatic test_pulse_ff_exit();
+    ops_exit_pulse_t pulses[$];
+    ops_exit_pulse_t p;
+    ff_bank_t bank;
+    int values_i[$];
+    int values_q[$];
+    real worst;
+    real worst_all;
+    real worst_step;
+    real worst_step_all;
+
+    pulse_open_start(1'b0, OPS_EXIT_DELAY, ops_exit_table(), "exit table");
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      write_chan(ch, REG_SP_AMP, 32'(OPS_EXIT_SP_AMP));
+      write_chan(ch, REG_SP_PHASE, 32'(OPS_EXIT_SP_PHASE));
+    end
+    bank = ff_bank_reset();
+    bank.enable = 1'b1;
+    bank.entry_log2 = FF_LOG2_W'(OPS_EXIT_ENTRY_LOG2);
+    bank.length = FF_LENGTH_W'(OPS_EXIT_LENGTH);
+    bank.delay = FF_DELAY_W'(OPS_EXIT_FF_DELAY);
+    ff_setup(pulse_all_channels(), bank);
+    for (int k = 0; k < OPS_EXIT_LENGTH; k++) begin
+      values_i.push_back(int'(longint'(OPS_EXIT_I[k]) * FF_HOST_UNIT));
+      values_q.push_back(int'(longint'(OPS_EXIT_Q[k]) * FF_HOST_UNIT));
+    end
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      ff_wait_idle(ch, 4 * FF_CLEAR_FRAMES);
+      ff_write_table(ch, 0, values_i, values_q);
+    end
+    ff_trip_reset_state();
+
+    record_dac = 1'b1;
+    for (int index = 0; index < OPS_EXIT_LANDINGS; index++) begin
+      ops_exit_landing(index, p);
+      if (p.s < 0) return;
+      pulses.push_back(p);
+    end
+    record_dac = 1'b0;
+
+    worst_all = 0.0;
+    worst_step_all = 0.0;
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      ops_exit_check(ch, pulses, ch == 0 || ch == NUM_CHANNELS - 1, worst, worst_step);
+      worst_all = max_real(worst_all, worst);
+      worst_step_all = max_real(worst_step_all, worst_step);
+    end
+    note($sformatf("pulse-ff-exit: %0d landings on %0d channels, worst drive error %.1f LSB, step at most %.1f LSB beyond the proportional term",
+                   pulses.size(), NUM_CHANNELS, worst_all, worst_step_all));
   endtask
 
   // PULSE-TUNER

@@ -103,7 +103,7 @@ marked).
 | Pulse table of 256 x 64 bits per channel in one SRAM macro, two halves, cleared after reset, host window at 5 wait states with the segment landing whole at its last word, writes to the active half and zero durations refused, a swap command applied at the next accepted trigger | `apb`, `apb-random`, `pulse-swap`, `pulse-mode` |
 | Controller in pulsed operation: the ramp takes its targets and steps from the playing segment, the loop held between pulses, pulsed operation on and off in idle and mid-pulse, SEL with pulsed operation refused, every feedback latency as in CW | `pulse-latency`, `pulse-loop-iq`, `pulse-loop-ap`, `pulse-mode` |
 | Trips in pulsed operation: collapse runs started in `collapse`-flagged frames lined up with the detector sample, the established flag kept clear, and after leaving pulsed operation or a group set again only once the ramp has settled | `pulse-trip` |
-| Feedforward, tuner, capture and groups in pulsed operation: the table's trigger taken only with the sequencer's and a pulse past its RF pulse dropped with cause bit 7, tuner windows of `tuner`-flagged frames only, the pulse-start capture freeze replaced by a trip, the leader's pulse state to its followers, a table that starts to play while the loop is held | `pulse-ff`, `pulse-ff-early`, `pulse-tuner`, `pulse-capture`, `pulse-vs` |
+| Feedforward, tuner, capture and groups in pulsed operation: the table's trigger taken only with the sequencer's and a pulse past its RF pulse dropped with cause bit 7, tuner windows of `tuner`-flagged frames only, the pulse-start capture freeze replaced by a trip, the leader's pulse state to its followers, a table that starts to play while the loop is held, a table playing when pulsed operation is left | `pulse-ff`, `pulse-ff-early`, `pulse-ff-exit`, `pulse-tuner`, `pulse-capture`, `pulse-vs` |
 
 The unit benches, the proofs and the mutants of `make ci` are described in
 [doc/test_plan.rst](doc/test_plan.rst).
