@@ -337,16 +337,29 @@ module ub_ctrl_iq
   end
 
   // Trip wins over the bumpless load, and the load over an update. A change of
-  // the follower role loads as a switch into the same mode does.
+  // the follower role loads as a switch into the same mode does. A switch that
+  // keeps I/Q mode comes while the frame of its I write is in flight, and that
+  // frame's drive, presented at the next edge, is the last before the load, so
+  // the load takes it instead of the drive already presented.
   logic [1:0] write;
+  iq_t        switch_load;
 
   assign write[0] = run_q[I_WRITE];
   assign write[1] = run_q[Q_WRITE];
 
+  always_comb begin
+    switch_load = load_i;
+    if (active_i && run_q[I_WRITE]) begin
+      switch_load.i = drive_i_q;
+      switch_load.q = drive;
+    end
+  end
+
   for (genvar part = 0; part < 2; part++) begin : g_integrator
     logic signed [INT_W-1:0] integrator_load;
 
-    assign integrator_load = (part == 0) ? $signed({load_i.i, HALF}) : $signed({load_i.q, HALF});
+    assign integrator_load = (part == 0) ? $signed({switch_load.i, HALF})
+                                         : $signed({switch_load.q, HALF});
 
     always_comb begin
       integrator_d[part] = integrator_q[part];
@@ -382,13 +395,15 @@ module ub_ctrl_iq
   `UB_ASSERT(a_trip_drops_drive, $past(trip_i) |-> !valid_o)
   `UB_ASSERT(a_one_write, !(write[0] && write[1]))
   `UB_ASSERT(a_switch_loads, $past(switch_i && !trip_i)
-                             |-> integrator_q[0] == $signed({$past(load_i.i), HALF})
-                             && integrator_q[1] == $signed({$past(load_i.q), HALF}))
+                             |-> integrator_q[0] == $signed({$past(switch_load.i), HALF})
+                             && integrator_q[1] == $signed({$past(switch_load.q), HALF}))
+  `UB_ASSERT(a_switch_loads_next_drive, switch_i && active_i && run_q[I_WRITE] && !trip_i
+                                        |=> drive_o == $past(switch_load))
   `UB_ASSERT(a_write_phases, (!write[0] || phase_i == 2'd3) && (!write[1] || phase_i == 2'd1))
   `UB_ASSERT(a_switch_in_i_write_phase, switch_i |-> phase_i == 2'd3)
   `UB_ASSERT(a_switch_q_load_kept, switch_i && active_i && !trip_i ##1 active_i && !trip_i
                                    ##1 active_i && !trip_i
-                                   |=> integrator_q[1] == $signed({$past(load_i.q, 3), HALF}))
+                                   |=> integrator_q[1] == $signed({$past(switch_load.q, 3), HALF}))
   `UB_ASSERT(a_valid_latency, valid_o |-> $past(cav_iq_valid_i, LATENCY))
   `UB_ASSERT(a_phase_steps, $past(rst_ni) |-> phase_i == $past(phase_i) + 2'd1)
   `UB_ASSERT(a_raw_integrator, raw_integrator_q == (phase_i[1] ? integrator_q[1] : integrator_q[0]))

@@ -881,9 +881,11 @@ class Checker:
     # Leaving pulsed operation while a segment plays loads the integrators as a
     # mode switch does, and the first drive formed after it steps by no more
     # than its proportional term plus 0.1% of full scale from the loaded drive.
-    # In I/Q mode the frames in flight run on, so the first drive formed after
-    # the load is that of the first frame that reads its integrators after it,
-    # and that frame must read the load in both components.
+    # In I/Q mode the frames in flight run on. The frame whose drive is
+    # presented at the edge ending the landing clock gives the last drive
+    # before the load, the first drive formed after the load is that of the
+    # first frame that reads its integrators after it, and that frame must
+    # read the load in both components.
     def check_pulsed_exits(self):
         drives = sorted(self.dump.records["D"].items())
         for clock, level in self.dump.pulsed_levels:
@@ -898,7 +900,8 @@ class Checker:
             if self.dump.trip_between(clock - 64, clock + 64):
                 self.fail(f"loop held around the exit from pulsed operation in clock {clock}")
                 continue
-            before = [d for c, d in drives if c <= clock]
+            last_clock = clock + 1 if mode == 0 else clock
+            before = [d for c, d in drives if c <= last_clock]
             last = complex(before[-1][1], before[-1][2])
             values = self.dump.records["I"].get(clock + 1)
             if mode == 0:
