@@ -43,7 +43,10 @@ sequencer's triggers and dropping at the end of an RF pulse, a trigger in the
 clock of a trip, a swap during a running pulse, a reference hold and a mode
 change in mid-pulse, followers taking the leader's segment flags, and a held
 frame between pulses at the shortest period, and found no fault there. DR-34
-came from a failing top-level pulse test.
+came from a failing top-level pulse test. DR-35 came from a tuner assertion
+that failed in random runs, DR-36 from controller assertions that failed on a
+legal pulsed feedforward case, and DR-37 and DR-38 from a check of the other
+assertions on that case.
 
 The table keeps each case, its severity, the fix (or the reason there is none)
 and what covers it today. Target names are the make targets of the
@@ -904,3 +907,75 @@ Findings
        only a settled frame or a re-arm sets the flag and that such a frame
        does set it. ``test-ctrl`` checks ``amp_settled_o`` in every clock
        against the ramp, which it checks against its model.
+   * - DR-35
+     - medium
+     - A commit that changed ``CH_CTRL.mode`` and ``avg_log2`` from 2 to 3
+       landed inside a tuner window. The mode-change strobe came in the clock
+       of a forward frame and restarted the window, so that frame was the
+       first of the new window, but the window fields were latched only for a
+       frame that came with the count already at zero. The new window ran
+       four frames on the old length and its first pulse rose 16 clocks early.
+       A new ``TUNER_DEADBAND`` applied a window late in the same way, so a
+       deadband raised from 100 to 200 against an error of 150 still stepped.
+       A change of the follower role or of pulsed operation did the same.
+     - The fields are also latched for a forward frame whose clock restarts
+       the window, which covers the strobe and the enable, the only restarts
+       that can come in the clock of a frame.
+     - ``test-tuner`` lands the strobe of each kind and the enable in each
+       clock of a frame with new fields and checks the first pulse against
+       its window model. ``test-top-tuner-mode-fields``, ``-pulsed`` and
+       ``-follower`` (both builds) change the mode, pulsed operation and the
+       role inside a window with a new ``avg_log2`` or ``TUNER_DEADBAND`` and
+       time the first step. ``a_window_bank_of_first_frame`` (``ub_tuner``)
+       runs in every simulation.
+   * - DR-36
+     - note
+     - A pulsed channel with ``PULSE_DELAY`` D of 1 to 3 and an
+       ``FF_DELAY`` of 0 to D plays its first feedforward entries while the
+       loop is held. The DAC stayed zero in those frames and carried the
+       right entries from segment 0, but ``a_table_i_in_sum`` and
+       ``a_table_q_in_sum`` (``ub_ctrl_iq``) failed, because they compared
+       the sum's table component with the table value without the hold that
+       zeroes it.
+     - Both assertions expect zero after a clock of hold or of another mode.
+       No other assertion rests on the table staying idle while the loop is
+       held.
+     - ``test-top-pulse-ff-early`` (both builds) runs D of 1 to 3 with every
+       ``FF_DELAY`` from 0 to D + 2 and checks every DAC word of segment 0.
+   * - DR-37
+     - medium
+     - A host left pulsed operation while a segment and a feedforward pulse
+       played in I/Q mode. The mode-change strobe stopped the feedforward
+       pulse, but the loop was neither held nor in another mode, so the sum
+       still took the table's I component of that clock. The first drive
+       after the landing added ``T_k,I`` to an integrator that the load had
+       given it already, a step of about ``T_k,I``. The end of an RF pulse
+       past which a feedforward pulse still played took the component in the
+       same way, though the hold dropped that drive.
+     - The table gives its stop to the controller (``stop_o``), and the sum
+       drops the component taken in the clock of any stop.
+     - ``test-top-pulse-ff-exit`` (both builds) leaves pulsed operation with a
+       table playing and checks the drive after the landing. ``test-ff-table``
+       checks ``stop_o`` in every clock against its model, with every cause
+       in every pulse phase.
+   * - DR-38
+     - medium
+     - In the same case the switch loads both I/Q integrators, but the loop
+       stays in I/Q mode and its frames in flight run on. The frame whose I
+       write fell in the landing clock lost that write to the load, and its Q
+       write two clocks later, formed from an integrator read before the load,
+       replaced the Q load, so once the table stopped the Q drive stepped by
+       the whole ``T_k,Q``. The load also took the drive presented before that
+       frame's, although that frame's drive reached the DAC after it, so
+       where the table entry changed between the two frames the first drive
+       after the load stepped by the difference of two entries.
+     - The load takes the drive of the frame in flight, and that frame's Q
+       write is dropped too, so every frame that reads its integrators after
+       the landing reads the last drive before it in both components.
+     - ``test-top-pulse-ff-exit`` (both builds) leaves pulsed operation in
+       each loop frame of a slot with the table ending on the first and on
+       the second frame of an entry, and bounds the step of both components
+       at the DAC. ``test-ctrl`` requires the load to be the drive of the
+       frame in flight and the first frame after the landing to read it in
+       both components. ``a_switch_loads_next_drive`` and
+       ``a_switch_q_load_kept`` (``ub_ctrl_iq``) run in every simulation.

@@ -1732,11 +1732,12 @@ the active bank:
      - runs on. The ramp moves from its value towards the bank's setpoint at
        the bank's steps, and the integrators take the load of a mode switch,
        so the drive step stays within the mode switch bound. The mode is
-       unchanged, so the drives in flight reach the DAC. In I/Q mode every
-       frame that reads its integrators after the landing reads the load,
-       and the frame whose I write falls in the landing clock writes neither
-       integrator. In amplitude/phase mode the frames still in the loop stop
-       at the load, as at a mode switch
+       unchanged, so the drives in flight reach the DAC. In I/Q mode the
+       load is the drive of the frame whose I write falls in the landing
+       clock, which is presented at the edge ending it. That frame writes
+       neither integrator, and every frame that reads its integrators after
+       the landing reads the load. In amplitude/phase mode the frames still
+       in the loop stop at the load, as at a mode switch
    * - ``CH_CTRL.mode`` changed, ``PULSE_CTRL.enable`` still set
      - held
    * - the channel becomes a follower
