@@ -213,6 +213,31 @@ unchanged.
      - ``make gate-xcheck``
      - passed, 6,020 clocks checked
      - 10 s
+   * - routed units, release 1.4.1
+     - ``make equiv-ub_tuner``, ``make equiv-ub_chan_ctrl``,
+       ``make equiv-ub_ff_table``, ``make equiv-ub_fault_mgr``
+     - 4 of 4 units laid out for release 1.4.1 proved
+     - under 1 s, 8 s, 11 s and under 1 s
+   * - planted difference, release 1.4.1
+     - ``make equiv-probe``
+     - not equivalent, as required
+     - 14 s
+   * - eight tests, small build, release 1.4.1
+     - ``make gate-sim-<test>-small``
+     - passed, the figures of release 1.4
+     - 2 to 13 s each
+   * - eight tests, large build, release 1.4.1
+     - ``make gate-sim-<test>-large``
+     - passed, the same figures
+     - 3 to 19 s each
+   * - small build from unknown state, release 1.4.1
+     - ``make gate-xcheck``
+     - passed, 5,252 clocks checked
+     - 2 s
+   * - large build from unknown state, release 1.4.1
+     - ``make gate-xcheck``
+     - passed, 6,020 clocks checked
+     - 4 s
 
 The gate-level ``vs-trip`` test passed 274 checks on the small build and 566
 on the large one, with every member's interlock, collapse and forward source
@@ -260,11 +285,26 @@ and the probe was found not equivalent as required. ``make equiv`` itself
 was not run. The other seven units did not change, so their proofs of
 earlier releases still stand.
 
+For release 1.4.1 the tuner, the channel controller and the feedforward
+table were proved with ``make equiv-<unit>`` after their layouts on their
+final RTL, and the fault manager, laid out again for the purpose, was proved
+before ``make equiv-probe`` ran on it. All four were proved equivalent, the
+feedforward table with its macro compared at its pins, and the probe was
+found not equivalent as required. The eight gate-level tests and the reset
+check ran on the netlists of the final ``make synth`` run of this release,
+with three simulator threads on a machine shared with simulation jobs. All
+sixteen targets of ``make gate-sim`` and both reset checks passed with the
+figures of release 1.4: 30 and 51 clocks in ``latency``, 51 in
+``sel-latency``, 30 / 51 / 51 in every group configuration, 274 and 566
+checks in ``vs-trip``, and 648 and 1,113 in ``pulse-latency``, with every
+segment 0 and first DAC word in the clocks of RTL. ``make equiv`` itself was
+not run, and the other fifteen units keep their proofs of earlier releases.
+
 Each unit with the cell instances of its routed netlist (the SRAM macros
 included) and the checker's run time, from ``make equiv-<unit>``. Rows of
 earlier releases are carried from those releases. The routed netlist leaves
 out the antenna diodes that the router placed, so a unit with diodes has
-fewer cells here than in the layout table, from one in ``ub_tuner`` to 18 in
+fewer cells here than in the layout table, up to 18 in
 ``ub_regfile_core_large``.
 
 .. list-table::
@@ -316,9 +356,9 @@ fewer cells here than in the layout table, from one in ``ub_tuner`` to 18 in
      - 61 s
      - proved
    * - ``ub_chan_ctrl``
-     - 1.4
-     - 24,348
-     - 44 s
+     - 1.4.1
+     - 23,743
+     - 8 s
      - proved
    * - ``ub_upconv``
      - 1.4
@@ -326,9 +366,9 @@ fewer cells here than in the layout table, from one in ``ub_tuner`` to 18 in
      - 9 s
      - proved
    * - ``ub_tuner``
-     - 1.4
-     - 2,716
-     - 2 s
+     - 1.4.1
+     - 2,718
+     - under 1 s
      - proved
    * - ``ub_fault_mgr``
      - 1.4
@@ -356,9 +396,9 @@ fewer cells here than in the layout table, from one in ``ub_tuner`` to 18 in
      - 2 s
      - proved, SRAM macros compared at their pins
    * - ``ub_ff_table``
-     - 1.4
-     - 15,858
-     - 10 s
+     - 1.4.1
+     - 15,458
+     - 11 s
      - proved, SRAM macro compared at its pins
    * - ``ub_pulse_seq``
      - 1.4
@@ -371,9 +411,9 @@ fewer cells here than in the layout table, from one in ``ub_tuner`` to 18 in
      - 7 s
      - proved
 
-The channel controller took 44 s, against 52 s at release 1.3.1, 55 s at
-release 1.3, 108 s at release 1.2 and 16 s at release 1.1, each on a machine
-that was also running other jobs.
+The channel controller took 8 s, against 44 s at release 1.4, 52 s at
+release 1.3.1, 55 s at release 1.3, 108 s at release 1.2 and 16 s at release
+1.1, each on a machine that was also running other jobs.
 
 Limits
 ------

@@ -191,6 +191,21 @@ half a minute and one to two minutes on eight threads of a loaded machine.
      - 0.0
      - ``u_ref_ddc.u_cic_cos.history_q[2][0]`` to
        ``u_ref_ddc.u_cic_cos.oldest_q[29]``
+   * - ``ub_llrf_small`` release 1.4.1
+     - 457,049
+     - 9,849,134
+     - 1.97
+     - 0.212
+     - 0.0
+     - ``u_synth.pll_even_q[29]`` to ``u_synth.u_sincos_even.lookup_q[69]``
+   * - ``ub_llrf_large`` release 1.4.1
+     - 863,490
+     - 18,969,609
+     - 0.33
+     - 0.204
+     - 0.0
+     - ``u_ctrl.drive_turn_q`` to ``u_polar_to_iq.u_sincos.lookup_q[11]`` in
+       channel 2
 
 The release 1.1 rows add the self-excited mode (the frequency tracker, the
 controller's SEL path, the tuner's SEL mode and the new registers) and the
@@ -668,6 +683,35 @@ release 1.4, as ``paths.txt`` of each run lists them:
      - ``u_cav_ddc.u_cic_cos.history_q[2][0]``
      - 0.310
 
+Release 1.4.1
+-------------
+
+The release 1.4.1 rows hold the mends of the tuner's window latch, the table's
+stop output to the I/Q sum and the I/Q loop's load on a switch that keeps I/Q
+mode. They come from ``make synth`` on the final RTL, on eight threads of a
+machine shared with layout and simulation jobs, in 29 s for both builds
+together. Against release 1.4 the small build has 0.4% fewer cells and the
+large one 0.3% fewer, and the area changed by less than 0.1% in each. None
+of the changed RTL lies on the latest paths, which now run
+into the first stage of a sine and cosine lookup, from the synthesizer's
+reference phase in the small build (+0.212 ns) and from the conversion's phase
+register in channel 2 of the large build (+0.204 ns). No endpoint of either
+build has less than +0.2 ns. An earlier run of this release, on the RTL before
+the I/Q loop's load change, gave -0.190 ns in the small build, on the lookup
+of channel 1's odd carrier from the vector sum's selected phase
+(``u_vsum.carrier_q[61]`` to ``u_nco.u_sincos_odd.lookup_q[48]``), a path
+whose RTL has not changed since release 1.3. In the final run that endpoint is
+not among the ten latest of the small build, so its slack is at least the
+tenth's, +0.490 ns. The whole-build netlist thus moves by close to a
+nanosecond on paths that a change does not touch, and that lookup stage is
+where it has often moved to.
+
+The estimate meets the clock by 1.97 ns in the small build and 0.33 ns in the
+large one, each the estimate's slack against the aimed 10 ns plus the 2.5 ns
+that the aim leaves. Its latest paths are the feedforward table macro's
+output in the small build and the register file's read path in the large
+one, as in release 1.4.
+
 Channel controller area
 -----------------------
 
@@ -936,6 +980,18 @@ and ``rtl/ub_pkg.sv`` only gained constants and types and new fields in
 cause, none of which is a port type of these seven. ``make pnr`` itself was
 not run.
 
+For release 1.4.1 the tuner, the channel controller and the feedforward
+table changed among the units that are laid out, the last two in their ports
+(the table's ``stop_o`` and the controller's ``ff_stop_i``, which replaces
+``ff_clear_i``). Each was laid out again once on its final RTL with
+``make pnr-<unit>``, on four threads of an eight-core machine that was also
+running simulation jobs, in 1 to 3 minutes. The fault manager did not change
+and was laid out again only for the equivalence probe, with the figures of
+its release 1.4 row. All four passed: every net was routed, the router
+reported no DRC violation, and no setup or hold slack was negative at either
+corner. The rows of the other sixteen units are carried from earlier
+releases, and ``rtl/ub_pkg.sv`` did not change in release 1.4.1.
+
 .. list-table:: Layout of each unit (``make pnr-<unit>``)
    :header-rows: 1
 
@@ -1030,15 +1086,15 @@ not run.
      - 5.829
      - 0.173
    * - ``ub_chan_ctrl``
-     - 1.4
-     - 20,215
-     - 24,348
-     - 336,460
-     - 45.4
-     - 4.544
-     - 0.258
-     - 5.393
-     - 0.173
+     - 1.4.1
+     - 20,112
+     - 23,759
+     - 334,944
+     - 45.2
+     - 4.528
+     - 0.208
+     - 5.401
+     - 0.181
    * - ``ub_upconv``
      - 1.4
      - 6,541
@@ -1050,15 +1106,15 @@ not run.
      - 8.216
      - 0.190
    * - ``ub_tuner``
-     - 1.4
-     - 2,043
-     - 2,717
-     - 37,618
-     - 49.7
-     - 4.682
-     - 0.217
-     - 5.452
-     - 0.196
+     - 1.4.1
+     - 2,049
+     - 2,718
+     - 37,712
+     - 49.9
+     - 4.513
+     - 0.225
+     - 5.388
+     - 0.197
    * - ``ub_fault_mgr``
      - 1.4
      - 697
@@ -1110,15 +1166,15 @@ not run.
      - 5.243
      - 0.193
    * - ``ub_ff_table``
-     - 1.4
-     - 12,281
-     - 15,866
-     - 730,115
-     - 72.2
-     - 3.098
-     - 0.170
-     - 4.955
-     - 0.173
+     - 1.4.1
+     - 12,231
+     - 15,466
+     - 728,393
+     - 72.0
+     - 3.047
+     - 0.218
+     - 4.907
+     - 0.172
    * - ``ub_pulse_seq``
      - 1.4
      - 1,732
@@ -1142,12 +1198,12 @@ not run.
 
 The capture unit and the feedforward table use most of their cores because
 their SRAM macros fill them. The largest netlist is that of ``ub_chan_ctrl``
-with 20,215 cells, and ``ub_ddc`` comes next with 18,984, well inside the
+with 20,112 cells, and ``ub_ddc`` comes next with 18,984, well inside the
 40,000 cells that one layout may hold. ``ub_vsum`` has 11,708 cells for six
 channels, most of them in the six summing trees. The least setup slack is
 2.718 ns at the slow corner and 4.656 ns at the fast corner, both in
-``ub_regfile_bank_chan``. The least hold slack is 0.170 ns at the slow corner
-(``ub_ff_table``) and 0.160 ns at the fast corner (``ub_regfile_bank_chan``),
+``ub_regfile_bank_chan``. The least hold slack is 0.187 ns at the slow corner
+(``ub_ref_pll``) and 0.160 ns at the fast corner (``ub_regfile_bank_chan``),
 under the margin that hold repair aims at but positive.
 
 Capture layout
