@@ -1,4 +1,4 @@
-# Umbriel-LLRF 1.4
+# Umbriel-LLRF 1.4.1
 
 Umbriel-LLRF is a multi-channel digital low-level RF controller in
 SystemVerilog for IHP SG13G2, on one 80 MHz clock. Its 16-bit ADC inputs
@@ -65,7 +65,13 @@ the third, vector-sum control of several cavities from one amplifier. Release
 1.3.1 gives the polar-to-I/Q conversion a register stage, so both builds meet
 the slow corner, and runs every amplitude/phase and SEL frame on the bank of
 one clock. Release 1.4 adds the fourth item of the later work, pulsed
-operation from ramp tables. Each feature below
+operation from ramp tables. Release 1.4.1 mends three faults of release 1.4:
+the first tuner window after a change of the mode, the follower role or
+pulsed operation took the window length and deadband of the window it
+interrupted, and leaving pulsed operation while a feedforward table played
+added a stale table component and lost or misplaced the I/Q integrator load.
+Two controller assertions that failed on a legal pulsed feedforward case are
+mended too. Each feature below
 is built in both builds and exercised at the top level by the tests named
 beside it (`make test-top-<name>-small` and `-large`, or `-small` alone where
 marked).
@@ -83,7 +89,7 @@ marked).
 | Global phase rotator with ramped steps | `rotator`, `dropout-rotator` (small) |
 | Interlock and fault manager: synchronized interlock input, cavity collapse and forward power trips, first cause, causes and timestamp, DAC zero within 4 clocks, re-arm and ramp from zero | `trip`, `trip-rearm`, `trip-commit`, `trip-mode`, `dropout-trip` (small) |
 | Capture buffer: 4,096 I/Q words per channel in two SRAM macros, cavity, forward or drive source with decimation, frozen a programmed count after a trip or host trigger, read through an APB window | `capture-trip`, `capture-host`, `capture-reset`, `capture-latency`, `capture-drive-trip`, `capture-window` |
-| Tuner: wrapped cavity-forward phase error averaged over 2^n frames, deadband, step and direction pulses, limit switches, trip and low-amplitude stops, a signed step count that the host can load | `tuner-move`, `tuner-half-turn`, `tuner-limits`, `tuner-stop`, `tuner-exact`, `tuner-deadband`, `tuner-deadband-enable`, `tuner-rounding`, `tuner-steps-wrap` |
+| Tuner: wrapped cavity-forward phase error averaged over 2^n frames, deadband, step and direction pulses, limit switches, trip and low-amplitude stops, a signed step count that the host can load, a new window with the new fields after a change of the mode, the follower role or pulsed operation | `tuner-move`, `tuner-half-turn`, `tuner-limits`, `tuner-stop`, `tuner-exact`, `tuner-deadband`, `tuner-deadband-enable`, `tuner-rounding`, `tuner-steps-wrap`, `tuner-mode-fields`, `tuner-mode-pulsed`, `tuner-mode-follower` |
 | APB4 register file: shadow and active banks, atomic commit at slot boundaries, pending bits, sticky status, interrupts, 64-bit read latches | `apb`, `apb-random`, `ratio-refuse`, `dropout-commit` (small) |
 | Self-excited mode: drive phase from the cavity phase with a ramped loop-phase offset and a delay term, held without field, the amplitude loop of A/P mode, the phase setpoint following the cavity for a bumpless handover, bumpless entry from both locked modes, trips and re-arm as in every mode | `sel-latency`, `sel-start-up`, `sel-start-down`, `sel-error`, `sel-detune-step`, `sel-handover-iq`, `sel-handover-ap`, `sel-entry-iq`, `sel-entry-ap`, `sel-trip`, `sel-trip-commit`, `sel-dropout`, `sel-reset` |
 | Frequency tracker per channel: windowed phase advance of the cavity without a divide, `SEL_FREQ` in 2^-32 turn per frame, estimate-valid bit, `sel_in_window` status and interrupt | `sel-freq`, `sel-avg`, `sel-min-amp`, `sel-window-poll` |
@@ -167,16 +173,18 @@ Each figure names the make target that measured it.
 | tables of changing length written and swapped during running pulses | `make test-top-pulse-swap-small` and `-large` | every pulse one whole table, active half refused | 6 pulses on 5 swaps, each its own table whole, every write to the active half refused |
 | drive step when pulsed operation is left mid-pulse, I/Q / A/P, small build | `make test-top-pulse-mode-small` | the switch bound | 21 to 43 of 534 to 571 LSB / 82 to 139 of 350 to 417 LSB |
 | feedforward learning over 20 pulses: rms error of the flat top against the model, peak amplitude / phase error against the first pulse | `make test-top-pulse-ff-small` and `-large` | within 10%, 20% | rms 720 to 67 against the model's 720 to 65, peak 582 to 81 LSB (14%) and 4.14 to 0.44 deg (11%) |
+| first tuner step after a change of the mode, the follower role or pulsed operation inside a window, with a new `avg_log2` or `TUNER_DEADBAND` in the same commit or a slot before, 11 cases | `make test-top-tuner-mode-fields-small`, `-pulsed-small`, `-follower-small` and `-large` | 6 clocks after the last frame of the first window on the new fields, or no step where the new deadband forbids it | every case at that clock in both builds |
+| drive step when pulsed operation is left while a feedforward table plays, the table ending on the first and the second frame of an entry, both builds | `make test-top-pulse-ff-exit-small test-top-pulse-ff-exit-large` | the switch bound (proportional term plus 0.1% of full scale, 131 LSB) | at most 2.6 LSB beyond the proportional term, no table value after the stop |
 | tuner pull-in over pulses with windows spanning pulses | `make test-top-pulse-tuner-small` and `-large` | no step in the wrong direction | none in 14 windows, cavity phase within 1.71 deg at the end |
 | one whole pulse captured on the pulse-start freeze, then a trip in a later pulse | `make test-top-pulse-capture-small` and `-large` | the frozen count exact, the trip's record with `capture_replaced` | frozen at the edge writing the 240th frame after S0, every frame within 1% of the model pulse, replaced with the pointer at 239 and the bit set |
 | pulsed group of three (two groups in the large build), flat-top rms and peak error of the sum against the model | `make test-top-pulse-vs-small` and `-large` | within 10% | rms 1,656 against 1,657, peak 2,253 against 2,191; second group rms 1,824 against 1,822, peak 2,367 against 2,347 |
 | active half held through a pulse, pulse end within its bound, at small widths | `make formal-pulse` | proved | proved by k-induction of depth 8 at 4 and at 2 segments a half, every cover reached within 44 clocks |
-| worst setup slack at the slow corner, netlist, small / large build | `make synth-ub_llrf_small`, `make synth-ub_llrf_large` | 0 ns | +0.694 / +0.305 ns |
-| worst setup slack at the slow corner, layout estimate, small / large build | same | 0 ns | +2.11 / +0.50 ns |
-| layout of 19 units: nets routed, router DRC violations (12 laid out for this release, the new `ub_pulse_seq` with its 256 x 64 macro among them; 7 with unchanged RTL carried from earlier releases) | `make pnr` (each unit run as `make pnr-<unit>`) | all, 0 | all, 0 |
+| worst setup slack at the slow corner, netlist, small / large build | `make synth-ub_llrf_small`, `make synth-ub_llrf_large` | 0 ns | +0.212 / +0.204 ns |
+| worst setup slack at the slow corner, layout estimate, small / large build | same | 0 ns | +1.97 / +0.33 ns |
+| layout of 19 units: nets routed, router DRC violations (3 laid out for this release, `ub_tuner`, `ub_chan_ctrl` and `ub_ff_table`, and `ub_fault_mgr` again for the probe; the others with unchanged RTL carried from earlier releases) | `make pnr` (each unit run as `make pnr-<unit>`) | all, 0 | all, 0 |
 | least setup slack after layout, slow / fast corner | same | 0 ns | +2.718 / +4.656 ns (`ub_regfile_bank_chan`) |
-| least hold slack after layout, slow / fast corner | same | 0 ns | +0.170 (`ub_ff_table`) / +0.160 ns (`ub_regfile_bank_chan`) |
-| routed netlist of every laid-out unit equal to its RTL | `make equiv-<unit>` for the 12 units laid out again, `make equiv-probe` | all, probe refused | 12 of 12 proved, the 7 carried units proved at earlier releases; the probe's planted difference reported not equivalent |
+| least hold slack after layout, slow / fast corner | same | 0 ns | +0.187 (`ub_ref_pll`) / +0.160 ns (`ub_regfile_bank_chan`) |
+| routed netlist of every laid-out unit equal to its RTL | `make equiv-<unit>` for the units laid out again, `make equiv-probe` | all, probe refused | 4 of 4 proved, the 15 carried units proved at earlier releases; the probe's planted difference reported not equivalent |
 | small and large build netlists, `latency`, `pll-lock`, `sel-latency`, `ff-latency`, `ff-trigger`, `vs-latency`, `vs-trip` and `pulse-latency` tests from unknown state | `make gate-sim` | pass | 16 of 16 passed, 30 / 51 / 51 / 30 clocks in both, 30 / 51 / 51 in every group configuration, trigger and group trip timing as specified, segment 0 and its first DAC word of all 32 pulses in the clocks of the RTL run |
 | outputs of the small / large build netlist known after reset from unknown state | `make gate-xcheck` | no unknown bit | none in 5,252 / 6,020 clocks |
 | line and branch coverage of `rtl/`, small build | `make coverage` | 90 % | 99.9 % lines, 99.6 % branches |
@@ -233,8 +241,13 @@ None of these is a loss of data, a hang or a missing feature.
   (`ub_regfile_core_large`) and one channel bank (`ub_regfile_bank_chan`) are
   laid out instead, and the read path from the banks through the core to
   `prdata_o` is timed only by the whole-build synthesis.
-- Both builds meet the slow corner in the netlist, the large one with
-  +0.305 ns (`make synth-ub_llrf_large`). The latest path of the large
+- Both builds meet the slow corner in the netlist, with +0.212 ns and
+  +0.204 ns (`make synth-ub_llrf_small`, `make synth-ub_llrf_large`), both on
+  the first stage of a sine and cosine lookup. An earlier run of this
+  release, on RTL that differed only in the I/Q loop, missed the clock in the
+  small build by 0.190 ns on such a lookup stage (channel 1's odd carrier),
+  whose RTL has not changed since release 1.3. The lookup was not given a
+  split, because the final run meets the clock. The latest path of the large
   build's layout estimate is the register file's read path from the
   registered address to `prdata_o`, which meets the clock but not the aim
   that synthesis is given. In the small build's estimate the latest path runs
@@ -242,7 +255,7 @@ None of these is a loss of data, a hang or a missing feature.
   clock, to its read register. The whole-build netlist moves by up to a
   nanosecond in units that a change does not touch, so a later change can
   bring a path under +0.1 ns again; `doc/timing.rst` gives each run.
-- Hold repair in `ub_ff_table` leaves +0.170 ns at the slow corner, and in
+- Hold repair in `ub_ref_pll` leaves +0.187 ns at the slow corner, and in
   `ub_regfile_bank_chan` +0.160 ns and `ub_vsum` +0.167 ns at the fast
   corner, with other units also between 0.17 and 0.2 ns at one corner, under
   the 0.2 ns margin that the flow aims at but positive. In `ub_pulse_seq` hold
@@ -275,9 +288,10 @@ None of these is a loss of data, a hang or a missing feature.
   only, and in amplitude/phase mode to the detector's accuracy.
 - The tuner tests place detected phases by trying up to 20 tap settings until
   both parities of the phase sum appear, so a change of the detector's
-  rounding could make that search fail (it fails with a message). The bench
-  accepts a decision up to 44 clocks after a window's last frame, so it does
-  not check the decision clock that the specification gives.
+  rounding could make that search fail (it fails with a message). Apart from
+  the `tuner-mode` tests, which time the first step to the clock, the tuner
+  tests accept a decision up to 44 clocks after a window's last frame, so
+  they do not check the decision clock that the specification gives.
 - `make equiv` proves the laid-out units only, with registers matched
   freely and no clock crossing signed off, so `interlock_ni` and
   `tuner_limit_ni` are proved as if synchronous. The glue of `ub_channel` and
@@ -317,9 +331,11 @@ None of these is a loss of data, a hang or a missing feature.
   every frame, which the host would need to follow a one-frame entry as it
   plays, cannot be served by one host slot per frame at fixed wait states.
   `ff-throughput` runs reads back to back at that rate.
-- No test observes at the DAC the Q component of a frame that a feedforward
-  stop cuts, because the host tests run with a carrier phase of zero. The Q
-  component is checked through the window and in `test-ff-table`.
+- The host tests stop feedforward pulses by a clear or a disable with the
+  carrier at phase zero, so no test observes at the DAC the Q component of a
+  frame that such a stop cuts. `pulse-ff-exit` sees both components around
+  the stop by leaving pulsed operation, and the Q component is checked
+  through the window and in `test-ff-table`.
 - The floating-point model learns with real arithmetic. The integer law, with
   its floors and rounding, is modelled only in `ff_law.py` for the unit bench.
   In `ff-learn-off` the model itself improves by 5% over 21 pulses at the
