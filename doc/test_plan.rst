@@ -1657,7 +1657,7 @@ Mutants
 ``dv/mutants/draw.sh`` with a fixed key across the units, about half in
 control logic, each with the test that must catch it. ``make mutants`` plants
 each one in a copy of the tree under ``build/mutants`` and runs its test. Of
-the 112 rows, 105 are killed, 5 are proved equivalent with eqy (M15, M22, M67,
+the 115 rows, 108 are killed, 5 are proved equivalent with eqy (M15, M22, M67,
 M72, M124) and 2 are waived with the reason in the table (M05, M24). Rows whose line has
 gone were removed (M17, M19, and M11, whose bank refusal input now also takes
 the SEL refusal), and the monitor, capture and tuner added two rows each. M43
@@ -1832,6 +1832,25 @@ after them. The proofs of M15, M22, M67 and M72 were run again with the rest.
 ``prove.sh`` now also finds a bench folder named with underscores
 (``dv/unit/ff_table`` for ``test-ff-table``), which no proved row had needed
 before M124.
+
+The mends of release 1.4.1 added three rows, drawn with ``DRAW_SINCE`` at the
+last commit of release 1.4::
+
+   bash dv/mutants/draw.sh tuner test-tuner 1 0 rtl/ub_tuner.sv
+   bash dv/mutants/draw.sh controller test-ctrl 1 0 rtl/ub_ctrl_iq.sv
+   bash dv/mutants/draw.sh controller test-ctrl 1 0 rtl/ub_ctrl_iq.sv
+
+M125 turns the enable of the tuner's window latch into an OR with the
+forward frame, so the fields follow the bank at every frame. M126 keeps the
+Q write of the frame in flight only at a switch, and M127 loads the drive
+of the frame in flight at every switch in I/Q mode, also from another mode.
+All three are killed. The changes of this release moved 17 rows in the I/Q
+loop, the feedforward table and the channel, which were pointed at their
+lines again. Those rows and the three new ones were run against their tests
+with ``dv/mutants/run.sh`` while the change was made, the rows of the I/Q
+loop on its final RTL and the others before the feedforward bench gained its
+stop check, and every one was killed. The final ``make ci`` run ran the whole
+table again.
 
 Running
 -------
