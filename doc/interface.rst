@@ -224,7 +224,8 @@ and a phase:
 
 - ``amp = G |z|`` with ``G = K / 2 = 0.823380...``, where ``K`` is the product
   of ``sqrt(1 + 2^-2i)`` for i = 0 to 13, as 18-bit unsigned;
-- ``phase = atan2(Im z, Re z) * 2^18 / (2 pi)`` modulo 2^18.
+- ``phase = atan2(Im z, Re z) * 2^18 / (2 pi)`` modulo 2^18, which is free for
+  z = 0.
 
 Amplitudes everywhere else in the block (setpoints, thresholds, limits in
 amplitude/phase mode) are in these detector units. The DDC and detector
@@ -608,13 +609,19 @@ PLL is enabled.
   correction is set to the restored integrator.
 - A set is saved at every slot boundary at which the PLL is enabled, not in
   hold, and ``|D|`` has stayed within ``PLL_LOCK_THRESHOLD`` for the last
-  ``HOLD_QUALIFY`` frames (a value of 0 qualifies every boundary). The newest
-  set has index 0 and eight are kept. Hold entry restores the set of index
+  ``HOLD_QUALIFY`` frames (a value of 0 qualifies every boundary). A set saved
+  at a boundary holds the word applied from that boundary. The newest set has
+  index 0 and eight are kept. Hold entry restores the set of index
   ``HOLD_HISTORY`` when more than ``HOLD_HISTORY`` sets have been saved since
-  the PLL last became qualified, and the newest saved set otherwise. So a loss
-  during a re-lock restores the last set from a settled loop, never a transient
-  one. With no set saved since the PLL was enabled, entry keeps the current
-  integrator and word. Clearing ``CTRL.pll_enable`` discards every saved set.
+  the PLL last became qualified, and the newest saved set otherwise. With no
+  set saved since the PLL was enabled, entry keeps the current integrator and
+  word. Clearing ``CTRL.pll_enable`` discards every saved set.
+- With ``HOLD_QUALIFY`` above 0, and long enough that a loop still pulling in
+  cannot qualify, a loss during a re-lock restores a set from a settled loop,
+  never a transient one. With 0 the boundaries at which the loop still pulls in
+  after a return save sets too, so a loss during a re-lock can restore a
+  transient set and slip a subharmonic channel by whole reference turns. The
+  dropout figures of the README were measured with ``HOLD_QUALIFY`` 64.
 - A channel ratio load discards every set saved before the load began, for
   all channels, so that the remaining sets stay consistent. Hold therefore
   never restores steps that belong to an earlier ratio. A load begins at the
@@ -733,13 +740,19 @@ operation.
 - When sources start in the same clock, the first cause is taken in the order
   interlock, forward, collapse, group. While tripped, later causes are added to the
   set of causes.
-- ``TRIP_TIME`` is the timestamp of the clock that ends with the latch edge.
-  ``TRIP_CAUSE`` and ``TRIP_TIME`` keep their values after a re-arm until the
-  next trip.
+- The latch edge is start edge + 2 for an interlock and start edge + 1 for the
+  collapse and forward sources (see Latency). ``TRIP_TIME`` is the timestamp of
+  the clock that ends with the latch edge. ``TRIP_CAUSE`` and ``TRIP_TIME`` keep
+  their values after a re-arm until the next trip.
 - A re-arm in the same clock as a new trip condition starts a new trip with its
   own cause and time. A re-arm while not tripped changes nothing, but it is
   still refused and flagged while a source is active. The forward check for a
   re-arm uses the latest forward frame.
+- The re-arm sees the interlock input through its synchronizer. A re-arm in
+  clock R (the clock after its ``REARM`` write completes) is refused when the
+  input was low at edge R - 2, as the first synchronizer flop samples it. An
+  input first low at edge R - 1 or later trips the channel again after an
+  accepted re-arm, latched at edge R + 1 or later.
 - ``CH_STATUS.trip`` is set at the same edge as ``CH_STATE.tripped``.
 
 Frequency tracker
