@@ -1855,7 +1855,7 @@ table again.
 Running
 -------
 
-``make test`` runs every unit and top-level target and summarizes them: 248
+``make test`` runs every unit and top-level target and summarizes them: 258
 targets. The vector-sum tests take 2 to 20 s each. The dropout tests take 5 to 14 s each in the simulator, the capture
 tests 2 to 14 s, the tuner tests 1 to 5 s, the SEL tests 1 to 8 s, the
 feedforward tests 1 to 11 s on the small build and up to 64 s on the large one
@@ -1863,13 +1863,17 @@ feedforward tests 1 to 11 s on the small build and up to 64 s on the large one
 example, ``make test-top-hold-iq-small``, with the seed in ``TOP_SEED``
 (default 1).
 
-We timed ``bash .ci/run`` of release 1.3 from a fresh clone twice: once on
-all eight cores of an otherwise idle machine with an empty HOME, and once
-pinned to two cores with ``taskset -c 0,1`` and an empty HOME. The step times
-are read from the times their logs were last written, and the totals are
-those that ``.ci/run`` prints for the test command. Building the virtual
-environment and installing NumPy and SciPy into it came first and took about
-20 s.
+We timed ``bash .ci/run`` of release 1.4.1 from a fresh clone twice, one
+run after the other on an otherwise idle machine with an empty HOME: once
+pinned to two cores with ``taskset -c 0,1`` and once on all eight cores. The
+two-core run lacked the last two commits, which change only the
+specification's prose. The step times are read from the times their logs
+were last written, and the totals are those that ``.ci/run`` prints for the
+test command. Building the virtual environment and installing NumPy and
+SciPy into it came first and took about 10 s. Release 1.3's run on an idle
+machine took 1,386 s on eight cores and 4,202 s on two, with the mutants step
+at 40 min 15 s on two cores. Whether that machine had the speed of this one
+is not known.
 
 .. list-table::
    :header-rows: 1
@@ -1878,26 +1882,27 @@ environment and installing NumPy and SciPy into it came first and took about
      - eight cores
      - two cores
    * - ``lint`` and ``elab``
-     - 29 s
-     - 39 s
+     - 16 s
+     - 20 s
    * - ``test``
-     - 5 min 29 s
-     - 15 min 51 s
+     - 2 min 58 s
+     - 9 min 27 s
    * - ``formal``
-     - 2 min 40 s
-     - 5 min 59 s
+     - 58 s
+     - 2 min 38 s
    * - ``mutants``
-     - 11 min 45 s
-     - 40 min 15 s
+     - 5 min 39 s
+     - 18 min 13 s
    * - ``coverage``
-     - 2 min 43 s
-     - 7 min 18 s
+     - 1 min 49 s
+     - 5 min 32 s
    * - all of ``.ci/run``
-     - 1,386 s
-     - 4,202 s
+     - 700 s
+     - 2,170 s
 
 The mutants step is the longest because of the proof of M67, whose 7,720
-partitions take about 5 minutes on eight cores and most of the step on two.
+partitions took about 3.5 minutes on eight cores and 10.5 minutes on two in
+the runs above.
 
 ``make coverage`` measures line and branch coverage of ``rtl/`` in Verilator
 and counts the cover points named in the cover-points columns of the
@@ -1925,9 +1930,9 @@ is named with its module in front (``ub_pulse_seq.c_refused_running``), and
 a bare name that two modules use fails the report, because its count could
 come from either of them.
 
-The figures below are from the coverage step of a ``.ci/run`` of release 1.4
-from a fresh clone, with the 16 unit benches and the 121 small-build
-top-level tests. The times are those of the release 1.3 CI runs above.
+The figures below are from the coverage step of the ``.ci/run`` of release
+1.4.1 on eight cores above, with the 16 unit benches and the 126 small-build
+top-level tests. The two-core run gave the same figures.
 
 .. list-table::
    :header-rows: 1
@@ -1935,13 +1940,13 @@ top-level tests. The times are those of the release 1.3 CI runs above.
    * - figure
      - measured
    * - lines of ``rtl/``
-     - 99.9% (1,953 of 1,954)
+     - 99.9% (1,956 of 1,957)
    * - branches of ``rtl/``
-     - 99.6% (1,464 of 1,470)
+     - 99.6% (1,466 of 1,472)
    * - cover points of the tables reached
      - 149 of 149
-   * - time within ``.ci/run`` on 8 / 2 cores (release 1.3)
-     - 2 min 43 s / 7 min 18 s
+   * - time within ``.ci/run`` on 8 / 2 cores
+     - 1 min 49 s / 5 min 32 s
 
 ``c_pulsed_change_in_follower`` and ``c_leave_group_pulsed`` are continuous
 conditions in ``ub_channel.sv``, which line coverage does not mark, so only

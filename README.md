@@ -205,21 +205,15 @@ SymbiYosys proofs), `mutants` (the one-line faults of
 and `coverage` (line and branch coverage of `rtl/` in Verilator with the test
 plan's cover points). CI runs `bash .ci/run`, which installs NumPy and SciPy
 into a virtual environment under `build/venv` and calls the test command above.
-From a fresh clone with an empty HOME the test command of release 1.3 took
-1,386 s on eight cores of an otherwise idle machine (release 1.2: 1,314 s),
-after about 20 s to build the virtual environment, and 4,202 s pinned to two
-cores with `taskset -c 0,1` (release 1.2: 3,423 s). The mutants step takes
-the longest, mostly for the equivalence proof of one mutant in the register
-file core; the test plan gives the step times. Release 1.3.1's run, also from
-a fresh clone with an empty HOME, passed in 2,948 s on eight cores that
-synthesis, layout and simulation jobs shared, so it is no measure of the
-time on an idle machine, and it was not run on two cores. Release 1.4 was
-run from fresh clones with an empty HOME on one eight-core machine, once
-pinned to six cores with `taskset -c 2-7` and once to two with
-`taskset -c 0,1`, both at the same time: 2,335 s on six cores and 6,195 s
-on two, with the mutants step at 112 rows. A second six-core run of the
-final tree took 2,418 s. No run on an idle machine was made for this
-release.
+From fresh clones with an empty HOME the test command of release 1.4.1 took
+700 s on all eight cores of an otherwise idle machine and 2,170 s pinned to
+two cores with `taskset -c 0,1`, the two runs one after the other, after
+about 10 s to build the virtual environment. The mutants step, at 115 rows,
+takes the longest, mostly for the equivalence proof of one mutant in the
+register file core; the test plan gives the step times. The earlier figures
+(release 1.3: 1,386 s and 4,202 s on an idle machine, release 1.4: 6,195 s on
+two cores beside a second run) may come from a machine of another speed, so
+they are not a comparison of releases.
 
 The release runs stay outside CI. `make synth` synthesizes both builds at the
 slow corner. `make pnr` lays out every unit to GDS at both corners,
@@ -420,11 +414,6 @@ None of these is a loss of data, a hang or a missing feature.
   3 frames and 4 segments per half. `PULSE_COUNT` is not run to its wrap in
   any test. `make gate-xcheck` does not read the pulse table windows, which
   the clear after reset leaves zero by clock 511.
-- The two-core CI time of release 1.4, 6,195 s with the other six cores
-  running a second CI at the same time, is inside the two hours that CI must
-  keep on two cores but well above release 1.3's 4,202 s on an idle
-  machine. The pulsed top-level tests and the 30 new mutant rows account for
-  most of the growth. It was not measured on an idle machine.
 - A window write to the shadow half is refused while a swap is pending,
   because the pending half can become active at any trigger. The host must
   write the next table after the swap has been taken.
