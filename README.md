@@ -330,6 +330,11 @@ None of these is a loss of data, a hang or a missing feature.
   frame that such a stop cuts. `pulse-ff-exit` sees both components around
   the stop by leaving pulsed operation, and the Q component is checked
   through the window and in `test-ff-table`.
+- The controller bench (`test-ctrl`) ties the table's stop input low, so the
+  sum's drop of the component of a stopping clock is checked only at the top
+  level (`pulse-ff-exit`, `ff-clear-mid`, `ff-disable`) and by the
+  assertions of `ub_ctrl_iq`. `test-ff-table` checks the stop output itself
+  in every clock.
 - The floating-point model learns with real arithmetic. The integer law, with
   its floors and rounding, is modelled only in `ff_law.py` for the unit bench.
   In `ff-learn-off` the model itself improves by 5% over 21 pulses at the
