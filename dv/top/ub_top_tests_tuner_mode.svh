@@ -76,8 +76,7 @@
   endtask
 
   task automatic mode_commit(input int ch);
-    apb.write_ok(global_addr(REG_COMMIT), 32'h1 << (COMMIT_CHAN_BIT + ch));
-    wait_commit_landed(32'h1 << (COMMIT_CHAN_BIT + ch), 40);
+    capture_commit(32'h1 << (COMMIT_CHAN_BIT + ch));
   endtask
 
   task automatic mode_setpoint(input int ch, input int error, input string what);

@@ -916,11 +916,8 @@ class Checker:
             if loaded != expected:
                 self.fail(f"exit from pulsed operation in clock {clock}: {name} integrators "
                           f"{loaded}, expected the load {expected}")
-            if mode == 0:
-                inputs = [c for c in sorted(self.dump.records[kind])
-                          if c + IQ_INTEGRATOR_OFFSET > clock]
-            else:
-                inputs = [c for c in sorted(self.dump.records[kind]) if c > clock]
+            read_offset = IQ_INTEGRATOR_OFFSET if mode == 0 else 0
+            inputs = [c for c in sorted(self.dump.records[kind]) if c + read_offset > clock]
             first_clock = inputs[0] + delay
             first_drive = self.dump.records["D"].get(first_clock)
             if first_drive is None or first_drive[0] != mode:

@@ -345,7 +345,7 @@ module tb_ub_tuner;
   // must change at a falling edge or by a nonblocking assignment, so that
   // this block and the tuner see the same clock.
   typedef struct {
-    longint at;     // edge ending clock c + 5 for a last frame in clock c
+    longint at;     // rise of its first pulse, the edge ending clock c + 5 for a last frame in clock c
     int     value;  // +1 up, -1 down, 0 inside the deadband
   } decision_t;
 
