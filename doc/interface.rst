@@ -675,7 +675,11 @@ slots s + 2 to s + 5, unless hold, another preparation or a synthesizer commit
 that lands first delays it. The load lands at the last of these boundaries and
 the move start at the next one. At a preparation boundary the applied word is
 kept, a running move applies no step and does not count the boundary towards
-its interval, and the PLL integrator keeps running.
+its interval, and the PLL integrator keeps running. A move start is not
+prepared if the last step of a running move falls at or after the first
+boundary that can take the commit, which is that of slot s + 2 unless delayed
+as above. The bank then lands at that boundary with the start refused, and the
+running move goes on without a pause.
 
 .. list-table:: Ratio validity
    :header-rows: 1
