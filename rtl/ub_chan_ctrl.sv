@@ -374,7 +374,7 @@ module ub_chan_ctrl
   );
 
   // DRIVE OUTPUT
-  // A drive whose mode is no longer selected is dropped here as in the
+  // A drive of a mode other than the selected one is dropped here as in the
   // upconverter, so the held drive is the one on the DAC. The I/Q loop
   // delivers in phase 0 and the conversion in phase 1, so the two never meet.
   drive_t candidate;

@@ -30,5 +30,5 @@ set_load 0.02 [all_outputs]
 # RESET
 # The layout leaves the reset pins of registers out of timing until placement
 # has buffered the reset net (syn/layout/reset_untimed.tcl). That exception is
-# kept out of this file because synthesis, given it, built a different and
-# less fully self-checked netlist of each build.
+# kept out of this file because synthesis, given it, builds a different netlist
+# of each build, and its self-check then proves fewer steps to that netlist.

@@ -85,7 +85,7 @@ COVERAGE_TOP_OPTIONS := $(COVERAGE_OPTIONS) $(VERILATOR_NO_INLINE) --output-spli
 # Every build would spend about 15 s of CPU on Verilator's run-time library, so it is compiled
 # once in the bench's folder and the unit builds copy it when their flags match.
 COVERAGE_RUNTIME := $(COVERAGE_TOP_DIR)/runtime.done
-# Light optimisation of the run-time code pays for itself in the runs (a dropout test took
+# Light optimisation of the run-time code pays for itself in the runs (a dropout test takes
 # 82 s at -O0 and 12 s at -O1), and the code that runs once at start-up gets none.
 COVERAGE_COMPILE := OPT_FAST=-O1 OPT_SLOW=-O0
 COVERAGE_SOURCES := $(wildcard rtl/*.sv rtl/*.f rtl/include/*.svh dv/tb/*.sv dv/tb/*.svh \

@@ -1,7 +1,7 @@
 // Register interface, status and overrange tests, included inside ub_top_tb
 
   // MAP FIGURES
-  // Revision 5 adds pulsed operation. The tests below take these figures from the register map,
+  // Map revision 5 includes pulsed operation. The tests below take these figures from the register map,
   // and check_map_figures holds the design's package to them.
   localparam logic [15:0] MAP_REVISION = 16'd5;
   localparam logic [9:0]  MAP_PULSE_CTRL = 10'h0DC;

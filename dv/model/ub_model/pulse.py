@@ -537,7 +537,7 @@ def ff_window(spec):
 # PULSED GROUP
 
 def group_case(spec):
-    """A vector-sum group of the release 1.3 cases on one amplifier, its leader in pulsed operation."""
+    """A group of the vector-sum cases on one amplifier, its leader in pulsed operation."""
     vs_spec = vsum.load_spec()
     name = spec["group"]["name"]
     base = vsum.group_case(vs_spec, name)

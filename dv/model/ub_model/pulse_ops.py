@@ -79,7 +79,7 @@ def channel_case(spec, pulses, first_edge, learn=True, beam=True):
 
 
 def group_case(name, pulses, beam=True):
-    """A vector-sum group of release 1.3 on one amplifier, its leader pulsed from the table."""
+    """A group of the vector-sum cases on one amplifier, its leader pulsed from the table."""
     vs_spec = vsum.load_spec()
     base = vsum.group_case(vs_spec, name)
     edges, triggers = train(VS_FIRST_EDGE, pulses)

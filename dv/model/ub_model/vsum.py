@@ -166,7 +166,7 @@ def loop_case(spec, name):
 
 
 def ff_case(spec, beam=True):
-    """Group a with the feedforward bank of the release 1.2 learning case on its leader."""
+    """Group a with the common bank of the feedforward learning cases on its leader."""
     case = group_case(spec, "a")
     pulses = spec["ff"]
     ff_spec = ff.load_cases()

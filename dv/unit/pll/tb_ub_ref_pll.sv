@@ -714,7 +714,7 @@ module tb_ub_ref_pll;
     ctrl.hold_qualify       <= 16'd8;
     ctrl.hold_history       <= 3'd3;
 
-    // loss previous_value anything was saved keeps the held integrator
+    // loss before anything was saved keeps the held integrator
     send_slot(500);
     send_frame(60000, 0);
     previous_value  = freq_corr;
@@ -942,7 +942,7 @@ module tb_ub_ref_pll;
   endfunction
 
   // The synthesizer applies at each slot boundary the correction sampled in the first
-  // clock of the slot previous_value.
+  // clock of the slot before.
   always @(posedge clk) begin
     if (loop_on) begin
       logic [ACC_W-1:0] next_pll;
