@@ -132,9 +132,9 @@ Every target ran with ``BUILD=build/rel`` on a machine shared with coverage
 and mutant jobs, with three simulator threads, and each simulation time
 includes its compile. The netlists came from ``make synth-ub_llrf_small`` and
 ``make synth-ub_llrf_large`` on the final RTL except the capture unit's
-select (below). The large build's netlist misses the slow corner by
-0.046 ns (``doc/timing.rst``); the gate-level runs are without timing and
-do not depend on it.
+select (below). The large build's netlist of that release missed the slow
+corner by 0.046 ns (``doc/timing.rst``). The gate-level runs are without
+timing and do not depend on it.
 
 ``make equiv`` itself was not run, because it also checks the nine units that
 were not laid out again (``doc/timing.rst``). We ran ``make equiv-<unit>``

@@ -423,8 +423,8 @@ dumps, byte for byte, with the RTL before and after these changes. Both
 benches compare the conversion with a floating-point model within 3 LSB, so
 the dumps, not the bounds, show that it is unchanged.
 
-Failing paths
--------------
+Release 1.3
+-----------
 
 The release 1.3 rows add the vector sum (``ub_vsum`` with its six summing
 trees and the oscillator selection), the four-stream detector schedule, the
@@ -433,9 +433,9 @@ registers. Both come from ``make synth-ub_llrf_small`` and
 ``make synth-ub_llrf_large`` on the final RTL, run on a machine shared with
 layout, coverage and mutant jobs.
 
-The large build misses the clock at the slow corner in the netlist by
-0.046 ns, on one endpoint, and we list it as a known issue. Its history in
-this release, with each run on the RTL of its time:
+The large build missed the clock at the slow corner in the netlist by
+0.046 ns, on one endpoint, and release 1.3 listed it as a known issue. Its
+history in that release, with each run on the RTL of its time:
 
 - The first run after the vector sum gave -0.481 ns on the polar to I/Q
   conversion of channel 0, from ``u_polar_to_iq.valid_q[3]`` through its
@@ -455,11 +455,11 @@ this release, with each run on the RTL of its time:
   I/Q conversion (``scaled_operand_q[3]`` to ``low_high_q[20]`` in channel
   3), with the next endpoint at +0.078 ns.
 
-After two attempts at this figure we stop and list the miss, which stands
-at -0.046 ns. The same conversion has 4.5 ns of setup slack in
-the routed ``ub_chan_ctrl`` at the slow corner (``make pnr-ub_chan_ctrl``),
-so the whole-build netlist builds these multiplies with much less speed than
-the unit run. Taking the cosine from the lookup's last adder into a register
+After two attempts at this figure the miss was listed as it stood, at
+-0.046 ns. The same conversion had 4.5 ns of setup slack in the routed
+``ub_chan_ctrl`` at the slow corner (``make pnr-ub_chan_ctrl``), so the
+whole-build netlist builds these multiplies with much less speed than the
+unit run. Taking the cosine from the lookup's last adder into a register
 of its own would remove the remaining select from the multiply clock.
 
 The estimate of the layout meets the clock in both builds, by 2.08 ns in the
@@ -704,7 +704,9 @@ whose RTL has not changed since release 1.3. In the final run that endpoint is
 not among the ten latest of the small build, so its slack is at least the
 tenth's, +0.490 ns. The whole-build netlist thus moves by close to a
 nanosecond on paths that a change does not touch, and that lookup stage is
-where it has often moved to.
+where it has often moved to. We did not split the lookup, because the final
+run meets the clock, and a split in ``ub_sincos`` would mean laying out the
+ratio NCO, both rational synthesizers and the channel controller again.
 
 The estimate meets the clock by 1.97 ns in the small build and 0.33 ns in the
 large one, each the estimate's slack against the aimed 10 ns plus the 2.5 ns
