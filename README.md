@@ -58,23 +58,23 @@ table is [doc/design_review.rst](doc/design_review.rst), the test plan
 
 ## Features
 
-Release 1.0 holds every feature of the requirements. Release 1.1 adds the
-first item of their later work, the self-excited mode (SEL), release 1.2
-the second, adaptive feedforward for repetitive beam loading, and release 1.3
-the third, vector-sum control of several cavities from one amplifier. Release
-1.3.1 gives the polar-to-I/Q conversion a register stage, so both builds meet
-the slow corner, and runs every amplitude/phase and SEL frame on the bank of
-one clock. Release 1.4 adds the fourth item of the later work, pulsed
-operation from ramp tables. Release 1.4.1 mends three faults of release 1.4:
-the first tuner window after a change of the mode, the follower role or
-pulsed operation took the window length and deadband of the window it
-interrupted, and leaving pulsed operation while a feedforward table played
-added a stale table component and lost or misplaced the I/Q integrator load.
-Two controller assertions that failed on a legal pulsed feedforward case are
-mended too. Each feature below
-is built in both builds and exercised at the top level by the tests named
-beside it (`make test-top-<name>-small` and `-large`, or `-small` alone where
-marked).
+Release 1.0 holds every feature of the requirements. The later releases add
+the following, four of them items of the requirements' later work:
+
+- 1.1 the self-excited mode (SEL)
+- 1.2 adaptive feedforward for repetitive beam loading
+- 1.3 vector-sum control of several cavities from one amplifier
+- 1.3.1 a register stage in the polar-to-I/Q conversion, and every
+  amplitude/phase and SEL frame on the bank of one clock
+- 1.4 pulsed operation from ramp tables
+- 1.4.1 the new bank's length and deadband in the first tuner window after a
+  change of the mode, the follower role or pulsed operation, and an exit from
+  pulsed operation while a feedforward table plays with no table component
+  after the stop and the I/Q integrators loaded as at a mode switch
+
+Each feature below is built in both builds and exercised at the top level by
+the tests named beside it (`make test-top-<name>-small` and `-large`, or
+`-small` alone where marked).
 
 | feature | top-level tests |
 |---|---|
@@ -120,12 +120,12 @@ Each figure names the make target that measured it.
 
 | figure | target | limit | measured |
 |---|---|---|---|
-| cavity input to DAC latency, I/Q mode, both builds (one clock more than at 1.2, the vector-sum stage) | `make test-top-latency-small test-top-latency-large` | 32 clocks | 30 clocks |
-| cavity input to DAC latency, amplitude/phase mode, both builds (one clock more than at 1.3, the register stage of the conversion) | same | 64 clocks | 51 clocks |
+| cavity input to DAC latency, I/Q mode, both builds | `make test-top-latency-small test-top-latency-large` | 32 clocks | 30 clocks |
+| cavity input to DAC latency, amplitude/phase mode, both builds | same | 64 clocks | 51 clocks |
 | closed-loop rms error against the floating-point model, I/Q mode | `make test-top-hold-iq-small` | within 10 % | 322.4 within the model's 290.0 to 354.5 |
 | closed-loop rms error against the floating-point model, A/P mode | `make test-top-hold-ap-small` | within 10 % | 346.5 to 346.6 within the model's 311.9 to 381.2 |
 | banks landing at every clock of amplitude/phase and SEL frames in flight: every captured drive against the model run with the bank of one clock per frame, both builds | `make test-top-bank-split-small test-top-bank-split-large` | no mismatch | none in 3,021 / 3,099 checks |
-| cavity phase to DAC latency, SEL, both builds (one clock more than at 1.3) | `make test-top-sel-latency-small test-top-sel-latency-large` | 64 clocks | 51 clocks |
+| cavity phase to DAC latency, SEL, both builds | `make test-top-sel-latency-small test-top-sel-latency-large` | 64 clocks | 51 clocks |
 | SEL start from zero field 400 kHz (40 half bandwidths) above and below, clock of 90% of the setpoint, both builds | `make test-top-sel-start-up-small test-top-sel-start-down-small` and `-large` | the model's 2,323 plus 10% | 2,323 on every channel |
 | same, I/Q mode with the same drive limit and detuning, peak field | same | under 10% of the setpoint | 7.0% |
 | closed-loop amplitude error in SEL against the model | `make test-top-sel-error-small` | within 10% | rms 1,267.4 at most, within 1,116.3 to 1,408.7 |
@@ -210,10 +210,7 @@ From fresh clones with an empty HOME the test command of release 1.4.1 took
 two cores with `taskset -c 0,1`, the two runs one after the other, after
 about 10 s to build the virtual environment. The mutants step, at 115 rows,
 takes the longest, mostly for the equivalence proof of one mutant in the
-register file core; the test plan gives the step times. The earlier figures
-(release 1.3: 1,386 s and 4,202 s on an idle machine, release 1.4: 6,195 s on
-two cores beside a second run) may come from a machine of another speed, so
-they are not a comparison of releases.
+register file core. The test plan gives the step times.
 
 The release runs stay outside CI. `make synth` synthesizes both builds at the
 slow corner. `make pnr` lays out every unit to GDS at both corners,
@@ -235,35 +232,34 @@ None of these is a loss of data, a hang or a missing feature.
   (`ub_regfile_core_large`) and one channel bank (`ub_regfile_bank_chan`) are
   laid out instead, and the read path from the banks through the core to
   `prdata_o` is timed only by the whole-build synthesis.
-- Both builds meet the slow corner in the netlist, with +0.212 ns and
-  +0.204 ns (`make synth-ub_llrf_small`, `make synth-ub_llrf_large`), both on
-  the first stage of a sine and cosine lookup. An earlier run of this
-  release, on RTL that differed only in the I/Q loop, missed the clock in the
-  small build by 0.190 ns on such a lookup stage (channel 1's odd carrier),
-  whose RTL has not changed since release 1.3. The lookup was not given a
-  split, because the final run meets the clock. The latest path of the large
-  build's layout estimate is the register file's read path from the
-  registered address to `prdata_o`, which meets the clock but not the aim
-  that synthesis is given. In the small build's estimate the latest path runs
-  from the feedforward table's SRAM output, which takes about 9 ns from the
-  clock, to its read register. The whole-build netlist moves by up to a
-  nanosecond in units that a change does not touch, so a later change can
-  bring a path under +0.1 ns again; `doc/timing.rst` gives each run.
+- The first stage of a sine and cosine lookup (`ub_sincos`) holds the least
+  setup slack of both netlists at the slow corner, +0.212 ns and +0.204 ns
+  (`make synth-ub_llrf_small`, `make synth-ub_llrf_large`). The whole-build
+  netlist moves by up to about a nanosecond in units that a change does not
+  touch, so a later change can bring this stage under the 0.1 ns that we aim
+  for, or past the clock. The stage is not split, because a split in
+  `ub_sincos` would mean laying out its users (`ub_ratio_nco`,
+  `ub_rational_synth`, `ub_rational_synth_large` and `ub_chan_ctrl`) again.
+  [doc/timing.rst](doc/timing.rst) gives each run.
+- The latest path of the large build's layout estimate is the register file's
+  read path from the registered address to `prdata_o`, which meets the clock
+  but not the aim that synthesis is given. In the small build's estimate the
+  latest path runs from the feedforward table's SRAM output, which takes about
+  9 ns from the clock, to its read register.
 - Hold repair in `ub_ref_pll` leaves +0.187 ns at the slow corner, and in
   `ub_regfile_bank_chan` +0.160 ns and `ub_vsum` +0.167 ns at the fast
   corner, with other units also between 0.17 and 0.2 ns at one corner, under
   the 0.2 ns margin that the flow aims at but positive. In `ub_pulse_seq` hold
-  repair added 600 buffers, a fifth of its layout, only 56 of them in front
-  of the macro, and the reason was not looked into. The
-  kit's KLayout DRC and LVS decks are not part of `make pnr` and were not run
-  for this release. One run of the DRC deck on `ub_capture` at release 1.0,
-  without its extra and density rules, flagged 512 off-grid Metal1 pins inside
-  the kit's SRAM macro and none outside it.
+  repair adds 600 buffers, a fifth of its layout, only 56 of them in front of
+  the macro, and the reason is not known.
+- The layouts are not checked by DRC or LVS, because the kit's KLayout decks
+  are not part of `make pnr`. [doc/timing.rst](doc/timing.rst) records the one
+  DRC run, which flagged pins inside the kit's SRAM macro only.
 - `make formal-rational` is bounded: 48 clocks with free stimulus, 49 clocks
   for a rotator step under a fixed 3/5 ratio and 67 clocks for a second load
   (3/5, then 7/6) without hold, the PLL or rotator moves. With free ratios the
-  solver did not reach those depths, and no unbounded proof was tried for the
-  invariant. `make formal-hold` proves the freeze without a bound, but the
+  solver does not reach those depths, and the invariant has no unbounded
+  proof. `make formal-hold` proves the freeze without a bound, but the
   constant advance of the accumulators during hold only to 64 clocks.
 - Two mutants (M05, M24) are waived as equivalent by argument, because the
   equivalence check cannot use the invariant that makes them equivalent.
@@ -272,8 +268,8 @@ None of these is a loss of data, a hang or a missing feature.
   registers are not frozen.
 - A held frequency word carries the proportional term of its slot, bounded by
   `PLL_KP * PLL_LOCK_THRESHOLD * 2^8` through `HOLD_QUALIFY`. In the dropout
-  tests the held word was up to 177 Hz off the reference, which moved P by up
-  to 28 degrees during a hold, and every re-lock absorbed it.
+  tests the held word is up to 177 Hz off the reference, which moves P by up
+  to 28 degrees during a hold, and every re-lock absorbs it.
 - After an I/Q to amplitude/phase switch the new integrators load from the
   detector output of a drive one to two frames old. The drive step stays
   within the bound of the specification in the tests.
@@ -289,27 +285,34 @@ None of these is a loss of data, a hang or a missing feature.
 - `make equiv` proves the laid-out units only, with registers matched
   freely and no clock crossing signed off, so `interlock_ni` and
   `tuner_limit_ni` are proved as if synchronous. The glue of `ub_channel` and
-  `ub_llrf` is covered at gate level only by `make gate-sim`. A proof of the
-  whole small build's netlist was tried by hand and stayed undecided after 50
-  minutes. The gate-level runs are without timing, and they read netlists
-  that `make synth` must write first.
+  `ub_llrf` is covered at gate level only by `make gate-sim`. No proof covers
+  a whole build's netlist, because the checker left the small build's
+  undecided ([doc/signoff.rst](doc/signoff.rst), Limits). The gate-level runs
+  are without timing, and they read netlists that `make synth` must write
+  first.
 - On a SEL to I/Q handover the I/Q integrator takes the last SEL drive, which
-  left the loop about eight frames before the first I/Q drive because SEL
-  drives take 20 clocks longer. With the cavity 2 kHz off, the first I/Q
-  drive step was 708 LSB against the model's 337, inside the bound of 1,302
+  leaves the loop about eight frames before the first I/Q drive, because a
+  SEL drive takes 21 clocks longer. With the cavity 2 kHz off, the first I/Q
+  drive step is 702 LSB against the model's 369, inside the bound of 1,283
   (`make test-top-sel-handover-iq-small`). The model takes the drive of the
   frame before, and its entry frame falls one frame later than the design's.
-- A SEL entry frame reads `SEL_PHASE`, `SEL_FREQ` and the valid bit of clock
-  4m + 30, which comes before the copy edge. So a commit that enters SEL on an
-  empty cavity and changes `SEL_PHASE` in the same bank holds the earlier
-  `SEL_PHASE` until the field rises above `SEL_MIN_AMP`, and a live entry
-  frame's delay term rests on the locked mode's estimate, which is near zero.
-  Both follow the specification.
+- An amplitude/phase or SEL frame takes every bank field, `SEL_FREQ` and the
+  valid bit from clock `4m + 31`, four clocks before its detector output, so
+  the first frame of a new mode and the SEL entry frame run on the bank before
+  the commit (specification, Amplitude/phase mode and Self-excited mode). A
+  commit that enters SEL on an empty cavity and changes `SEL_PHASE` holds the
+  earlier `SEL_PHASE` until the field rises above `SEL_MIN_AMP`, a new
+  `SEL_MIN_AMP` for an entry must be committed one commit earlier, and a live
+  entry frame's delay term rests on the locked mode's estimate, which is near
+  zero. The frequency tracker reads `SEL_MIN_AMP` in clock `4m + 34`, so for
+  one frame after a landing that changes it, the tracker's test of a live
+  frame can differ from the loop's.
 - `test-ctrl` gives the controller a valid estimate throughout, so the delay
   term's gate by the valid bit is tested at the top level only (`sel-start-up`,
-  `sel-start-down`, `sel-detune-step`). The release 1.0 trip tests require
-  zeros up to the first new drive but do not check the first ramped frame,
-  which the SEL trip tests do.
+  `sel-start-down`, `sel-detune-step`). The trip tests of the locked modes
+  (`trip`, `trip-rearm`, `trip-commit`, `trip-mode`) require zeros up to the
+  first new drive but do not check the first ramped frame, which the SEL trip
+  tests do.
 - The SEL handover and entry tests search a window of DAC words for the
   largest step rather than picking the first drive of the new mode, they
   record the envelope of channel 0 only, and the pull-in test times
@@ -344,31 +347,22 @@ None of these is a loss of data, a hang or a missing feature.
   largest entry, because whether a drive reaches the clamp is marginal in
   some entries.
 - A table window write refused for its strobes never reaches the channel, so
-  a trigger during it is accepted. The specification says so.
-- The vector-sum stage moves the controller, the feedforward table and the
-  capture drive source to a loop frame one clock behind the block's frame, so
-  banks now land in the last clock of a loop frame, the clock in which the I/Q
-  loop reads its measurement. The I/Q loop copies its integral gains and
-  limits so that every part of a frame uses the bank of that clock
-  (`test-ctrl` commits limits and gains while clamped and winding). Every
-  clock number of those units in the specification is one later than at
-  release 1.2, and the feedforward trigger table moved with them
-  (17 / 16 / 19 / 18 clocks for setup edges at frame phase 0 to 3, against
-  16 / 19 / 18 / 17 before).
-- An amplitude/phase or SEL frame takes every bank field from clock
-  `4m + 31`, four clocks before its detector output, so the first frame of a
-  new mode and the SEL entry frame run on the bank before the commit. A new
-  `SEL_MIN_AMP` for an entry must be committed one commit earlier. The
-  frequency tracker still reads `SEL_MIN_AMP` in clock `4m + 34`, so for one
-  frame after a landing that changes it, the tracker's test of a live frame
-  can differ from the loop's.
-- Since release 1.3.1 the I/Q loop presents its drive in clocks `4k + 1` and
-  the amplitude/phase loop and SEL in clocks `4k + 2`. A change from
+  a trigger during it is accepted (specification, Trigger).
+- The controller, the feedforward table and the capture drive source run on a
+  loop frame one clock behind the block's frame, after the vector-sum stage
+  (specification, Loop frame). Banks land in the last clock of a loop frame,
+  the clock in which the I/Q loop reads its measurement, so the I/Q loop
+  copies its integral gains and limits to keep every part of a frame on the
+  bank of that clock (`test-ctrl` commits limits and gains while clamped and
+  winding).
+- The I/Q loop presents its drives in clocks `4k + 1`, and the
+  amplitude/phase loop and SEL in clocks `4k + 2`. After a change from
   amplitude/phase mode or SEL to I/Q mode while the channel is tripped, or
-  before the first new drive, brings the capture drive source's zero word
-  forward by three clocks, and the buffer skips it as it skips any frame
-  that comes less than 4 clocks after the one before, so that window writes
-  no word. The specification states it and `capture-drive-trip` checks it.
+  before the first new drive, the capture drive source's first I/Q zero word
+  therefore comes 3 clocks after the last word of the old mode. The buffer
+  skips it as it skips any frame that comes less than 4 clocks after the one
+  before, so that window writes no word (specification, Capture, Counted
+  words). `capture-drive-trip` checks it.
 - The fault manager's latency assertions and the fault bench's interlock
   checks skip the clock edge that releases reset, where the synchronizer is
   still held and a low interlock sample is lost by design. `make test-fault`
@@ -419,6 +413,6 @@ None of these is a loss of data, a hang or a missing feature.
   3 frames and 4 segments per half. `PULSE_COUNT` is not run to its wrap in
   any test. `make gate-xcheck` does not read the pulse table windows, which
   the clear after reset leaves zero by clock 511.
-- A window write to the shadow half is refused while a swap is pending,
-  because the pending half can become active at any trigger. The host must
-  write the next table after the swap has been taken.
+- A pulse table window write to the shadow half is refused while a swap is
+  pending, so the host must write the next table after the swap has been
+  taken (specification, Pulse table access).
