@@ -708,6 +708,12 @@ where it has often moved to. We did not split the lookup, because the final
 run meets the clock, and a split in ``ub_sincos`` would mean laying out the
 ratio NCO, both rational synthesizers and the channel controller again.
 
+``make synth-unit-ub_regfile_large`` on the release 1.4.1 RTL gives 54,106
+cells, 12,979 of them registers, and +2.621 ns of netlist slack at the slow
+corner, from ``rst_ni`` to ``pslverr_o``, port to port. The latest path of
+its layout estimate is the read path from the registered address to
+``prdata_o``.
+
 The estimate meets the clock by 1.97 ns in the small build and 0.33 ns in the
 large one, each the estimate's slack against the aimed 10 ns plus the 2.5 ns
 that the aim leaves. Its latest paths are the feedforward table macro's
@@ -805,7 +811,7 @@ one configuration ``syn/config.mk`` and the one SDC ``syn/ub_llrf.sdc``.
 Each unit is laid out at the parameters of the small build, except the core
 of the register file, which is laid out at those of the large build through
 its wrapper ``ub_regfile_core_large``. The large build's whole register file
-(``ub_regfile_large``) synthesizes to 51,957 cells
+(``ub_regfile_large``) synthesizes to 54,106 cells at release 1.4.1
 (``make synth-unit-ub_regfile_large``), past the 40,000 cells that one layout
 takes. It is kept as a synthesis unit, and its core and channel bank are laid
 out instead. The channel bank ``ub_regfile_bank_chan`` is the same in every

@@ -227,8 +227,8 @@ None of these is a loss of data, a hang or a missing feature.
   piece, so `make pnr` lays out the units one at a time. The glue between them
   (`ub_channel`, `ub_llrf`, the timer, the limit switch synchronizers and the
   build tops) is not laid out, and paths between units are timed only by the
-  whole-build synthesis. The large build's register file has 45,917 cells
-  with the SEL fields (`make synth-unit-ub_regfile_large`), so its core
+  whole-build synthesis. The large build's register file has 54,106 cells
+  (`make synth-unit-ub_regfile_large`), so its core
   (`ub_regfile_core_large`) and one channel bank (`ub_regfile_bank_chan`) are
   laid out instead, and the read path from the banks through the core to
   `prdata_o` is timed only by the whole-build synthesis.
