@@ -628,8 +628,8 @@ PLL is enabled.
   never restores steps that belong to an earlier ratio. A load begins at the
   start of its preparation, so sets saved at the preparation boundaries, the
   landing one included, are kept. A load whose channels are all refused
-  discards nothing. Discarded sets no longer count as saved since the PLL
-  became qualified.
+  discards nothing. A discarded set is not counted among those saved since the
+  PLL became qualified.
 - Hold ends at the return boundary, the first slot boundary whose last clock
   sees hold low. The return boundary changes no word, step or ratio, and the
   synthesizer plans again from the slot after it, so a deferred commit lands
@@ -937,9 +937,6 @@ s, the same in every channel and both builds:
    * - 3
      - 18 clocks
 
-The loop frame runs one clock behind the frame of release 1.2, so each value
-is that of release 1.2 for the frame phase before, and none grew.
-
 The shortest trigger period is N frames. A trigger at the same frame phase N
 frames after an accepted one is accepted, and one that comes a frame earlier
 is refused.
@@ -1145,7 +1142,7 @@ amplifier sets only the vector sum of their fields, so that sum is what the
 loop regulates, while each cavity keeps its own tuner, its own trips and its
 own capture. A group is one leader channel, whose DAC drives the amplifier,
 and any number of follower channels, whose cavity pickups and forward samples
-are read as before but whose drive is not used. ``ub_vsum``, one instance in
+are read as in any channel but whose drive is not used. ``ub_vsum``, one instance in
 ``ub_llrf``, forms the groups, the sums, the oscillator selection and the
 group trip routing.
 
@@ -1173,7 +1170,7 @@ invalid channel is a group of one, and every path below is the same for it.
 Membership is decided in every clock from the active banks, so it changes at
 the slot boundary where a bank lands. The host changes a group by committing
 its members' banks together. A bank of one channel can change the role of
-another: when a leader's bank lands with a field that no longer names itself,
+another: when a leader's bank lands with a field that names another channel,
 its followers become invalid in the same clock.
 
 Sum
@@ -1193,8 +1190,8 @@ so the shift rounds half up. ``y_k(m)`` is registered at the edge ending clock
 ``4m + 19`` and presented in clock ``4m + 20``, for every channel of the build,
 grouped or not. A follower's ``y`` is its group's sum, the same word as its
 leader's. Membership and shifts are those of clock ``4m + 19``. A group of one
-with ``VS_SHIFT`` 0 therefore measures exactly its own cavity, one clock later
-than in release 1.2.
+with ``VS_SHIFT`` 0 therefore measures exactly its own cavity DDC output, one
+clock after the DDC presents it.
 
 When a component of ``y`` saturates for a channel that is not a follower,
 ``CH_STATUS.vs_overflow`` of that channel is set at the edge ending clock
@@ -1212,13 +1209,9 @@ and ``CAPTURE_CTRL.source`` 3 captures ``y``.
 Loop frame
 ~~~~~~~~~~
 
-The controller and the feedforward table take ``y`` where they took the
-cavity DDC output in release 1.2, one clock later. They run on the loop frame:
-their frame phase in clock c is ``(c - 1) mod 4`` (``ub_timer``'s loop timing),
-so their schedule relative to their own frame is that of release 1.2, and every
-clock number of the controller, the drive, the feedforward table and the
-capture drive source is one later than in release 1.2. The numbers elsewhere in
-this specification are those of this release.
+The controller and the feedforward table take ``y`` as their measurement and
+run on the loop frame defined under Clock, reset and timing (``ub_timer``'s
+loop timing).
 
 The channel's detector serves four streams in fixed clocks of the frame: the
 own cavity DDC output enters in clock ``4m + 19``, ``y`` in ``4m + 20``, the
@@ -1229,17 +1222,13 @@ come in clocks ``4m + 34`` (own cavity), ``4m + 35`` (sum), ``4m + 36``
 ``m - 7``, presented in that clock, and in I/Q mode the drive of frame
 ``m - 2``, presented in the clock before.
 
-- The I/Q loop takes ``y(m)`` in clock ``4m + 20``, so ``e(m) = s(m) - y(m)``.
+- The I/Q loop takes ``y(m)`` in clock ``4m + 20``.
 - The amplitude/phase loop takes the detector output of ``y(m)`` in clock
   ``4m + 35``.
-- In SEL the drive phase, the live test against ``SEL_MIN_AMP`` and the
-  frequency tracker use the channel's own cavity. The controller holds the own
-  cavity detector output one clock, so it reads both in clock ``4m + 35``. The
-  amplitude loop takes the amplitude of ``y``, and the ramped phase setpoint is
-  loaded from the phase of ``y`` in every live frame, so the setpoint means the
-  same in every mode and entry and handover stay bumpless in a group. For a
-  group of one with ``VS_SHIFT`` 0 the two are equal, and SEL behaves as in
-  release 1.2.
+- In SEL the controller reads ``y`` and the channel's own cavity as given
+  under Self-excited mode. The ramped phase setpoint is loaded from the phase
+  of ``y``, so the setpoint means the same in every mode and entry and handover
+  stay bumpless in a group.
 - Trips, the tuner, the frequency tracker, the cavity readback and the cavity
   capture source use the channel's own cavity, in the clocks above.
 
@@ -1252,14 +1241,15 @@ without tripping the channel: ``trip_o`` stays low and no cause is latched. Its
 feedforward table refuses triggers as a channel out of I/Q mode does, and sets
 ``CH_STATUS.ff_refused``. Its tuner uses the cavity minus forward phase
 whatever ``CH_CTRL.mode`` says, because a follower is always driven. Its
-frequency tracker, fault manager, capture and readback run as before. Its
-pulse sequencer ignores triggers, and it takes its leader's pulses as given
-under Pulsed operation.
+frequency tracker, fault manager, capture and readback run as in a standalone
+channel. Its pulse sequencer ignores triggers, and it takes its leader's pulses
+as given under Pulsed operation.
 
 Becoming a follower and ceasing to be one raise the mode-change strobe of the
 channel's controller, feedforward table and tuner, in the first clock that
-shows the new role, as a commit of a new mode does. The frequency tracker
-clears its window only on a change of ``CH_CTRL.mode``, as before. A pulse of the channel's feedforward is dropped with cause bit 1 (mode).
+shows the new role, as a commit of a new mode does. A role change does not
+clear the frequency tracker's window, which a change of ``CH_CTRL.mode`` does.
+A pulse of the channel's feedforward is dropped with cause bit 1 (mode).
 A channel that leaves a group starts its loop as after a re-arm: integrators
 from zero and the setpoints ramping from zero.
 
@@ -1278,16 +1268,15 @@ selection. The ratio NCO of channel j presents in clock t the top 20 bits of
 both sample phases it will hold in clock t + 1. ``ub_vsum`` registers, for
 every channel k, those of its group's leader, chosen by the membership of
 clock t, and in clock t + 1 channel k's two ``ub_sincos`` take them. For a
-leader or a group of one that is the channel's own phase, so every mixer and
-the upconverter see the same values in the same clock as in release 1.2, and
-the carrier timing below is unchanged. A channel whose role changes at the edge
-E where a bank lands mixes its samples from sample 2E on with its leader's
-carrier when it becomes a follower, and with its own carrier again when it
-ceases to be one. A follower's own ratio NCO keeps running, with its commits,
-its refusals and track-and-hold as before, and serves the channel again when it
-leaves the group. The leader's hold, ratio
-changes and rotator steps therefore reach the whole group. The follower's
-upconverter takes the selected pair too; its drive is zero.
+leader or a group of one that is the channel's own phase, so its mixers and
+upconverter take its own carrier with the timing given under Carrier timing. A
+channel whose role changes at the edge E where a bank lands mixes its samples
+from sample 2E on with its leader's carrier when it becomes a follower, and
+with its own carrier again when it ceases to be one. A follower's own ratio NCO
+keeps running, with its commits, its refusals and track-and-hold as in any
+channel, and serves the channel again when it leaves the group. The leader's
+hold, ratio changes and rotator steps therefore reach the whole group. The
+follower's upconverter takes the selected pair too; its drive is zero.
 
 Trips of a group
 ~~~~~~~~~~~~~~~~
@@ -3022,7 +3011,8 @@ Where requests meet
        a ratio load or move start after a new preparation. Control bank and
        same-ratio channel commits due at that boundary land
    * - the same commits after a PLL disable
-     - applied at the synthesizer's next load boundary, hold no longer acts
+     - applied at the synthesizer's next load boundary, because hold acts only
+       while the PLL is enabled
    * - control bank commit during hold
      - lands at the next boundary
    * - invalid ratio
