@@ -675,11 +675,13 @@ slots s + 2 to s + 5, unless hold, another preparation or a synthesizer commit
 that lands first delays it. The load lands at the last of these boundaries and
 the move start at the next one. At a preparation boundary the applied word is
 kept, a running move applies no step and does not count the boundary towards
-its interval, and the PLL integrator keeps running. A move start is not
-prepared if the last step of a running move falls at or after the first
-boundary that can take the commit, which is that of slot s + 2 unless delayed
-as above. The bank then lands at that boundary with the start refused, and the
-running move goes on without a pause.
+its interval, and the PLL integrator keeps running.
+
+A move start is not prepared when the last step of a running move falls at or
+after the first boundary that can take its commit, which is that of slot s + 2
+unless delayed as above. Its bank then lands at that boundary, where the start
+is refused (see Global rotator). No boundary is spent on preparation, so the
+running move does not pause.
 
 .. list-table:: Ratio validity
    :header-rows: 1
@@ -706,10 +708,11 @@ leave the rotator alone. A move adds ``sign(ROT_COUNT) * ROT_STEP * 2^16`` to
 ``B`` every ``ROT_INTERVAL`` slots (0 acts as 1), ``|ROT_COUNT|`` times, the
 first step ``ROT_INTERVAL`` slots after the start. ``STATUS.rot_done`` is set
 when the last step applies, or at the start for a count of zero. A start that
-lands during a move is refused: ``STATUS.rot_refused`` is set, the running move
-continues and the rest of the bank lands. A start that lands at the boundary of
-the running move's last step is refused too. ``ROT_START`` reads back as zero
-once its commit has landed. A move pauses during hold.
+lands during a move, or at the boundary of the running move's last step, is
+refused: ``STATUS.rot_refused`` is set, the running move continues and the rest
+of the bank lands. Channel phase gives the boundary at which such a start
+lands. ``ROT_START`` reads back as zero once its commit has landed. A move
+pauses during hold.
 
 Interlocks and trips
 --------------------
@@ -2988,8 +2991,7 @@ Where requests meet
        both setpoints. A new ``avg_log2`` or deadband applies from the next
        window
    * - ``ROT_START`` landing during a move
-     - refused, ``rot_refused`` set, the move continues, the rest of the bank
-       lands
+     - as given under Global rotator
    * - frequency commit during a move
      - the nominal word changes, the move continues with its latched
        parameters
