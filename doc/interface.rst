@@ -2972,7 +2972,8 @@ Where requests meet
    * - capture write and window read of the same buffer
      - never in the same clock, the read takes its fixed wait states
    * - capture trigger or trip while the capture counts or is frozen
-     - ignored
+     - ignored, except a trip on a pulse count or freeze, which replaces it
+       (see Capture of a pulse)
    * - capture re-arm and trigger in the same clock
      - the buffer is re-armed, then the trigger starts a count, unless a freeze
        in that clock wins
@@ -2991,7 +2992,8 @@ Where requests meet
        both setpoints. A new ``avg_log2`` or deadband applies from the next
        window
    * - ``ROT_START`` landing during a move
-     - as given under Global rotator
+     - refused, ``rot_refused`` set, the move continues, the rest of the bank
+       lands at the boundary given under Channel phase
    * - frequency commit during a move
      - the nominal word changes, the move continues with its latched
        parameters
