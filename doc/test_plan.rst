@@ -496,14 +496,14 @@ failed. So did ``capture-drive-trip`` with the first new drive expected one
 frame early or late, the first zero word one clock early or one frame late, or
 the post count one word long.
 
-The zero words take the drive clock of the loop mode active in their clock,
-``4k + 1`` in I/Q mode and ``4k + 2`` in A/P mode. The mode-change cases of
-``capture-drive-trip`` build the expected record clock by clock from that rule,
-so the first I/Q word after a change from A/P mode, 3 clocks after the last
-A/P word, is skipped and its window writes nothing. We ran the test with the
-skip left out of the expectations and with the words kept in the old mode's
-drive clock, in a copy outside the repository, and both runs failed on the
-freeze edge and on the words.
+The mode-change cases of ``capture-drive-trip`` build the expected record
+clock by clock from the drive clocks of the specification (Capture, Counted
+words), with the zero words in the drive clock of the mode active in their
+clock and the first I/Q word after a change from A/P mode skipped, so that its
+window writes nothing. We ran the test with the skip left out of the
+expectations and with the words kept in the old mode's drive clock, in a copy
+outside the repository, and both runs failed on the freeze edge and on the
+words.
 
 ``capture-window`` runs back-to-back reads of a window from shortly after a
 re-arm until past the freeze, at each of the four phases against the capture
@@ -1150,28 +1150,26 @@ and gives every output of ``ub_pulse_seq``: the clear, the acceptance and
 refusal of triggers, the swap, the delay and segment schedule with its three
 ends, stops by a trip or a mode-change strobe, the hold, the segment and its
 flags, the status and events, and the window with its held words, refusals
-and 5 wait states. A model of the controller's setpoint ramp sits on it. The
-ramp is zero in every held clock and steps at edge 4n + 3 towards the
-segment that played in clock 4n + 1, or towards the bank's setpoint when
-none did, so the model gives the ramped setpoint of every clock for a table
-and a list of triggers. ``test-pulse-seq`` compares the RTL with it in every
-clock.
+and 5 wait states. A model of the controller's setpoint ramp, written from
+the ramp rules of the specification (Pulsed operation, Loop in pulsed
+operation), sits on it and gives the ramped setpoint of every clock for a
+table and a list of triggers. ``test-pulse-seq`` compares the RTL with it in
+every clock.
 
 ``pulse.py`` runs pulses through the loop of one channel, or of a group with
 ``vsum.py``'s plant, in floating point and sample by sample: the cavities,
 converters and noise, the DDC, the detector and the I/Q or amplitude/phase
 controller with its clamps and anti-windup. The setpoint of every clock comes
 from ``pulse_seq.py``. The loop runs from S0 to E and is held in every other
-clock, with its integrators at zero, the drives in flight dropped and its DAC
-words zero, and a drive whose DAC edge falls after E is dropped. So the
-cavity is filled and decays freely every pulse. A beam pulse starts a fixed
-time after S0. With a feedforward bank the I/Q loop plays and learns with
-``ff.py``'s law on the same triggers. The model also gives the clocks of the
-pulse timing table (b, S0, the first ramp step and the first DAC word in
-either mode). ``gen_top_expect.py`` writes S0 and the first DAC words of
-that table, the setpoints the DAC carries in an open loop, and the flat-top figures of every
-pulse at every latency of a range into ``build/model/pulse_expect.svh``,
-from ``dv/tests/cases/top_pulse.json``.
+clock as the specification gives (Pulsed operation, Loop in pulsed operation),
+so the cavity is filled and decays freely every pulse. A beam pulse starts a
+fixed time after S0. With a feedforward bank the I/Q loop plays and learns
+with ``ff.py``'s law on the same triggers. The model also gives the clocks of
+the pulse timing table (b, S0, the first ramp step and the first DAC word in
+either mode). ``gen_top_expect.py`` writes S0 and the first DAC words of that
+table, the setpoints the DAC carries in an open loop, and the flat-top figures
+of every pulse at every latency of a range into
+``build/model/pulse_expect.svh``, from ``dv/tests/cases/top_pulse.json``.
 
 The pulse tests run on the detuned cavity (30 kHz) with noise. Their I/Q gains
 are the hold test's with an 80 kHz integrator corner, so the flat top settles
@@ -1658,27 +1656,54 @@ Mutants
 control logic, each with the test that must catch it. ``make mutants`` plants
 each one in a copy of the tree under ``build/mutants`` and runs its test. Of
 the 115 rows, 108 are killed, 5 are proved equivalent with eqy (M15, M22, M67,
-M72, M124) and 2 are waived with the reason in the table (M05, M24). Rows whose line has
-gone were removed (M17, M19, and M11, whose bank refusal input now also takes
-the SEL refusal), and the monitor, capture and tuner added two rows each. M43
-survived the first capture bench and is killed since the bench models the
-frame guard.
+M72, M124) and 2 are waived with the reason in the table (M05, M24).
 
-The self-excited mode added twelve rows (M46 to M57), drawn with
-``DRAW_SINCE`` set to the last commit of release 1.0, so that only lines new or
-changed since then were drawn: four in the frequency tracker against
-``test-freq-track``, four in the controller against ``test-ctrl``, two in the
-tuner against ``test-tuner`` and two in the register file's channel bank
-against ``test-regfile``. The changed lines of the channel bank hold no
-datapath candidate, so both of its rows are control rows. Rows that the
-register file's split moved to ``ub_regfile_core.sv`` (M09, M35, M36) and rows
-on moved lines were pointed at their lines again.
+Each row gives its file, line and old text. ``make mutants-check``
+(``dv/mutants/check.sh``) lists every row whose old text is not at its line
+and fails on any. The runner refuses to start under ``make -n``, ``-q`` or
+``-t``, because make runs a recipe that names ``$(MAKE)`` even then and every
+mutant would pass without a build.
 
-Adaptive feedforward added fourteen rows (M58 to M71), drawn with
-``DRAW_SINCE`` set to the last commit of release 1.1. Seven of them are in
-control logic. The changed lines of the register file core, the channel and
-the top hold no datapath candidate and those of the controller hold two, so
-the table unit took four datapath rows and two control rows:
+M01 to M39 come from the first draw over every unit, and M40 to M45 add two
+rows each in the reference monitor, the capture unit and the tuner. From M46
+on, each group is drawn with ``DRAW_SINCE`` set to a commit, so that only
+lines new or changed since that commit are candidates, and the sections below
+name the commits. M11, M17 and M19 are dropped, because their lines are gone
+(the bank refusal input of M11 also takes the SEL refusal). The capture bench
+kills M43 through its model of the frame guard.
+
+Some rows sit on lines that were moved to another file or rewritten after
+their draw, each with its operator kept:
+
+- M09, M35 and M36 in ``ub_regfile_core.sv``, where the split of the register
+  file put their lines,
+- M14 on the zero-step test of ``amp_step``, which selects the segment's step
+  in pulsed operation,
+- M47 on the tracker's longest-window test, M64 on the I error, and M65 and
+  M66 on the integrator and table adds of the I/Q raw sum, which share one
+  line,
+- M51 on the SEL delay multiply, one line of four slices, and M53 on the sum
+  of its upper pair of slices,
+- M80 on the controller's trip input, which also takes the pulse hold.
+
+Self-excited mode
+~~~~~~~~~~~~~~~~~
+
+M46 to M57 are drawn with ``DRAW_SINCE`` at the last commit of release 1.0:
+four in the frequency tracker against ``test-freq-track``, four in the
+controller against ``test-ctrl``, two in the tuner against ``test-tuner`` and
+two in the register file's channel bank against ``test-regfile``. The
+changed lines of the channel bank hold no datapath candidate, so both of its
+rows are control rows.
+
+Adaptive feedforward
+~~~~~~~~~~~~~~~~~~~~
+
+M58 to M71 are drawn with ``DRAW_SINCE`` at the last commit of release 1.1.
+Seven of them are in control logic. The changed lines of the register file
+core, the channel and the top hold no datapath candidate and those of the
+controller hold two, so the table unit took four datapath rows and two
+control rows:
 
 - six in ``ub_ff_table.sv`` and ``ub_ff_learn.sv`` against ``test-ff-table``,
 - three in ``ub_ctrl_iq.sv`` against ``test-ctrl``,
@@ -1696,14 +1721,16 @@ unknown read data. M59 and M70 are caught only by the design's assertions
 (``a_clear_between_accesses``, ``a_trigger_clock``), because neither reaches a
 port. M59 raises ``host_second_q`` in the host phase, where no write reads it,
 and M70 sends one trigger right after reset, while every channel is disabled.
-M67 survived, because ``range_write`` feeds only an assertion and a cover
-point, and it is proved equivalent. Its proof partitions the whole register
-file core (7,720 partitions), which took 17 minutes on one core, so
-``prove.sh`` now runs the partitions in parallel (``PROVE_JOBS``, every core by
-default): 4 min 50 s on eight cores.
+M67 is proved equivalent, because ``range_write`` feeds only an assertion and
+a cover point. Its proof partitions the whole register file core (7,720
+partitions), so ``prove.sh`` runs the partitions in parallel (``PROVE_JOBS``,
+every core by default). When these rows were drawn the proof took 17 minutes
+on one core and 4 min 50 s on eight.
 
-Vector-sum control added fourteen rows (M72 to M85), drawn with
-``DRAW_SINCE`` set to the last commit of release 1.2:
+Vector-sum control
+~~~~~~~~~~~~~~~~~~
+
+M72 to M85 are drawn with ``DRAW_SINCE`` at the last commit of release 1.2:
 
 - four in ``ub_vsum.sv`` against ``test-top-vs-shift-small``,
 - two in ``ub_fault_mgr.sv`` against ``test-fault``,
@@ -1716,25 +1743,20 @@ Vector-sum control added fourteen rows (M72 to M85), drawn with
 The changed lines of the capture unit and of the register file's channel
 bank hold no candidate, and the core held one control line only. Thirteen are
 killed. M72 sets a signal that feeds only the cover point
-``c_leader_two_followers``, so it is proved equivalent; ``prove.sh`` reads the
-small build's file list for a row whose test runs at the top level. M74 (the
-negative saturation value of the sum) survived the first ``vs-shift``, which
-had no negative saturating case, and is killed since one was added. M78 (the
-loop phase of the I/Q loop's bank copy) survived the first controller bench.
-A SymbiYosys proof of ``ub_ctrl_iq`` against it, with banks landing and
-measurements arriving only in loop phase 3, showed the two equal there, so
-the bench could not tell them apart. The bench's checker had taken its bank
-rule from the pipeline; written from the specification's one-bank rule, it
-showed that the frame before a landing clamped to the new limit (DR-32). The
-RTL and the bench were changed, and the new bench kills M78. That proof ran
-by hand and is not part of the repository. M51 and M53 sat on the two
-slice products of the SEL delay multiply, which became one line of four
-slices for slack in this release, so M51 now sits on that line and M53 on the
-sum of the upper pair of slices. Rows on moved lines were pointed at their
-lines again.
+``c_leader_two_followers``, so it is proved equivalent. ``prove.sh`` reads
+the small build's file list for a row whose test runs at the top level.
+``vs-shift`` kills M74 (the negative saturation value of the sum) with its
+negative saturating case. The controller bench kills M78 (the loop phase of
+the I/Q loop's bank copy), because its checker takes the bank of each frame
+from the specification's one-bank rule (DR-32). A SymbiYosys proof of
+``ub_ctrl_iq`` against M78, with banks landing and measurements arriving only
+in loop phase 3, showed the two equal there. That proof was run by hand and
+is not part of the repository.
 
-Release 1.3.1 added nine rows (M86 to M94), drawn with ``DRAW_SINCE`` set to
-the last commit of release 1.3:
+Release 1.3.1
+~~~~~~~~~~~~~
+
+M86 to M94 are drawn with ``DRAW_SINCE`` at the last commit of release 1.3:
 
 - six in the controller (``ub_ctrl_gain.sv``, ``ub_ctrl_sel.sv``,
   ``ub_ctrl_iq.sv`` and ``ub_polar_to_iq.sv``) against ``test-ctrl``, three
@@ -1746,21 +1768,17 @@ the last commit of release 1.3:
   ``test-ff-table``.
 
 The changed lines of the tracker hold no datapath candidate, so its row is a
-control row. Eight were killed at once. M87 (the SEL live test at
-``SEL_MIN_AMP`` itself) survived the controller bench, which never put the
-detector amplitude exactly at the threshold. ``bank-split`` now lands
-``SEL_MIN_AMP`` at and one below the amplitude it reads back and kills it,
-and M87 points at that test. The changes for timing replaced the lines of
-M47 (the tracker's longest-window test), M64 (the I error) and M65 and M66
-(the integrator and table adds of the I/Q raw sum, now on one line), so those
-rows point at the lines that replaced theirs, with the same operators. Rows
-on moved lines were pointed at their lines again. Every row on a changed
-file, 26 in all, was run against its test on the release RTL
-(``dv/mutants/run.sh`` with their names), and all were killed once M87 had
-its test.
+control row. M87 (the SEL live test at ``SEL_MIN_AMP`` itself) points at
+``bank-split``, which lands ``SEL_MIN_AMP`` at and one below the amplitude it
+reads back. Every row on a file changed in release 1.3.1, 26 in all, was run
+against its test on the release 1.3.1 RTL (``dv/mutants/run.sh`` with
+their names), and all were killed.
 
-Pulsed operation added 27 rows (M95 to M121), drawn over the lines new or
-changed since the last commit of release 1.3.1 (3ec03bd):
+Pulsed operation
+~~~~~~~~~~~~~~~~
+
+M95 to M121 are drawn over the lines new or changed since the last commit of
+release 1.3.1 (3ec03bd):
 
 - seven in ``ub_pulse_seq.sv`` against ``test-pulse-seq``, three of them in
   the datapath,
@@ -1800,22 +1818,16 @@ instead of 2. The landing then first writes the entry's first RAM word where
 the second belongs, writes both again and ends one host clock late, after
 clock a + 4. Only the assertion ``a_window_served`` catches it, because the
 landing still ends before the next window access, which comes at least 7
-clocks later, and no port shows the difference. Every other new row also
-fails a bench check when the design's assertions are left out
+clocks later, and no port shows the difference. Every other row of this group
+also fails a bench check when the design's assertions are left out
 (``UB_NO_ASSERT``). That was checked by hand and is not part of the runner.
+The changes of release 1.4 moved the lines of 37 earlier rows, and rewrote
+two of them (M14 and M80).
 
-The changes of this release moved 37 rows, and they were pointed at their
-lines again. Two of those lines were rewritten. M14 now sits on the zero-step
-test of ``amp_step``, which selects the segment's step in pulsed operation,
-and M80 on the controller's trip input, which now also takes the pulse hold.
-Both keep their operators. ``make mutants-check`` (``dv/mutants/check.sh``)
-lists every row whose old text is not at its line and fails on any. The
-runner refuses to start under ``make -n``, ``-q`` or ``-t``, because make
-runs a recipe that names ``$(MAKE)`` even then and every mutant would pass
-without a build.
+Timing changes of release 1.4
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The timing changes of this release added three rows, drawn with the same
-``DRAW_SINCE``::
+M122 to M124 are drawn with ``DRAW_SINCE`` at 3ec03bd, as the pulsed rows::
 
    bash dv/mutants/draw.sh upconv test-ctrl 0 2 rtl/ub_upconv.sv
    bash dv/mutants/draw.sh feedforward test-ff-table 1 0 rtl/ub_ff_learn.sv
@@ -1824,17 +1836,19 @@ M122 and M123 turn an add of the upconverter's lower product parts into a
 subtract, and both are killed. M124 turns the arithmetic shift of the
 smoothing window into a logical one. The cast to the error width keeps bits
 2 and up of a sum that is two bits wider, so both shifts give the same bits,
-and prove.sh found the synthesized unit unchanged.
+and ``prove.sh`` finds the synthesized unit unchanged. ``prove.sh`` finds a
+bench folder named with underscores (``dv/unit/ff_table`` for
+``test-ff-table``), as M124 needs.
 
 All 109 earlier rows were run against their tests on the release 1.4 RTL
 with ``dv/mutants/run.sh`` (``MUTANT_JOBS=3``), and the three timing rows
 after them. The proofs of M15, M22, M67 and M72 were run again with the rest.
-``prove.sh`` now also finds a bench folder named with underscores
-(``dv/unit/ff_table`` for ``test-ff-table``), which no proved row had needed
-before M124.
 
-The mends of release 1.4.1 added three rows, drawn with ``DRAW_SINCE`` at the
-last commit of release 1.4::
+Release 1.4.1
+~~~~~~~~~~~~~
+
+M125 to M127 are drawn over the mends of release 1.4.1, with ``DRAW_SINCE``
+at the last commit of release 1.4::
 
    bash dv/mutants/draw.sh tuner test-tuner 1 0 rtl/ub_tuner.sv
    bash dv/mutants/draw.sh controller test-ctrl 1 0 rtl/ub_ctrl_iq.sv
@@ -1844,24 +1858,22 @@ M125 turns the enable of the tuner's window latch into an OR with the
 forward frame, so the fields follow the bank at every frame. M126 keeps the
 Q write of the frame in flight only at a switch, and M127 loads the drive
 of the frame in flight at every switch in I/Q mode, also from another mode.
-All three are killed. The changes of this release moved 17 rows in the I/Q
-loop, the feedforward table and the channel, which were pointed at their
-lines again. Those rows and the three new ones were run against their tests
-with ``dv/mutants/run.sh`` while the change was made, the rows of the I/Q
-loop on its final RTL and the others before the feedforward bench gained its
-stop check, and every one was killed. The final ``make ci`` run ran the whole
-table again.
+All three are killed. These three and the 17 rows on moved lines of the I/Q
+loop, the feedforward table and the channel were run against their tests
+with ``dv/mutants/run.sh``, the rows of the I/Q loop on its final RTL and the
+others before the feedforward bench gained its stop check, and every one was
+killed. The final ``make ci`` run of release 1.4.1 ran the whole table again.
 
 Running
 -------
 
 ``make test`` runs every unit and top-level target and summarizes them: 258
-targets. The vector-sum tests take 2 to 20 s each. The dropout tests take 5 to 14 s each in the simulator, the capture
-tests 2 to 14 s, the tuner tests 1 to 5 s, the SEL tests 1 to 8 s, the
-feedforward tests 1 to 11 s on the small build and up to 64 s on the large one
-(``ff-host-table``), and ``test-ff-table`` about 12 s. A single test runs as, for
-example, ``make test-top-hold-iq-small``, with the seed in ``TOP_SEED``
-(default 1).
+targets. The vector-sum tests take 2 to 20 s each. The dropout tests take 5
+to 14 s each in the simulator, the capture tests 2 to 14 s, the tuner tests 1
+to 5 s, the SEL tests 1 to 8 s, the feedforward tests 1 to 11 s on the small
+build and up to 64 s on the large one (``ff-host-table``), and
+``test-ff-table`` about 12 s. A single test runs as, for example,
+``make test-top-hold-iq-small``, with the seed in ``TOP_SEED`` (default 1).
 
 We timed ``bash .ci/run`` of release 1.4.1 from a fresh clone twice, one
 run after the other on an otherwise idle machine with an empty HOME: once
@@ -1870,10 +1882,7 @@ two-core run lacked the last two commits, which change only the
 specification's prose. The step times are read from the times their logs
 were last written, and the totals are those that ``.ci/run`` prints for the
 test command. Building the virtual environment and installing NumPy and
-SciPy into it came first and took about 10 s. Release 1.3's run on an idle
-machine took 1,386 s on eight cores and 4,202 s on two, with the mutants step
-at 40 min 15 s on two cores. Whether that machine had the speed of this one
-is not known.
+SciPy into it came first and took about 10 s.
 
 .. list-table::
    :header-rows: 1
@@ -1904,17 +1913,47 @@ The mutants step is the longest because of the proof of M67, whose 7,720
 partitions took about 3.5 minutes on eight cores and 10.5 minutes on two in
 the runs above.
 
+Earlier releases were timed as below, each run from a fresh clone with an
+empty HOME and pinned with ``taskset`` where it used fewer than eight cores.
+The two runs of release 1.4 ran at the same time on one eight-core machine.
+Whether these machines had the speed of the one above is not known, so the
+totals are no comparison of releases.
+
+.. list-table::
+   :header-rows: 1
+
+   * - release
+     - machine
+     - cores
+     - all of ``.ci/run``
+   * - 1.3
+     - otherwise idle
+     - 8
+     - 1,386 s
+   * - 1.3
+     - otherwise idle
+     - 2
+     - 4,202 s, of which the mutants step took 40 min 15 s
+   * - 1.4
+     - shared with the other run
+     - 6
+     - 2,335 s
+   * - 1.4
+     - shared with the other run
+     - 2
+     - 6,195 s
+
 ``make coverage`` measures line and branch coverage of ``rtl/`` in Verilator
 and counts the cover points named in the cover-points columns of the
-top-level and unit tables. The small-build bench is
-built once, with line coverage and its cover points, and every small-build
-top-level test runs on that build through its own make target, so a new test
-is included with its arguments and order. The unit benches listed in
+top-level and unit tables. The small-build bench is built once, with line
+coverage and its cover points, and every small-build top-level test runs on
+that build through its own make target, so a new test is included with its
+arguments and order. The unit benches listed in
 ``dv/coverage/run_units.py`` are built and run beside it. The large build,
 ``test-ram-macro``, ``test-header`` and ``test-model`` do not run under
 coverage. The tuner bench holds its mid-pulse reset across a clock edge,
-because Verilator evaluates ``disable iff`` only at clock edges and failed
-``a_count_held`` on a reset that began and ended between two edges.
+because Verilator evaluates ``disable iff`` only at clock edges and fails
+``a_count_held`` on a reset that begins and ends between two edges.
 Testbench code is left out of the build's coverage.
 
 The report in ``coverage/report.txt`` under the build folder gives the
@@ -1965,7 +2004,7 @@ points, ``c_one_frame_run``, ``c_end_after_all_segments``,
 ``pulse-vs``.
 ``c_dac_rail`` follows the random register draws of ``apb-random``, which
 change with every new register: 3,946 at release 1.0, 167 at release 1.1,
-1,794 at release 1.2, 2,233 at release 1.3 and 3,190 now.
+1,794 at release 1.2, 2,233 at release 1.3 and 3,190 at release 1.4.1.
 
 .. list-table::
    :header-rows: 1
@@ -2275,15 +2314,15 @@ The branches not reached are the else branches at ``ub_fault_mgr.sv`` 134
 and 158, ``ub_ref_monitor.sv`` 80 and ``ub_ref_pll.sv`` 187, the if branch at
 ``ub_ref_pll.sv`` 376, and the default arm of the RAM slot case in
 ``ub_ff_table.sv`` (line 507), which no frame phase selects. That arm is the
-one line not reached. They are the arms missed at release 1.3, on moved
-lines.
+one line not reached.
 
-Most of the build time used to go to Verilator inlining the bench's tasks at
-every call, which made one C++ function of 39 MB. The coverage build keeps the
-tasks as functions (``-fno-inline-funcs``), which took Verilator from 322 s to
-6 s and the C++ from 63 MB to 16 MB. The C++ is compiled at ``-O1``, because a
-dropout test ran for 82 s at ``-O0`` and 12 s at ``-O1``, and the unit builds
-share the bench's Verilator run-time library. The bench also builds in
+The coverage build keeps the bench's tasks as functions
+(``-fno-inline-funcs``), because inlining them at every call makes one C++
+function that takes most of the build time (39 MB when the option was
+measured). In that measurement the option took Verilator from 322 s to 6 s
+and the C++ from 63 MB to 16 MB. The C++ is
+compiled at ``-O1``, because a dropout test ran for 82 s at ``-O0`` and 12 s
+at ``-O1``, and the unit builds share the bench's Verilator run-time library. The bench also builds in
 Verilator with ``make top-verilator-small`` or ``make top-verilator-large``.
 The binary takes ``+test=<name>`` and stops with a non-zero exit at the first
 error.
