@@ -1,55 +1,11 @@
 Design review
 =============
 
-The architecture plan was reviewed before any RTL was written. The reviewers
-had only the requirements and the plan, and they worked concrete cases through
-it clock by clock: operations meeting on the same state, limits and budgets,
-errors and mode changes in mid-operation. Every finding came with a failing
-case, and the plan and the specification were changed to remove it. A second
-pass over the revised plan found six more cases (DR-14 to DR-19), handled the
-same way. When the reference monitor, capture and tuner were built, their
-rules in the specification were reviewed once more in the same way
-(DR-20 to DR-24), and so were the capture source latencies and the loadable
-step count (DR-25 to DR-27). DR-28 came from a probe of a short trip and
-DR-29 from a failing top-level tuner test. The self-excited mode was reviewed
-before its design by one reviewer who had the requirements, the plan and the
-released specification (SEL-1 to SEL-3). DR-30 came from failing top-level
-SEL tests and DR-31 from a case that a SEL test avoided by its settings.
-DR-32 came from a mutant that survived the controller bench, and DR-33 from
-the known-issues list of release 1.3.
-Adaptive feedforward was reviewed in the same way before its design, by one
-reviewer who had the requirements and the plan (AFF-1 to AFF-8). The same
-review worked through the span of 1,024 entries from one to 128 frames, four
-RAM slots per frame at one-frame entries, one three-stage multiplier for the
-complex gain in a four-clock frame, the unchanged I/Q latency with the table
-value in the integrator term, and the room for the drive word and 8 fraction
-bits in each half of a 64-bit entry, and found no fault there. Vector-sum
-control was reviewed once before its design by one reviewer who had the
-requirements and the plan (VS-1 to VS-3). That review also worked through the
-membership rule with invalid and out-of-build values and two groups at once,
-a follower's trip latch reaching the leader's DAC in clock 4 through the OR,
-re-arming the followers first, feedforward refusing triggers on followers and
-dropping pulses on a group trip, the leader's oscillator taken from its next
-phase, hold, ratio and rotator changes reaching the whole group through the
-leader's oscillator, the sign of a saturated error, the amplitude/phase
-latency and the register file and layout unit sizes, and found no fault there.
-Pulsed operation was reviewed once before its design by one reviewer who had
-the requirements and the plan (PUL-1 to PUL-5). That review also worked
-through two sequencer reads and two host clocks per frame with one-frame
-segments back to back, the two-word segment and the 256 x 64 RAM, the table
-window in the address map, the feedback latencies and the 4-clock trip path,
-SEL refused together with pulsed operation, feedforward taking only the
-sequencer's triggers and dropping at the end of an RF pulse, a trigger in the
-clock of a trip, a swap during a running pulse, a reference hold and a mode
-change in mid-pulse, followers taking the leader's segment flags, and a held
-frame between pulses at the shortest period, and found no fault there. DR-34
-came from a failing top-level pulse test. DR-35 came from a tuner assertion
-that failed in random runs, DR-36 from controller assertions that failed on a
-legal pulsed feedforward case, and DR-37 and DR-38 from a check of the other
-assertions on that case.
-
-The table keeps each case, its severity, the fix (or the reason there is none)
-and what covers it today. Target names are the make targets of the
+The table below holds every failing case found in the design reviews and in
+the verification of the block, with its severity, the fix (or the reason there
+is none) and what covers it today. The cases are concrete and timed to the
+clock: operations meeting on the same state, limits and budgets, errors and
+mode changes in mid-operation. Target names are the make targets of the
 repository.
 
 Severity is high for a case that breaks a requirement in normal operation
@@ -143,8 +99,8 @@ Findings
        amplitude/phase latency came to 69 clocks against a limit of 64.
      - The vectoring CORDIC runs 14 iterations at one per clock (15 clocks).
        Polar to I/Q is a ``ub_sincos`` lookup and a 3-stage amplitude multiply
-       (8 clocks), and the upconverter applies a drive when it arrives. The
-       budget is 50 clocks.
+       (8 clocks), and the upconverter applies a drive when it arrives. At
+       the fix the amplitude/phase budget came to 50 clocks.
      - ``test-top-latency-small`` and ``-large`` measure both modes
        against 32 and 64 clocks and require the large build to equal the small
        one. ``test-ddc`` checks the DDC timing and ``test-ctrl`` the controller
@@ -231,9 +187,11 @@ Findings
        ``ub_channel``. The layout runs unit by unit from one configuration and
        SDC.
      - The RTL has this structure (``ub_channel`` holds
-       ``ub_ratio_nco`` and its two ``ub_sincos``). ``make pnr`` lays out 14
-       units one at a time, the largest with 39,284 cells, and every one
-       routes with no DRC violation and no negative slack at either corner.
+       ``ub_ratio_nco`` and its two ``ub_sincos``). ``make pnr`` lays out the
+       units one at a time, and every unit routes with no DRC violation, no
+       negative slack at either corner and a netlist within the cell limit of
+       one layout (Timing at the slow corner, section Layout). At release 1.0
+       it laid out 14 units, the largest with 39,284 cells.
        ``make equiv`` proves each routed unit equal to its RTL.
    * - DR-12
      - medium
@@ -378,10 +336,10 @@ Findings
        and checks the integrator across the loss frame.
    * - DR-24
      - high
-     - Found by the dropout tests. The host writes the first word and sets
-       ``CTRL.pll_enable`` in one commit. The reference power stays near zero
-       until the word applies, so hold rises when the control bank lands and
-       defers the synthesizer bank for ever.
+     - The host writes the first word and sets ``CTRL.pll_enable`` in one
+       commit. The reference power stays near zero until the word applies, so
+       hold rises when the control bank lands and defers the synthesizer bank
+       for ever.
      - Hold acts only once the reference has been present in a clock with
        the PLL enabled, since the PLL was last enabled. Before that an absent
        reference only freezes the loop filter.
@@ -394,12 +352,13 @@ Findings
      - The specification left the latency of each capture source free. A test
        could not name the word written for the trigger frame, so a post count
        one word long or short in every case passed the capture tests.
-     - The specification gives the write edge of each source (17 clocks after
+     - The specification gives the write edge of each source and counts the
+       words written at edges after the trigger clock (Capture, sections
+       Source latency and Counted words). At the fix it gave 17 clocks after
        the frame's last ADC edge for the cavity and forward DDC outputs, 26
-       for the drive in I/Q mode and 46 in amplitude/phase mode) and counts
-       the words written at edges after the trigger clock. The figures were
-       confirmed by a simulation probe outside the suite on both builds, with
-       host and trip triggers at decimations 0 and 2.
+       for the drive in I/Q mode and 46 in amplitude/phase mode, and a
+       simulation probe outside the suite confirmed those figures on both
+       builds, with host and trip triggers at decimations 0 and 2.
      - ``test-top-capture-latency-small`` and ``-large`` trigger every source
        at decimations 2^0 and 2^2, by host and by trip, on and one clock
        before a write edge. They require the trigger frame's word at
@@ -430,9 +389,9 @@ Findings
      - While the channel is tripped, and after the re-arm until the first new
        drive, the drive source offers a zero word in the drive clock of every
        frame. A count started by a trip thus ends while the channel is
-       tripped, and the record holds one word per frame. Since DR-28 no drive
-       formed before the trip is presented after it, so every drive after the
-       trip ends the fill.
+       tripped, and the record holds one word per frame. With the fix of
+       DR-28 no drive formed before the trip is presented after it, so every
+       drive after the trip ends the fill.
      - The assertions ``a_capture_drive_in_slot``,
        ``a_capture_drive_every_frame`` and ``a_capture_fill_zero``
        (``ub_channel``) run in every simulation. A simulation probe outside the
@@ -495,7 +454,7 @@ Findings
        output comes. The enable and trip of that clock are registered with the
        error, and a frame that came with the enable low is left out. Each
        window samples ``avg_log2`` and ``TUNER_DEADBAND`` in the clock of its
-       first frame. The specification now gives this rule and the outcome of
+       first frame. The specification gives this rule and the outcome of
        a commit while the tuner is enabled, where a new setpoint or minimum
        amplitude applies from the next frame and a new length or deadband from
        the next window, with two rows in the table of requests that meet.
@@ -548,9 +507,9 @@ Findings
        first implementation still raised it in the clock of a change into
        SEL, from the locked mode's estimate that the valid bit showed until
        the edge after the copy, and set the status bit and ``irq_o``. After a
-       trip or an empty frame it fell one edge after the valid bit. It now
-       falls with the valid bit at every clear and is held low in the clock
-       of a mode change.
+       trip or an empty frame it fell one edge after the valid bit. The fix
+       makes it fall with the valid bit at every clear and holds it low in
+       the clock of a mode change.
      - ``test-top-sel-window-poll-small`` and ``-large`` poll ``CH_STATE``
        from the clock after the copy edge on a cavity 200 kHz off and inside
        the window. They failed on the first implementation in the clock after
@@ -620,8 +579,7 @@ Findings
        reads its measurement.
      - ``test-ctrl`` takes every field of a frame's bank from that clock and
        commits limits and gains in loop phase 3 while the drive is clamped
-       and the integrators wind. The case came from mutant M78, which
-       survived the earlier bench.
+       and the integrators wind.
    * - DR-33
      - medium
      - The amplitude/phase loop took its gains two clocks after the detector
@@ -979,3 +937,60 @@ Findings
        frame in flight and the first frame after the landing to read it in
        both components. ``a_switch_loads_next_drive`` and
        ``a_switch_q_load_kept`` (``ub_ctrl_iq``) run in every simulation.
+
+Sources
+-------
+
+Most rows come from reviews, in which the reviewers worked concrete cases
+through a plan or the specification. The plan and the specification were
+changed to remove every failing case found.
+
+- DR-1 to DR-13 come from the review of the architecture plan before any RTL
+  was written, by reviewers who had only the requirements and the plan, and
+  DR-14 to DR-19 from a second pass over the revised plan.
+- DR-20 to DR-24 come from a review of the specification's rules for the
+  reference monitor, capture and tuner when those units were built (DR-24
+  through the dropout tests), and DR-25 to DR-27 from a review of the capture
+  source latencies and the loadable step count.
+- SEL-1 to SEL-3 come from a review of the self-excited mode before its
+  design, by one reviewer who had the requirements, the plan and the released
+  specification.
+- AFF-1 to AFF-8, VS-1 to VS-3 and PUL-1 to PUL-5 come from reviews of
+  adaptive feedforward, vector-sum control and pulsed operation before their
+  design, each by one reviewer who had the requirements and the plan.
+
+The other rows come from the verification of the design. DR-28 came from a
+probe of a short trip, DR-29 from a failing top-level tuner test, DR-30 from
+failing top-level SEL tests and DR-31 from a case that a SEL test avoided by
+its settings. DR-32 came from mutant M78, which survived the controller bench,
+DR-33 from a case listed among the known issues of release 1.3 and DR-34 from
+a failing top-level pulse test. DR-35 came from a tuner assertion that failed
+in random runs, DR-36 from controller assertions that failed on a legal pulsed
+feedforward case, and DR-37 and DR-38 from a check of the other assertions on
+that case.
+
+The reviews of the later features also worked through the cases below and
+found no fault in them.
+
+- For adaptive feedforward, the span of 1,024 entries from one to 128 frames,
+  four RAM slots per frame at one-frame entries, one three-stage multiplier
+  for the complex gain in a four-clock frame, the unchanged I/Q latency with
+  the table value in the integrator term, and the room for the drive word and
+  the plan's 8 fraction bits in each half of a 64-bit entry (AFF-6 gives the
+  table 14 fraction bits).
+- For vector-sum control, the membership rule with invalid and out-of-build
+  values and two groups at once, a follower's trip latch reaching the
+  leader's DAC in clock 4 through the OR, re-arming the followers first,
+  feedforward refusing triggers on followers and dropping pulses on a group
+  trip, the leader's oscillator taken from its next phase, hold, ratio and
+  rotator changes reaching the whole group through the leader's oscillator,
+  the sign of a saturated error, the amplitude/phase latency and the register
+  file and layout unit sizes.
+- For pulsed operation, two sequencer reads and two host clocks per frame with
+  one-frame segments back to back, the two-word segment and the 256 x 64 RAM,
+  the table window in the address map, the feedback latencies and the 4-clock
+  trip path, SEL refused together with pulsed operation, feedforward taking
+  only the sequencer's triggers and dropping at the end of an RF pulse, a
+  trigger in the clock of a trip, a swap during a running pulse, a reference
+  hold and a mode change in mid-pulse, followers taking the leader's segment
+  flags, and a held frame between pulses at the shortest period.
