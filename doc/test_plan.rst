@@ -1664,13 +1664,13 @@ and fails on any. The runner refuses to start under ``make -n``, ``-q`` or
 ``-t``, because make runs a recipe that names ``$(MAKE)`` even then and every
 mutant would pass without a build.
 
-M01 to M39 come from the first draw over every unit, and M40 to M45 add two
-rows each in the reference monitor, the capture unit and the tuner. From M46
-on, each group is drawn with ``DRAW_SINCE`` set to a commit, so that only
-lines new or changed since that commit are candidates, and the sections below
-name the commits. M11, M17 and M19 are dropped, because their lines are gone
-(the bank refusal input of M11 also takes the SEL refusal). The capture bench
-kills M43 through its model of the frame guard.
+M01 to M39 come from the first draw, and M40 to M45 add two rows each in the
+reference monitor, the capture unit and the tuner. From M46 on, each group is
+drawn with ``DRAW_SINCE`` set to a commit, so that only lines new or changed
+since that commit are candidates, and the sections below name the commits.
+M11, M17 and M19 are dropped, because their lines are gone (the bank refusal
+input of M11 also takes the SEL refusal). The capture bench kills M43 through
+its model of the frame guard.
 
 Some rows sit on lines that were moved to another file or rewritten after
 their draw, each with its operator kept:
@@ -2319,10 +2319,9 @@ one line not reached.
 The coverage build keeps the bench's tasks as functions
 (``-fno-inline-funcs``), because inlining them at every call makes one C++
 function that takes most of the build time (39 MB when the option was
-measured). In that measurement the option took Verilator from 322 s to 6 s
-and the C++ from 63 MB to 16 MB. The C++ is
-compiled at ``-O1``, because a dropout test ran for 82 s at ``-O0`` and 12 s
-at ``-O1``, and the unit builds share the bench's Verilator run-time library. The bench also builds in
-Verilator with ``make top-verilator-small`` or ``make top-verilator-large``.
-The binary takes ``+test=<name>`` and stops with a non-zero exit at the first
-error.
+measured). In that measurement the option took Verilator from 322 s to 6 s and
+the C++ from 63 MB to 16 MB. The C++ is compiled at ``-O1``, because a dropout
+test ran for 82 s at ``-O0`` and 12 s at ``-O1``, and the unit builds share
+the bench's Verilator run-time library. The bench also builds in Verilator
+with ``make top-verilator-small`` or ``make top-verilator-large``. The binary
+takes ``+test=<name>`` and stops with a non-zero exit at the first error.
