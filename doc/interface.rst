@@ -675,7 +675,11 @@ slots s + 2 to s + 5, unless hold, another preparation or a synthesizer commit
 that lands first delays it. The load lands at the last of these boundaries and
 the move start at the next one. At a preparation boundary the applied word is
 kept, a running move applies no step and does not count the boundary towards
-its interval, and the PLL integrator keeps running.
+its interval, and the PLL integrator keeps running. The boundary after the
+last one of a preparation prepares nothing, so the applied word is kept for at
+most four boundaries in a row. A move start lands there, and so can a
+synthesizer commit, while a further load or move start is prepared from the
+boundary after it.
 
 A move start is not prepared when the last step of a running move falls at or
 after the first boundary that can take its commit, which is that of slot s + 2
@@ -3032,8 +3036,10 @@ Where requests meet
        mode runs from zero with the fresh SEL phase rules
    * - ``CH_CTRL`` write of the reserved mode value
      - refused with ``pslverr_o``, the shadow unchanged
-   * - two synthesizer changes due at one boundary (word, load, step)
-     - all apply at that boundary, the invariant holds
+   * - a new word and a rotator step or move start due at one boundary
+     - both apply at that boundary, the invariant holds. A ratio load never
+       meets a word change or a step, because it lands at a preparation
+       boundary
    * - feedforward trigger in the clock of a trip, of a mode change away from
        I/Q or of a disabling commit (the first clock showing it)
      - refused (trip, mode) or ignored (disable). A pending half is dropped
