@@ -274,6 +274,30 @@ groups and the large-build capture tests, take up to 14 s in the simulator.
        of zero is done at the start
      - 9,000
      - ``c_irq_rise``
+   * - ``rot-prep``
+     - PLL disabled, a constant drive on every channel and steps of 1/16 turn
+       of base phase. Eleven cases run in turn, each with ``STATUS`` cleared
+       and a running move of one step per slot. A start committed in slot s
+       meets the move's last step at s + 4, s + 2 and s + 1. Behind a ratio
+       load of channel 1 committed in slot t, a start in slot t + 1 meets a
+       move that pauses at t + 2 to t + 5 and steps past t + 6 or last at
+       t + 6, a start in slot t + 1, t + 3, t + 4, t + 5 or t + 6 follows a
+       move that ended at t + 1, and a word commit without a start follows in
+       slot t + 1. The bench derives the expected slots from the preparation
+       rule under Channel phase. With the last step at s + 4 or s + 2 the
+       start's bank lands at s + 2, where the start is refused, and with the
+       last step at s + 1 the start is prepared and lands at s + 6. Behind the
+       load, both starts that meet the move are refused at t + 6, the starts
+       after the ended move land at t + 11 (t + 12 from t + 6), and the word
+       lands at t + 6. ``ROT_STATE``, ``COMMIT``, ``STATUS`` and
+       ``PLL_FREQ_LO`` are read in every slot and must match: the landing of
+       every bank, ``rot_refused`` from a refused start's landing only, the
+       remaining count at every step with the pause at the load's
+       preparation and none for a refused start, and the new word from the
+       landing. The DAC of channel 0 must step by 1/16 turn at the expected
+       boundaries only and run on the new word from the landing slot
+     - 10,000
+     -
    * - ``word-overflow``
      - ratios load under a small word, then a word change makes p F pass
        2^47 q (p F / q of about 2.2 and 15.25 turns per sample, with 31/2,
@@ -1867,7 +1891,7 @@ killed. The final ``make ci`` run of release 1.4.1 ran the whole table again.
 Running
 -------
 
-``make test`` runs every unit and top-level target and summarizes them: 258
+``make test`` runs every unit and top-level target and summarizes them: 260
 targets. The vector-sum tests take 2 to 20 s each. The dropout tests take 5
 to 14 s each in the simulator, the capture tests 2 to 14 s, the tuner tests 1
 to 5 s, the SEL tests 1 to 8 s, the feedforward tests 1 to 11 s on the small

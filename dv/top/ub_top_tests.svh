@@ -41,6 +41,7 @@
         if (pulse_loop_budget(name, group_budget)) return group_budget;
         if (bank_split_budget(name, group_budget)) return group_budget;
         if (tuner_mode_budget(name, group_budget)) return group_budget;
+        if (rot_prep_budget(name, group_budget)) return group_budget;
         return 1000;
       end
     endcase
@@ -86,6 +87,7 @@
         if (!known) run_pulse_loop_test(name, known);
         if (!known) run_bank_split_test(name, known);
         if (!known) run_tuner_mode_test(name, known);
+        if (!known) run_rot_prep_test(name, known);
         if (!known) check(1'b0, $sformatf("unknown test %s", name));
       end
     endcase
@@ -144,3 +146,4 @@
   `include "ub_top_tests_pulse_ops.svh"
   `include "ub_top_tests_bank_split.svh"
   `include "ub_top_tests_tuner_mode.svh"
+  `include "ub_top_tests_rot_prep.svh"

@@ -86,7 +86,7 @@ the tests named beside it (`make test-top-<name>-small` and `-large`, or
 | Reference PLL: multiplier detector with one stable zero in a turn, clamped PI filter, lock status | `ref-sweep`, `pll-lock` |
 | Reference monitor with loss and return thresholds and a return debounce, and track-and-hold of the PLL integrator, frequency word, channel steps, rotator and ratio state | `dropouts-1` to `-5`, `dropout-edge` and `dropout-reset` (small), `dropout-half`, `dropout-spark` |
 | Rational synthesizer: 48-bit PLL and base accumulators, wrap counters, exact p/q channel phases with a remainder for p and q up to 31, host choice of alignment, slot-scheduled loads | `pll-lock`, `ratio-refuse`, `word-overflow`, `dropout-ratio` (small) |
-| Global phase rotator with ramped steps | `rotator`, `dropout-rotator` (small) |
+| Global phase rotator with ramped steps | `rotator`, `rot-prep`, `dropout-rotator` (small) |
 | Interlock and fault manager: synchronized interlock input, cavity collapse and forward power trips, first cause, causes and timestamp, DAC zero within 4 clocks, re-arm and ramp from zero | `trip`, `trip-rearm`, `trip-commit`, `trip-mode`, `dropout-trip` (small) |
 | Capture buffer: 4,096 I/Q words per channel in two SRAM macros, cavity, forward or drive source with decimation, frozen a programmed count after a trip or host trigger, read through an APB window | `capture-trip`, `capture-host`, `capture-reset`, `capture-latency`, `capture-drive-trip`, `capture-window` |
 | Tuner: wrapped cavity-forward phase error averaged over 2^n frames, deadband, step and direction pulses, limit switches, trip and low-amplitude stops, a signed step count that the host can load, a new window with the new fields after a change of the mode, the follower role or pulsed operation | `tuner-move`, `tuner-half-turn`, `tuner-limits`, `tuner-stop`, `tuner-exact`, `tuner-deadband`, `tuner-deadband-enable`, `tuner-rounding`, `tuner-steps-wrap`, `tuner-mode-fields`, `tuner-mode-pulsed`, `tuner-mode-follower` |
