@@ -555,7 +555,8 @@ with ``L = PLL_CORR_LIMIT * 2^8``, in frequency-word LSBs, and with the same
 anti-windup as the channel controller. While ``CTRL.pll_enable`` is low,
 ``Ipll`` and ``corr`` are zero and the synthesizer runs open loop on the
 nominal word. The word applied in slot j is ``FREQ + corr`` sampled during
-slot j - 1.
+slot j - 1, with ``FREQ`` from the synthesizer bank that lands at the boundary
+of slot j where one does, and from the active bank otherwise.
 
 Lock
 ~~~~
@@ -677,9 +678,9 @@ the move start at the next one. At a preparation boundary the applied word is
 kept, a running move applies no step and does not count the boundary towards
 its interval, and the PLL integrator keeps running. The boundary after the
 last one of a preparation prepares nothing, so the applied word is kept for at
-most four boundaries in a row. A move start lands there, and so can a
-synthesizer commit, while a further load or move start is prepared from the
-boundary after it.
+most four boundaries in a row. A prepared move start lands there, and so does
+a pending synthesizer commit that needs no preparation, while a further load
+or move start is prepared from the boundary after it.
 
 A move start is not prepared when the last step of a running move falls at or
 after the first boundary that can take its commit, which is that of slot s + 2
