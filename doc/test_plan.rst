@@ -1679,7 +1679,7 @@ Mutants
 ``dv/mutants/draw.sh`` with a fixed key across the units, about half in
 control logic, each with the test that must catch it. ``make mutants`` plants
 each one in a copy of the tree under ``build/mutants`` and runs its test. Of
-the 115 rows, 108 are killed, 5 are proved equivalent with eqy (M15, M22, M67,
+the 117 rows, 110 are killed, 5 are proved equivalent with eqy (M15, M22, M67,
 M72, M124) and 2 are waived with the reason in the table (M05, M24).
 
 Each row gives its file, line and old text. ``make mutants-check``
@@ -1887,6 +1887,16 @@ loop, the feedforward table and the channel were run against their tests
 with ``dv/mutants/run.sh``, the rows of the I/Q loop on its final RTL and the
 others before the feedforward bench gained its stop check, and every one was
 killed. The final ``make ci`` run of release 1.4.1 ran the whole table again.
+
+Move-start preparation
+~~~~~~~~~~~~~~~~~~~~~~
+
+M128 and M129 are chosen by hand, not drawn, on the two lines of the
+synthesizer's plan that decide whether a move start is prepared, against
+``test-top-rot-prep-small``. M128 drops the negation of the running-move test,
+so a start is wanted only while a move runs, and M129 that of the flag of the
+boundary after a preparation, so a preparation can begin only there. Both are
+killed (``MUTANT_JOBS=2 bash dv/mutants/run.sh M128 M129``).
 
 Running
 -------
