@@ -937,6 +937,22 @@ Findings
        frame in flight and the first frame after the landing to read it in
        both components. ``a_switch_loads_next_drive`` and
        ``a_switch_q_load_kept`` (``ub_ctrl_iq``) run in every simulation.
+   * - DR-39
+     - medium
+     - The specification said that a move start committed in slot s is
+       prepared at s + 2 to s + 5, with a running move paused there. A start
+       committed while a move ran whose last step fell at s + 2 or later was
+       instead landed at s + 2 and refused, with no pause. The boundary after
+       a preparation, where no new preparation begins, was not stated, so a
+       start committed in slot t + 4 behind a ratio load of slot t was
+       expected at t + 10 and landed at t + 11.
+     - No change to the design, which never holds a running move or a new
+       word for a start that will be refused. The specification states both
+       rules under Channel phase.
+     - ``test-top-rot-prep-small`` and ``-large`` run eleven cases against a
+       running move and behind a ratio load and check every slot's
+       ``ROT_STATE``, ``COMMIT``, ``STATUS`` and word, and the steps and word
+       at the DAC. M128 and M129 are killed by it.
 
 Sources
 -------
@@ -967,7 +983,8 @@ DR-33 from a case listed among the known issues of release 1.3 and DR-34 from
 a failing top-level pulse test. DR-35 came from a tuner assertion that failed
 in random runs, DR-36 from controller assertions that failed on a legal pulsed
 feedforward case, and DR-37 and DR-38 from a check of the other assertions on
-that case.
+that case. DR-39 came from a slot-by-slot probe of the specification's
+preparation rule.
 
 The reviews of the later features also worked through the cases below and
 found no fault in them.
