@@ -1150,9 +1150,9 @@ amplifier sets only the vector sum of their fields, so that sum is what the
 loop regulates, while each cavity keeps its own tuner, its own trips and its
 own capture. A group is one leader channel, whose DAC drives the amplifier,
 and any number of follower channels, whose cavity pickups and forward samples
-are read as in any channel but whose drive is not used. ``ub_vsum``, one instance in
-``ub_llrf``, forms the groups, the sums, the oscillator selection and the
-group trip routing.
+are read as in any channel but whose drive is not used. ``ub_vsum``, one
+instance in ``ub_llrf``, forms the groups, the sums, the oscillator selection
+and the group trip routing.
 
 Membership
 ~~~~~~~~~~

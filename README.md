@@ -1,4 +1,4 @@
-# Umbriel-LLRF 1.4.1
+# Umbriel-LLRF 1.4.2
 
 Umbriel-LLRF is a multi-channel digital low-level RF controller in
 SystemVerilog for IHP SG13G2, on one 80 MHz clock. Its 16-bit ADC inputs
@@ -71,6 +71,9 @@ the following, four of them items of the requirements' later work:
   change of the mode, the follower role or pulsed operation, and an exit from
   pulsed operation while a feedforward table plays with no table component
   after the stop and the I/Q integrators loaded as at a mode switch
+- 1.4.2 the specification's rules for a move start that meets a running move
+  and for the boundary after a preparation, with their top-level test
+  (`rot-prep`), and no change to the design
 
 Each feature below is built in both builds and exercised at the top level by
 the tests named beside it (`make test-top-<name>-small` and `-large`, or
