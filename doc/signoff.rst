@@ -300,6 +300,17 @@ checks in ``vs-trip``, and 648 and 1,113 in ``pulse-latency``, with every
 segment 0 and first DAC word in the clocks of RTL. ``make equiv`` itself was
 not run, and the other fifteen units keep their proofs of earlier releases.
 
+For release 1.4.2, whose RTL differs from release 1.4.1 in one comment of
+``ub_chan_ctrl.sv``, the channel controller's new layout was proved
+equivalent with ``make equiv-ub_chan_ctrl`` in 22 s, and the fault manager,
+laid out again for the purpose, was proved before ``make equiv-probe`` found
+its planted difference not equivalent. ``make gate-sim`` and
+``make gate-xcheck`` ran on the netlists of this release's ``make synth`` on
+an otherwise idle machine. All sixteen gate-level targets and both reset
+checks passed with the figures of release 1.4.1, and the reset checks covered
+5,252 and 6,020 clocks. ``make equiv`` itself was not run, and the other
+seventeen units keep their proofs of earlier releases.
+
 Each unit with the cell instances of its routed netlist (the SRAM macros
 included) and the checker's run time, from ``make equiv-<unit>``. Rows of
 earlier releases are carried from those releases. The routed netlist leaves

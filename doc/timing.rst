@@ -708,17 +708,24 @@ where it has often moved to. We did not split the lookup, because the final
 run meets the clock, and a split in ``ub_sincos`` would mean laying out the
 ratio NCO, both rational synthesizers and the channel controller again.
 
-``make synth-unit-ub_regfile_large`` on the release 1.4.1 RTL gives 54,106
-cells, 12,979 of them registers, and +2.621 ns of netlist slack at the slow
-corner, from ``rst_ni`` to ``pslverr_o``, port to port. The latest path of
-its layout estimate is the read path from the registered address to
-``prdata_o``.
-
 The estimate meets the clock by 1.97 ns in the small build and 0.33 ns in the
 large one, each the estimate's slack against the aimed 10 ns plus the 2.5 ns
 that the aim leaves. Its latest paths are the feedforward table macro's
 output in the small build and the register file's read path in the large
 one, as in release 1.4.
+
+Release 1.4.2
+-------------
+
+Release 1.4.2 changes no RTL apart from one comment in ``ub_chan_ctrl.sv``.
+``make synth`` on it, on eight threads of an otherwise idle machine in 41 s,
+gave the cells, area, estimate and netlist slack of the release 1.4.1 rows
+for both builds, so those rows stand for release 1.4.2 as well.
+
+``make synth-unit-ub_regfile_large`` on the same RTL gives 54,106 cells,
+12,979 of them registers, and +2.621 ns of netlist slack at the slow corner,
+from ``rst_ni`` to ``pslverr_o``, port to port. The latest path of its layout
+estimate is the read path from the registered address to ``prdata_o``.
 
 Channel controller area
 -----------------------
@@ -811,7 +818,7 @@ one configuration ``syn/config.mk`` and the one SDC ``syn/ub_llrf.sdc``.
 Each unit is laid out at the parameters of the small build, except the core
 of the register file, which is laid out at those of the large build through
 its wrapper ``ub_regfile_core_large``. The large build's whole register file
-(``ub_regfile_large``) synthesizes to 54,106 cells at release 1.4.1
+(``ub_regfile_large``) synthesizes to 54,106 cells at release 1.4.2
 (``make synth-unit-ub_regfile_large``), past the 40,000 cells that one layout
 takes. It is kept as a synthesis unit, and its core and channel bank are laid
 out instead. The channel bank ``ub_regfile_bank_chan`` is the same in every
@@ -1000,6 +1007,13 @@ reported no DRC violation, and no setup or hold slack was negative at either
 corner. The rows of the other sixteen units are carried from earlier
 releases, and ``rtl/ub_pkg.sv`` did not change in release 1.4.1.
 
+For release 1.4.2 only a comment of ``ub_chan_ctrl.sv`` changed among the
+sources of the laid-out units. The channel controller was laid out again with
+``make pnr-ub_chan_ctrl`` and passed with the figures of its release 1.4.1
+run in every column of the table. The fault manager was laid out again only
+for the equivalence probe and passed with the figures of its row. The other
+rows are carried.
+
 .. list-table:: Layout of each unit (``make pnr-<unit>``)
    :header-rows: 1
 
@@ -1094,7 +1108,7 @@ releases, and ``rtl/ub_pkg.sv`` did not change in release 1.4.1.
      - 5.829
      - 0.173
    * - ``ub_chan_ctrl``
-     - 1.4.1
+     - 1.4.2
      - 20,112
      - 23,759
      - 334,944

@@ -184,10 +184,10 @@ Each figure names the make target that measured it.
 | active half held through a pulse, pulse end within its bound, at small widths | `make formal-pulse` | proved | proved by k-induction of depth 8 at 4 and at 2 segments a half, every cover reached within 44 clocks |
 | worst setup slack at the slow corner, netlist, small / large build | `make synth-ub_llrf_small`, `make synth-ub_llrf_large` | 0 ns | +0.212 / +0.204 ns |
 | worst setup slack at the slow corner, layout estimate, small / large build | same | 0 ns | +1.97 / +0.33 ns |
-| layout of 19 units: nets routed, router DRC violations (3 laid out for this release, `ub_tuner`, `ub_chan_ctrl` and `ub_ff_table`, and `ub_fault_mgr` again for the probe; the others with unchanged RTL carried from earlier releases) | `make pnr` (each unit run as `make pnr-<unit>`) | all, 0 | all, 0 |
+| layout of 19 units: nets routed, router DRC violations (`ub_chan_ctrl` laid out for this release, and `ub_fault_mgr` again for the probe; the others with unchanged RTL carried from earlier releases) | `make pnr` (each unit run as `make pnr-<unit>`) | all, 0 | all, 0 |
 | least setup slack after layout, slow / fast corner | same | 0 ns | +2.718 / +4.656 ns (`ub_regfile_bank_chan`) |
 | least hold slack after layout, slow / fast corner | same | 0 ns | +0.187 (`ub_ref_pll`) / +0.160 ns (`ub_regfile_bank_chan`) |
-| routed netlist of every laid-out unit equal to its RTL | `make equiv-<unit>` for the units laid out again, `make equiv-probe` | all, probe refused | 4 of 4 proved, the 15 carried units proved at earlier releases; the probe's planted difference reported not equivalent |
+| routed netlist of every laid-out unit equal to its RTL | `make equiv-<unit>` for the units laid out again, `make equiv-probe` | all, probe refused | 2 of 2 proved (`ub_chan_ctrl`, `ub_fault_mgr`), the 17 carried units proved at earlier releases; the probe's planted difference reported not equivalent |
 | small and large build netlists, `latency`, `pll-lock`, `sel-latency`, `ff-latency`, `ff-trigger`, `vs-latency`, `vs-trip` and `pulse-latency` tests from unknown state | `make gate-sim` | pass | 16 of 16 passed, 30 / 51 / 51 / 30 clocks in both, 30 / 51 / 51 in every group configuration, trigger and group trip timing as specified, segment 0 and its first DAC word of all 32 pulses in the clocks of the RTL run |
 | outputs of the small / large build netlist known after reset from unknown state | `make gate-xcheck` | no unknown bit | none in 5,252 / 6,020 clocks |
 | line and branch coverage of `rtl/`, small build | `make coverage` | 90 % | 99.9 % lines, 99.6 % branches |
