@@ -2073,7 +2073,8 @@ Capture
 
 Each channel has a ring of 4,096 words written once per frame, or once every
 ``2^CAPTURE_DECIM_LOG2`` frames, from the source chosen in ``CAPTURE_CTRL``
-(cavity DDC output, forward DDC output or drive). A word is ``{Q[17:2], I[17:2]}``.
+(cavity DDC output, forward DDC output, drive or the vector-sum output ``y``).
+A word is ``{Q[17:2], I[17:2]}``.
 A trip or a ``CAPTURE_CMD`` trigger starts a count of ``CAPTURE_POST_COUNT``
 further writes, after which the buffer freezes, ``CH_STATUS.capture_frozen`` is
 set and ``CAPTURE_POINTER`` holds the address before the next write. That is
