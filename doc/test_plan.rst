@@ -1909,14 +1909,14 @@ build and up to 64 s on the large one (``ff-host-table``), and
 ``test-ff-table`` about 12 s. A single test runs as, for example,
 ``make test-top-hold-iq-small``, with the seed in ``TOP_SEED`` (default 1).
 
-We timed ``bash .ci/run`` of release 1.4.1 from a fresh clone twice, one
-run after the other on an otherwise idle machine with an empty HOME: once
-pinned to two cores with ``taskset -c 0,1`` and once on all eight cores. The
-two-core run lacked the last two commits, which change only the
-specification's prose. The step times are read from the times their logs
-were last written, and the totals are those that ``.ci/run`` prints for the
-test command. Building the virtual environment and installing NumPy and
-SciPy into it came first and took about 10 s.
+We timed ``bash .ci/run`` of release 1.4.2 from a fresh clone twice, one
+run after the other on an otherwise idle machine with an empty HOME: once on
+all eight cores and once pinned to two cores with ``taskset -c 0,1``. The
+two-core run had one more commit, which changes only the specification's
+prose. The step times are read from the times their logs were last written,
+and the totals are those that ``.ci/run`` prints for the test command.
+Building the virtual environment and installing NumPy and SciPy into it came
+first and took about 10 s.
 
 .. list-table::
    :header-rows: 1
@@ -1925,26 +1925,26 @@ SciPy into it came first and took about 10 s.
      - eight cores
      - two cores
    * - ``lint`` and ``elab``
-     - 16 s
-     - 20 s
+     - 21 s
+     - 28 s
    * - ``test``
-     - 2 min 58 s
-     - 9 min 27 s
+     - 3 min 36 s
+     - 10 min 47 s
    * - ``formal``
-     - 58 s
-     - 2 min 38 s
+     - 1 min 11 s
+     - 3 min 22 s
    * - ``mutants``
-     - 5 min 39 s
-     - 18 min 13 s
+     - 7 min 29 s
+     - 22 min 35 s
    * - ``coverage``
-     - 1 min 49 s
-     - 5 min 32 s
+     - 2 min 21 s
+     - 7 min 11 s
    * - all of ``.ci/run``
-     - 700 s
-     - 2,170 s
+     - 898 s
+     - 2,663 s
 
 The mutants step is the longest because of the proof of M67, whose 7,720
-partitions took about 3.5 minutes on eight cores and 10.5 minutes on two in
+partitions took about 4.5 minutes on eight cores and 12 minutes on two in
 the runs above.
 
 Earlier releases were timed as below, each run from a fresh clone with an
@@ -1976,6 +1976,14 @@ totals are no comparison of releases.
      - shared with the other run
      - 2
      - 6,195 s
+   * - 1.4.1
+     - otherwise idle
+     - 8
+     - 700 s
+   * - 1.4.1
+     - otherwise idle
+     - 2
+     - 2,170 s
 
 ``make coverage`` measures line and branch coverage of ``rtl/`` in Verilator
 and counts the cover points named in the cover-points columns of the
@@ -2004,7 +2012,7 @@ a bare name that two modules use fails the report, because its count could
 come from either of them.
 
 The figures below are from the coverage step of the ``.ci/run`` of release
-1.4.1 on eight cores above, with the 16 unit benches and the 126 small-build
+1.4.2 on eight cores above, with the 16 unit benches and the 127 small-build
 top-level tests. The two-core run gave the same figures.
 
 .. list-table::
