@@ -2264,10 +2264,9 @@ operation.
   clock that shows the change, so it takes both from the new bank.
 - A frame belongs to the clock in which its forward detector output comes, and
   it uses the active bank of that clock. Its error uses that bank's
-  ``TUNER_SETPOINT`` and its amplitude test that bank's ``TUNER_MIN_AMP``. A
-  frame that comes in the copy clock of a commit therefore uses the bank from
-  before the copy, and it is never in the first window after an enable that
-  the same commit raises.
+  ``TUNER_SETPOINT`` and its amplitude test that bank's ``TUNER_MIN_AMP``.
+  Forward outputs come in clocks ``4m + 36``, never in the copy clock of a
+  commit, so the first frame after the copy is the first to use the new bank.
 - A new ``TUNER_SETPOINT`` or ``TUNER_MIN_AMP`` committed while the tuner is
   enabled applies to the windows from the first frame after the copy clock, so
   the window under way averages errors of both setpoints. A new ``avg_log2`` or
@@ -2280,11 +2279,14 @@ operation.
 - The average is the window sum divided by ``2^avg_log2`` and rounded towards
   minus infinity.
 - The decision made at the end of a window holds until the end of the next,
-  unless such a frame or ``TUNER_CTRL.enable`` low clears it first.
-  While the average is outside the deadband, steps repeat every interval.
-  A window whose last forward frame comes in clock c decides at the edge
-  ending clock c + 4, so a first pulse or direction change that no interval
-  or stop delays shows from clock c + 6.
+  unless such a frame, ``TUNER_CTRL.enable`` low or a change of the active
+  mode, the follower role or pulsed operation clears it first. While the
+  average is outside the deadband, steps repeat every interval. A window
+  whose last forward frame comes in clock c decides at the edge ending clock
+  c + 4, so a first pulse or direction change that no interval or stop delays
+  shows from clock c + 6. When the enable is low or such a change shows in
+  clock c + 4 or earlier, the window decides nothing. No pulse or direction
+  change starts in a clock that shows the enable low or the change.
 - The interval is counted in clocks from the rising edge of one pulse to the
   next, and from a direction change to the first pulse. A width of 0 acts as
   1, and an interval not above the width acts as the width plus 1. A new
@@ -2991,7 +2993,7 @@ Where requests meet
    * - ``TUNER_CTRL.enable`` rising in the commit of a new ``TUNER_SETPOINT``,
        ``TUNER_DEADBAND`` or ``avg_log2``
      - the first window starts with the first frame after the copy clock and
-       uses the new values only. A frame in the copy clock is left out
+       uses the new values only
    * - tuner bank commit while the tuner is enabled
      - a new setpoint or minimum amplitude applies to the windows from the
        first frame after the copy clock, and the window under way averages
