@@ -1559,6 +1559,12 @@ Unit tests
        Window restarts by a mode, follower or pulsed-operation change, the
        enable or a trip in each clock of a frame, with a new ``avg_log2`` or
        ``TUNER_DEADBAND``, the first pulse against a model of the windows.
+       Decisions in flight: a window that would step or turn meets a mode or
+       follower change, or the enable low for a slot, in each clock from 4
+       before its last frame to 10 after it. Every pulse start, turn and
+       ``TUNER_STEPS`` value is checked against the clock of the change, and
+       the next window against its new ``avg_log2`` or a deadband above the
+       error.
        In SEL: estimates at the deadband and one LSB either side of both signs,
        the full 32-bit compare, one decision per window, clears by the valid
        bit, a trip, the enable and a mode change, the amplitude stop, limits,

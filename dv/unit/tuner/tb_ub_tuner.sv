@@ -240,6 +240,7 @@ module tb_ub_tuner;
   logic signed [31:0] expected_steps = 0;
   int                 step_due[longint];  // +1 or -1 by the edge that counts it
   longint             rise_edges[$];      // edge at which each pulse rose
+  longint             turn_edges[$];      // edge at which the direction changed
 
   function automatic int unsigned eff_width();
     return (bank.tuner_pulse_width == 0) ? 1 : bank.tuner_pulse_width;
@@ -299,6 +300,7 @@ module tb_ub_tuner;
         end
         last_turn   = clocks;
         last_period = eff_period();
+        turn_edges.push_back(clocks);
       end
       if (step && !step_q) begin
         pulses++;
@@ -698,6 +700,247 @@ module tb_ub_tuner;
               rise_edges[first_pulse] - strobe_edge, expected - strobe_edge));
       end
     end
+  endtask
+
+  // DECISIONS IN FLIGHT
+  // A window whose last frame comes in clock c is decided at the edge ending
+  // clock c + 4. A mode-change strobe or the enable low in clock c + 4 or
+  // earlier leaves it undecided, and a later one clears the decision, with no
+  // pulse or turn starting in its own clock. A start in clock s shows from
+  // clock s + 1 and is recorded by the monitor as edge s, so the clocks below
+  // are start clocks.
+  typedef enum int {
+    FLIGHT_MODE,
+    FLIGHT_ROLE,
+    FLIGHT_ENABLE
+  } flight_change_e;
+
+  localparam int FLIGHT_FIRST = -4;
+  localparam int FLIGHT_LAST = 10;
+  localparam int DECIDE_CLOCKS = 4;  // last frame to the deciding edge
+  localparam int FLIGHT_WIDTH = 2;
+  localparam int FLIGHT_INTERVAL = 4;
+  localparam int FLIGHT_ERROR = 5000;
+  localparam int FLIGHT_FIELDS = 2;
+  localparam int FLIGHT_LOG2_AFTER[FLIGHT_FIELDS] = '{3, 2};
+  localparam int FLIGHT_DEADBAND_AFTER[FLIGHT_FIELDS] = '{100, 6000};
+
+  longint expected_starts[$];  // pulse starts by clock
+  int     expected_signs[$];   // +1 up, -1 down, one per start
+  longint expected_turns[$];
+  int     expected_direction;
+  longint expected_last_event;
+
+  // Adds the turn and the pulse starts of a decision in force from clock
+  // first up to clock stop, which it does not reach.
+  function automatic void expect_decision(input int value, input longint first, input longint stop);
+    longint start;
+    if (value == 0) begin
+      return;
+    end
+    start = first;
+    if (start < expected_last_event + FLIGHT_INTERVAL) begin
+      start = expected_last_event + FLIGHT_INTERVAL;
+    end
+    if (value != expected_direction) begin
+      if (start >= stop) begin
+        return;
+      end
+      expected_turns.push_back(start);
+      expected_direction  = value;
+      expected_last_event = start;
+      start += FLIGHT_INTERVAL;
+    end
+    for (; start < stop; start += FLIGHT_INTERVAL) begin
+      expected_starts.push_back(start);
+      expected_signs.push_back(value);
+      expected_last_event = start;
+    end
+  endfunction
+
+  // Clocks as offsets from clock c, for comparison and messages
+  function automatic string relative(input longint clocks_given[$], input longint c);
+    string text;
+    text = "";
+    foreach (clocks_given[i]) begin
+      if (clocks_given[i] >= c) begin
+        text = {text, $sformatf(" c+%0d", clocks_given[i] - c)};
+      end else begin
+        text = {text, $sformatf(" c-%0d", c - clocks_given[i])};
+      end
+    end
+    return (text == "") ? " none" : text;
+  endfunction
+
+  // Waits for the falling edge inside clock t, so that a change made there
+  // shows first in clock t.
+  task automatic falling_edge_in(input longint t);
+    do begin
+      @(negedge clk);
+    end while (longint'(clocks) + 1 < t);
+  endtask
+
+  task automatic flight_case(input flight_change_e kind, input logic turn, input int fields,
+                             input int k);
+    string              name;
+    int                 direction_before;
+    int                 wanted;
+    int                 following_value;
+    logic               decided;
+    longint             first_frame;
+    longint             last_frame;
+    longint             change;
+    longint             restore;
+    longint             clear_last;
+    longint             in_force;
+    longint             stop;
+    longint             following_first;
+    longint             following_last;
+    longint             observe_end;
+    int                 first_rise;
+    int                 first_turn;
+    int unsigned        earlier_up;
+    int unsigned        earlier_down;
+    int unsigned        expected_up;
+    int unsigned        expected_down;
+    logic signed [31:0] steps_before;
+    logic signed [31:0] steps_expected;
+    longint             seen_starts[$];
+    longint             seen_turns[$];
+
+    direction_before = ((k - FLIGHT_FIRST + fields) % 2 == 0) ? 1 : -1;
+    wanted           = turn ? -direction_before : direction_before;
+    name = $sformatf("%s, %s %s, change in clock c%s%0d, avg_log2 %0d and deadband %0d after",
+                     kind.name(), turn ? "turn" : "step", (wanted > 0) ? "up" : "down",
+                     (k < 0) ? "-" : "+", (k < 0) ? -k : k, FLIGHT_LOG2_AFTER[fields],
+                     FLIGHT_DEADBAND_AFTER[fields]);
+
+    // Direction set up, then an error of zero until no decision steps
+    @(negedge clk);
+    bank.mode              = MODE_IQ;
+    bank.tuner_enable      = 1'b1;
+    bank.tuner_avg_log2    = 4'd2;
+    bank.tuner_deadband    = PHASE_W'(100);
+    bank.tuner_pulse_width = 16'(FLIGHT_WIDTH);
+    bank.tuner_interval    = 16'(FLIGHT_INTERVAL);
+    follower               = 1'b0;
+    frame_edge();
+    set_error(direction_before * FLIGHT_ERROR);
+    frames(24);
+    check(dir == (direction_before > 0), $sformatf("%s: direction not set up", name));
+    frame_edge();
+    set_error(0);
+    frames(12);
+
+    // Window of the wanted error from its first frame
+    do begin
+      frame_edge();
+      #1;
+    end while (model_index != 0);
+    set_error(wanted * FLIGHT_ERROR);
+    forward_frames(1);
+    #1;
+    check(model_index == 1, $sformatf("%s: window not started", name));
+    first_frame         = longint'(clocks);
+    last_frame          = first_frame + longint'(FRAME_CLOCKS) * ((1 << bank.tuner_avg_log2) - 1);
+    change              = last_frame + k;
+    in_force            = last_frame + DECIDE_CLOCKS + 1;
+    first_rise          = rise_edges.size();
+    first_turn          = turn_edges.size();
+    earlier_up          = pulses_up;
+    earlier_down        = pulses_down;
+    steps_before        = steps;
+    expected_direction  = dir ? 1 : -1;
+    expected_last_event = (last_rise > last_turn) ? last_rise : last_turn;
+    check(in_force - expected_last_event >= FLIGHT_INTERVAL,
+          $sformatf("%s: an interval delays the decision", name));
+
+    // The change, with the fields of the following window
+    falling_edge_in(change);
+    check(longint'(clocks) + 1 == change, $sformatf("%s: change clock passed", name));
+    bank.tuner_avg_log2 = 4'(FLIGHT_LOG2_AFTER[fields]);
+    bank.tuner_deadband = PHASE_W'(FLIGHT_DEADBAND_AFTER[fields]);
+    case (kind)
+      FLIGHT_MODE: bank.mode = MODE_AP;
+      FLIGHT_ROLE: follower = 1'b1;
+      default:     bank.tuner_enable = 1'b0;
+    endcase
+    restore    = change;
+    clear_last = change;
+
+    // The enable comes back in the first clock of a slot, as a bank copy
+    // brings it, after at least a slot low.
+    if (kind == FLIGHT_ENABLE) begin
+      repeat (SLOT_CLOCKS) @(negedge clk);
+      @(posedge clk iff timing.slot_last);
+      @(negedge clk);
+      bank.tuner_enable = 1'b1;
+      restore           = longint'(clocks) + 1;
+      clear_last        = restore - 1;
+    end
+
+    // Following window from the first forward frame in or after the clock
+    // that shows the change or the enable back
+    following_first = restore;
+    while ((following_first - first_frame) % longint'(FRAME_CLOCKS) != 0) begin
+      following_first++;
+    end
+    following_last = following_first +
+        longint'(FRAME_CLOCKS) * ((1 << FLIGHT_LOG2_AFTER[fields]) - 1);
+    following_value = (FLIGHT_ERROR > FLIGHT_DEADBAND_AFTER[fields]) ? wanted : 0;
+    observe_end = following_last + DECIDE_CLOCKS + 1 + FLIGHT_INTERVAL + 2;
+
+    // Expected starts. A decision that no change clears holds until the
+    // following window decides.
+    expected_starts.delete();
+    expected_signs.delete();
+    expected_turns.delete();
+    decided = change > last_frame + DECIDE_CLOCKS;
+    if (decided) begin
+      if (clear_last >= in_force) begin
+        stop = (change > in_force) ? change : in_force;
+      end else begin
+        stop = following_last + DECIDE_CLOCKS + 1;
+      end
+      expect_decision(wanted, in_force, stop);
+    end
+    expect_decision(following_value, following_last + DECIDE_CLOCKS + 1, observe_end + 1);
+
+    // Starts, turns, directions and the count seen through edge observe_end
+    falling_edge_in(observe_end + 1);
+    for (int i = first_rise; i < rise_edges.size(); i++) begin
+      seen_starts.push_back(rise_edges[i]);
+    end
+    for (int i = first_turn; i < turn_edges.size(); i++) begin
+      seen_turns.push_back(turn_edges[i]);
+    end
+    expected_up    = 0;
+    expected_down  = 0;
+    steps_expected = steps_before;
+    foreach (expected_starts[i]) begin
+      if (expected_signs[i] > 0) begin
+        expected_up++;
+      end else begin
+        expected_down++;
+      end
+      if (expected_starts[i] + 2 <= observe_end) begin
+        steps_expected += expected_signs[i];
+      end
+    end
+    scenarios++;
+    check(relative(seen_starts, last_frame) == relative(expected_starts, last_frame), $sformatf(
+          "%s: pulses start in%s, expected in%s", name, relative(seen_starts, last_frame),
+          relative(expected_starts, last_frame)));
+    check(relative(seen_turns, last_frame) == relative(expected_turns, last_frame), $sformatf(
+          "%s: direction changes start in%s, expected in%s", name,
+          relative(seen_turns, last_frame), relative(expected_turns, last_frame)));
+    check(pulses_up - earlier_up == expected_up && pulses_down - earlier_down == expected_down,
+          $sformatf("%s: %0d pulses up and %0d down, expected %0d and %0d", name,
+                    pulses_up - earlier_up, pulses_down - earlier_down, expected_up,
+                    expected_down));
+    check(dir == (expected_direction > 0), $sformatf("%s: direction %0d at the end", name, dir));
+    check(steps == steps_expected, $sformatf("%s: TUNER_STEPS %0d, expected %0d from %0d", name,
+                                             steps, steps_expected, steps_before));
   endtask
 
   initial begin
@@ -1381,6 +1624,21 @@ module tb_ub_tuner;
     gap_amp    = '0;
     gap_error  = 0;
     bank.mode  = MODE_IQ;
+    frames(20);
+
+    // DECISIONS IN FLIGHT
+    for (int kind = FLIGHT_MODE; kind <= FLIGHT_ENABLE; kind++) begin
+      for (int turn = 0; turn < 2; turn++) begin
+        for (int fields = 0; fields < FLIGHT_FIELDS; fields++) begin
+          for (int k = FLIGHT_FIRST; k <= FLIGHT_LAST; k++) begin
+            flight_case(flight_change_e'(kind), turn, fields, k);
+          end
+        end
+      end
+    end
+    @(negedge clk);
+    follower  = 1'b0;
+    bank.mode = MODE_IQ;
     frames(20);
 
     $display("pulses %0d (%0d up, %0d down), loads %0d", pulses, pulses_up, pulses_down, loads);
