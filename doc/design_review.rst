@@ -953,6 +953,22 @@ Findings
        running move and behind a ratio load and check every slot's
        ``ROT_STATE``, ``COMMIT``, ``STATUS`` and word, and the steps and word
        at the DAC. M128 and M129 are killed by it.
+   * - DR-40
+     - medium
+     - The specification did not say whether a tuner decision still in its
+       pipeline survives a mode, role or pulsed-operation change or the
+       enable going low. A host that changes mode just after a window ends
+       could not tell whether the motor would step once more. It also said
+       that a forward frame in a commit's copy clock uses the old bank, but no
+       forward frame comes in a copy clock.
+     - No change to the design. The specification states that a change or
+       an enable low in clock c + 4 or earlier leaves the window without a
+       decision and that no pulse starts in a clock that shows either, and it
+       gives the forward frames' clocks instead of the copy-clock case.
+     - ``test-tuner`` moves a mode change, a role change and the enable low
+       through every clock from c - 4 to c + 10 of a deciding window, with a
+       step and a turn, and checks every pulse start, turn and
+       ``TUNER_STEPS`` value and the next window.
 
 Sources
 -------
@@ -984,7 +1000,7 @@ a failing top-level pulse test. DR-35 came from a tuner assertion that failed
 in random runs, DR-36 from controller assertions that failed on a legal pulsed
 feedforward case, and DR-37 and DR-38 from a check of the other assertions on
 that case. DR-39 came from a slot-by-slot probe of the specification's
-preparation rule.
+preparation rule, and DR-40 from a case that the tuner bench avoided.
 
 The reviews of the later features also worked through the cases below and
 found no fault in them.
