@@ -71,9 +71,10 @@ the following, four of them items of the requirements' later work:
   change of the mode, the follower role or pulsed operation, and an exit from
   pulsed operation while a feedforward table plays with no table component
   after the stop and the I/Q integrators loaded as at a mode switch
-- 1.4.2 the specification's rules for a move start that meets a running move
-  and for the boundary after a preparation, with their top-level test
-  (`rot-prep`), and no change to the design
+- 1.4.2 the specification's rules for a move start that meets a running move,
+  for the boundary after a preparation and for a tuner decision in flight at
+  a change of mode or enable, with their tests (`rot-prep` and `test-tuner`),
+  and no change to the design
 
 Each feature below is built in both builds and exercised at the top level by
 the tests named beside it (`make test-top-<name>-small` and `-large`, or
