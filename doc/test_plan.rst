@@ -1915,11 +1915,11 @@ build and up to 64 s on the large one (``ff-host-table``), and
 ``test-ff-table`` about 12 s. A single test runs as, for example,
 ``make test-top-hold-iq-small``, with the seed in ``TOP_SEED`` (default 1).
 
-We timed ``bash .ci/run`` of release 1.4.2 from a fresh clone twice, one
-run after the other on an otherwise idle machine with an empty HOME: once on
-all eight cores and once pinned to two cores with ``taskset -c 0,1``. The
-two-core run had one more commit, which changes only the specification's
-prose. The step times are read from the times their logs were last written,
+We timed ``bash .ci/run`` of release 1.4.2 from a fresh clone, one run
+after the other on an otherwise idle machine with an empty HOME: pinned to two
+cores with ``taskset -c 0,1`` and on all eight cores. The two-core run lacked
+the last commits, which add the tuner bench's cases of a decision in flight
+(about half a second of simulation) and change documents only. The step times are read from the times their logs were last written,
 and the totals are those that ``.ci/run`` prints for the test command.
 Building the virtual environment and installing NumPy and SciPy into it came
 first and took about 10 s.
@@ -1931,22 +1931,22 @@ first and took about 10 s.
      - eight cores
      - two cores
    * - ``lint`` and ``elab``
-     - 21 s
+     - 19 s
      - 28 s
    * - ``test``
-     - 3 min 36 s
+     - 3 min 19 s
      - 10 min 47 s
    * - ``formal``
-     - 1 min 11 s
+     - 1 min 15 s
      - 3 min 22 s
    * - ``mutants``
-     - 7 min 29 s
+     - 7 min 28 s
      - 22 min 35 s
    * - ``coverage``
-     - 2 min 21 s
+     - 2 min 25 s
      - 7 min 11 s
    * - all of ``.ci/run``
-     - 898 s
+     - 886 s
      - 2,663 s
 
 The mutants step is the longest because of the proof of M67, whose 7,720
