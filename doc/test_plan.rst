@@ -1919,10 +1919,11 @@ We timed ``bash .ci/run`` of release 1.4.2 from a fresh clone, one run
 after the other on an otherwise idle machine with an empty HOME: pinned to two
 cores with ``taskset -c 0,1`` and on all eight cores. The two-core run lacked
 the last commits, which add the tuner bench's cases of a decision in flight
-(about half a second of simulation) and change documents only. The step times are read from the times their logs were last written,
-and the totals are those that ``.ci/run`` prints for the test command.
-Building the virtual environment and installing NumPy and SciPy into it came
-first and took about 10 s.
+(about half a second of simulation) and change documents only. The step
+times are read from the times their logs were last written, and the totals
+are those that ``.ci/run`` prints for the test command. Building the virtual
+environment and installing NumPy and SciPy into it came first and took about
+10 s.
 
 .. list-table::
    :header-rows: 1
