@@ -47,7 +47,6 @@
   } rot_prep_write_t;
 
   rot_prep_write_t rot_prep_plan[longint][$];
-  real         rot_prep_phase[longint];  // DAC phase of channel 0 by clock, turns
   logic [31:0] rot_prep_state[longint];
   logic [31:0] rot_prep_pending[longint];
   logic [31:0] rot_prep_status[longint];
@@ -92,9 +91,7 @@
     end
     apb.write_ok(global_addr(REG_COMMIT), commit_all_channels());
     wait_commit_landed(commit_all_channels(), 400);
-    fork
-      rot_prep_monitor();
-    join_none
+    record_dac = 1'b1;
   endtask
 
   // Every case starts from the word, an interval of 1 and channel 1 at 1/1.
@@ -127,32 +124,35 @@
   endtask
 
   // DAC VIEW
-  task automatic rot_prep_monitor();
+  // Phase of channel 0 in turns as the monitor sees it in clock c, from the
+  // DAC word recorded at the edge before
+  function automatic bit rot_prep_phase(input longint c, output real turns);
     real re;
     real im;
-    forever begin
-      @(negedge clk);
-      ub_dac_model::phasor(dac_data[0].s0, dac_data[0].s1, LOOP_CARRIER_TURNS, 2 * (clock_count - 1), re, im);
-      rot_prep_phase[clock_count] = $atan2(im, re) / (2.0 * PI);
-    end
-  endtask
+    if (!dac_log[0].exists(c - 1)) return 1'b0;
+    ub_dac_model::phasor(dac_log[0][c-1].s0, dac_log[0][c-1].s1, LOOP_CARRIER_TURNS, 2 * (c - 1), re, im);
+    turns = $atan2(im, re) / (2.0 * PI);
+    return 1'b1;
+  endfunction
 
   // Whole steps of channel 0 across boundary j, two clocks into each slot's samples
   function automatic int rot_prep_dac_steps(input longint slot);
     longint later;
+    real turns_now;
+    real turns_earlier;
     later = SLOT_CLOCKS * slot + ROT_PREP_DAC_LAG + 2;
-    if (!rot_prep_phase.exists(later) || !rot_prep_phase.exists(later - SLOT_CLOCKS)) return -99;
-    return int'($floor(wrap_half(rot_prep_phase[later] - rot_prep_phase[later - SLOT_CLOCKS])
-                       / ROT_PREP_STEP_TURNS + 0.5));
+    if (!rot_prep_phase(later, turns_now) || !rot_prep_phase(later - SLOT_CLOCKS, turns_earlier)) return -99;
+    return int'($floor(wrap_half(turns_now - turns_earlier) / ROT_PREP_STEP_TURNS + 0.5));
   endfunction
 
   // Phase slope of channel 0 through slot j's samples, in units of the new word's excess
   function automatic real rot_prep_dac_slope(input longint slot);
     longint first;
+    real turns_now;
+    real turns_earlier;
     first = SLOT_CLOCKS * slot + ROT_PREP_DAC_LAG;
-    if (!rot_prep_phase.exists(first) || !rot_prep_phase.exists(first + SLOT_CLOCKS - 1)) return -99.0;
-    return wrap_half(rot_prep_phase[first + SLOT_CLOCKS - 1] - rot_prep_phase[first])
-           / (real'(SLOT_CLOCKS - 1) * ROT_PREP_NEW_TURNS);
+    if (!rot_prep_phase(first + SLOT_CLOCKS - 1, turns_now) || !rot_prep_phase(first, turns_earlier)) return -99.0;
+    return wrap_half(turns_now - turns_earlier) / (real'(SLOT_CLOCKS - 1) * ROT_PREP_NEW_TURNS);
   endfunction
 
   // SLOT ENGINE
