@@ -11,7 +11,9 @@ repository.
 Severity is high for a case that breaks a requirement in normal operation
 (lost lock or alignment, a runaway loop, a timing or latency budget that cannot
 close), medium for a case that needs a rare combination of events or costs a
-budget we can recover elsewhere, and note for a constraint with nothing to fix.
+budget we can recover elsewhere, low for a case that misses a bound of the
+specification for a moment at a change of mode, with no loss of lock,
+protection or data, and note for a constraint with nothing to fix.
 
 Findings
 --------

@@ -2284,13 +2284,20 @@ operation.
   average is outside the deadband, steps repeat every interval. A window
   whose last forward frame comes in clock c decides at the edge ending clock
   c + 4, so a first pulse or direction change that no interval or stop delays
-  shows from clock c + 6. When the enable is low or such a change shows in
-  clock c + 4 or earlier, the window decides nothing. No pulse or direction
-  change starts in a clock that shows the enable low or the change.
+  starts in clock c + 5 and shows from clock c + 6. When the enable is low or
+  such a change shows in clock c + 4 or earlier, the window decides nothing.
+  A pulse or direction change that starts in a clock shows at the ports from
+  the next clock. No pulse or direction change starts in a clock that shows
+  the enable low or the change. One may still start in the copy clock of
+  that commit, and it then shows from the first clock that shows the change,
+  a pulse at its full width.
 - The interval is counted in clocks from the rising edge of one pulse to the
   next, and from a direction change to the first pulse. A width of 0 acts as
-  1, and an interval not above the width acts as the width plus 1. A new
-  ``TUNER_PULSE`` applies from the next pulse start or direction change.
+  1, and an interval not above the width acts as the width plus 1. A pulse
+  takes its width, and a pulse or direction change the interval that follows
+  it, from the active ``TUNER_PULSE`` of the clock in which it starts. A
+  pulse that starts in the copy clock of a commit therefore keeps the earlier
+  width and interval, and a new ``TUNER_PULSE`` applies from the next start.
 - The direction changes only when an interval has passed since the last
   pulse start or direction change.
 - A stop condition blocks new pulses and direction changes, and a pulse

@@ -58,23 +58,13 @@ table is [doc/design_review.rst](doc/design_review.rst), the test plan
 
 ## Features
 
-Release 1.0 holds every feature of the requirements. The later releases add
-the following, four of them items of the requirements' later work:
+Release 1.0 holds every feature of the requirements. Four later releases add
+items of the requirements' later work:
 
 - 1.1 the self-excited mode (SEL)
 - 1.2 adaptive feedforward for repetitive beam loading
 - 1.3 vector-sum control of several cavities from one amplifier
-- 1.3.1 a register stage in the polar-to-I/Q conversion, and every
-  amplitude/phase and SEL frame on the bank of one clock
 - 1.4 pulsed operation from ramp tables
-- 1.4.1 the new bank's length and deadband in the first tuner window after a
-  change of the mode, the follower role or pulsed operation, and an exit from
-  pulsed operation while a feedforward table plays with no table component
-  after the stop and the I/Q integrators loaded as at a mode switch
-- 1.4.2 the specification's rules for a move start that meets a running move,
-  for the boundary after a preparation and for a tuner decision in flight at
-  a change of mode or enable, with their tests (`rot-prep` and `test-tuner`),
-  and no change to the design
 
 Each feature below is built in both builds and exercised at the top level by
 the tests named beside it (`make test-top-<name>-small` and `-large`, or
