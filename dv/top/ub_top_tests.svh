@@ -41,6 +41,7 @@
         if (pulse_loop_budget(name, group_budget)) return group_budget;
         if (bank_split_budget(name, group_budget)) return group_budget;
         if (tuner_mode_budget(name, group_budget)) return group_budget;
+        if (tuner_pulse_budget(name, group_budget)) return group_budget;
         if (rot_prep_budget(name, group_budget)) return group_budget;
         return 1000;
       end
@@ -87,6 +88,7 @@
         if (!known) run_pulse_loop_test(name, known);
         if (!known) run_bank_split_test(name, known);
         if (!known) run_tuner_mode_test(name, known);
+        if (!known) run_tuner_pulse_test(name, known);
         if (!known) run_rot_prep_test(name, known);
         if (!known) check(1'b0, $sformatf("unknown test %s", name));
       end
@@ -146,4 +148,5 @@
   `include "ub_top_tests_pulse_ops.svh"
   `include "ub_top_tests_bank_split.svh"
   `include "ub_top_tests_tuner_mode.svh"
+  `include "ub_top_tests_tuner_pulse.svh"
   `include "ub_top_tests_rot_prep.svh"
