@@ -669,6 +669,33 @@ pulses. The motor model fails the test on a step into a closed switch.
      - the same with channel 1 joining channel 0's group after a deadband
        landing, and joining and leaving with ``avg_log2`` 2 to 3
      - 2,000
+   * - ``tuner-pulse-start``
+     - with the plant off and the held phases of ``tuner-deadband`` on the
+       last channel, eight enables with averages over 2^0 to 2^5 frames,
+       errors of both signs, widths of 0 to 6 and intervals of 0 to 12. A
+       bench model of the specification's tuner gives ``tuner_step_o`` and
+       ``tuner_dir_o`` for every clock, and the ports must match it. The first
+       pulse shows from clock c + 6 after a window's last frame in clock c, or
+       the direction changes there and the first pulse follows one interval
+       later. ``TUNER_STEPS`` is read in the clock of a step's counting edge,
+       in the clock after it and after each case
+     - 2,500
+   * - ``tuner-pulse-copy``
+     - the same with a mode change (I/Q to A/P and back) or a disable landing
+       at a boundary whose copy clock holds a pulse start, with widths of 1
+       to 6 and intervals of 2 to 14, or holds none. The pulse that starts in
+       the copy clock shows from the next clock at its full width, the window
+       in flight decides nothing, and after a mode change the first pulse
+       comes from the first window of the new mode or one interval after the
+       last start, whichever is later
+     - 2,500
+   * - ``tuner-pulse-width``
+     - a new ``TUNER_PULSE`` landing with a pulse start in its copy clock
+       (that pulse keeps the old width and the old interval follows it) or
+       with none (the next start takes the new width and interval, also in the
+       first clock of the new bank), after a direction change whose interval
+       spans the commit, and with a direction change in the copy clock
+     - 2,000
 
 The tests avoid reading words never written since power-up, which read as
 unknown. The skipped frame on a source or loop mode change is covered by
@@ -1907,7 +1934,7 @@ killed (``MUTANT_JOBS=2 bash dv/mutants/run.sh M128 M129``).
 Running
 -------
 
-``make test`` runs every unit and top-level target and summarizes them: 260
+``make test`` runs every unit and top-level target and summarizes them: 266
 targets. The vector-sum tests take 2 to 20 s each. The dropout tests take 5
 to 14 s each in the simulator, the capture tests 2 to 14 s, the tuner tests 1
 to 5 s, the SEL tests 1 to 8 s, the feedforward tests 1 to 11 s on the small
