@@ -298,6 +298,61 @@ groups and the large-build capture tests, take up to 14 s in the simulator.
        boundaries only and run on the new word from the landing slot
      - 10,000
      -
+   * - ``commit-edge-control``, ``commit-edge-synth``,
+       ``commit-edge-channel``
+     - PLL disabled, every input at zero and channel 0 on a constant drive
+       at 1/1. A ``COMMIT`` of the control bank, the synthesizer bank or the
+       bank of the build's last channel completes in clock w at each of the
+       16 slot phases. Each phase runs four times, every time committing the
+       opposite setting (``pll_enable``, a word about 1/256 turn per sample
+       away, I/Q or A/P mode), and the runs read ``COMMIT`` or the active
+       value (``PLL_STATE.enabled``, ``PLL_FREQ_LO``, the mode in
+       ``CH_STATE``) in the even or the odd clocks from w - 5 to L + 5, where
+       L is the copy edge. Every read must show the bank pending from w + 1
+       to L only and the new value from L + 1. L is the first boundary after
+       edge w for the control and channel banks, so w + 16 for a write in the
+       last clock of a slot, and the boundary of slot s + 2 for a
+       synthesizer commit in slot s. The new word must reach the DAC of
+       channel 0 in the word of edge L + 10, checked by demodulating every
+       DAC word with the phase the words give, and the same check with every
+       change one word earlier or later must fail. Clock w + 1 is never read,
+       because the first transfer after the write completes in w + 2
+     - 4,000, 8,000 and 4,000
+     -
+   * - ``commit-edge-again``
+     - a second ``COMMIT`` of each bank in its copy clock L, and one while
+       the bank is pending (two clocks after the first, or one slot after it
+       for the synthesizer). ``COMMIT`` is read in every clock from w - 5 to
+       L + 40 over two runs and must show the bank pending up to L only. A
+       shadow write in clock L + 4 must be accepted and read back, and the
+       active value must keep the first commit's setting through the next two
+       boundaries
+     - 2,000
+     -
+   * - ``commit-edge-race``
+     - a shadow write of the setting active before a commit, completing in
+       the copy clock L of each bank, is accepted and read back, while the
+       active value takes the committed setting at L and keeps it through
+       the next two boundaries. The same write in clock L - 1 returns
+       ``pslverr`` and leaves the shadow unchanged. A later ``COMMIT`` lands
+       the accepted value
+     - 1,500
+     -
+   * - ``commit-edge-move``
+     - PLL disabled, steps of 1/16 turn of base phase and an interval of 1.
+       A move start of two steps committed in the last clock of slot s lands
+       at the boundary of s + 6, and the same start one clock later, in slot
+       s + 1, at s + 7. Against a running move of four steps, a start
+       committed in the last clock of slot s is refused at s + 2 when the
+       running move's last step falls at s + 3 or s + 2, and the running move
+       goes on. When that step falls at s + 1, the edge ending the write's
+       clock, the start is prepared and lands at s + 6. ``COMMIT``,
+       ``ROT_STATE``, ``rot_done`` and ``rot_refused`` in ``STATUS`` and the
+       read-back of ``ROT_START`` are each read in every clock over two runs.
+       The DAC of channel 0 must take each step in the word of edge E + 10 for
+       a step at boundary E, and one word earlier or later must not fit
+     - 14,000
+     -
    * - ``word-overflow``
      - ratios load under a small word, then a word change makes p F pass
        2^47 q (p F / q of about 2.2 and 15.25 turns per sample, with 31/2,
@@ -1934,7 +1989,7 @@ killed (``MUTANT_JOBS=2 bash dv/mutants/run.sh M128 M129``).
 Running
 -------
 
-``make test`` runs every unit and top-level target and summarizes them: 266
+``make test`` runs every unit and top-level target and summarizes them: 278
 targets. The vector-sum tests take 2 to 20 s each. The dropout tests take 5
 to 14 s each in the simulator, the capture tests 2 to 14 s, the tuner tests 1
 to 5 s, the SEL tests 1 to 8 s, the feedforward tests 1 to 11 s on the small

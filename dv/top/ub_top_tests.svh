@@ -43,6 +43,7 @@
         if (tuner_mode_budget(name, group_budget)) return group_budget;
         if (tuner_pulse_budget(name, group_budget)) return group_budget;
         if (rot_prep_budget(name, group_budget)) return group_budget;
+        if (commit_edge_budget(name, group_budget)) return group_budget;
         return 1000;
       end
     endcase
@@ -90,6 +91,7 @@
         if (!known) run_tuner_mode_test(name, known);
         if (!known) run_tuner_pulse_test(name, known);
         if (!known) run_rot_prep_test(name, known);
+        if (!known) run_commit_edge_test(name, known);
         if (!known) check(1'b0, $sformatf("unknown test %s", name));
       end
     endcase
@@ -150,3 +152,4 @@
   `include "ub_top_tests_tuner_mode.svh"
   `include "ub_top_tests_tuner_pulse.svh"
   `include "ub_top_tests_rot_prep.svh"
+  `include "ub_top_tests_commit_edge.svh"
