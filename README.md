@@ -175,10 +175,10 @@ Each figure names the make target that measured it.
 | active half held through a pulse, pulse end within its bound, at small widths | `make formal-pulse` | proved | proved by k-induction of depth 8 at 4 and at 2 segments a half, every cover reached within 44 clocks |
 | worst setup slack at the slow corner, netlist, small / large build | `make synth-ub_llrf_small`, `make synth-ub_llrf_large` | 0 ns | +0.212 / +0.204 ns |
 | worst setup slack at the slow corner, layout estimate, small / large build | same | 0 ns | +1.97 / +0.33 ns |
-| layout of 19 units: nets routed, router DRC violations (`ub_chan_ctrl` laid out for this release, and `ub_fault_mgr` again for the probe; the others with unchanged RTL carried from earlier releases) | `make pnr` (each unit run as `make pnr-<unit>`) | all, 0 | all, 0 |
+| layout of 19 units, each from its present RTL: nets routed, router DRC violations | `make pnr` (each unit run as `make pnr-<unit>`) | all, 0 | all, 0 |
 | least setup slack after layout, slow / fast corner | same | 0 ns | +2.718 / +4.656 ns (`ub_regfile_bank_chan`) |
 | least hold slack after layout, slow / fast corner | same | 0 ns | +0.187 (`ub_ref_pll`) / +0.160 ns (`ub_regfile_bank_chan`) |
-| routed netlist of every laid-out unit equal to its RTL | `make equiv-<unit>` for the units laid out again, `make equiv-probe` | all, probe refused | 2 of 2 proved (`ub_chan_ctrl`, `ub_fault_mgr`), the 17 carried units proved at earlier releases; the probe's planted difference reported not equivalent |
+| routed netlist of every laid-out unit equal to its RTL | `make equiv-<unit>`, `make equiv-probe` | all, probe refused | 2 of 2 proved (`ub_chan_ctrl`, `ub_fault_mgr`) and the other 17 by the proofs of their unchanged layouts, the probe's planted difference reported not equivalent |
 | small and large build netlists, `latency`, `pll-lock`, `sel-latency`, `ff-latency`, `ff-trigger`, `vs-latency`, `vs-trip` and `pulse-latency` tests from unknown state | `make gate-sim` | pass | 16 of 16 passed, 30 / 51 / 51 / 30 clocks in both, 30 / 51 / 51 in every group configuration, trigger and group trip timing as specified, segment 0 and its first DAC word of all 32 pulses in the clocks of the RTL run |
 | outputs of the small / large build netlist known after reset from unknown state | `make gate-xcheck` | no unknown bit | none in 5,252 / 6,020 clocks |
 | line and branch coverage of `rtl/`, small build | `make coverage` | 90 % | 99.9 % lines, 99.6 % branches |
@@ -217,38 +217,39 @@ versions and which one runs each step are described in
 
 None of these is a loss of data, a hang or a missing feature.
 
-- The builds and `ub_channel` are past the 40,000 cells that we lay out in one
-  piece, so `make pnr` lays out the units one at a time. The glue between them
-  (`ub_channel`, `ub_llrf`, the timer, the limit switch synchronizers and the
-  build tops) is not laid out, and paths between units are timed only by the
-  whole-build synthesis. The large build's register file has 54,106 cells
-  (`make synth-unit-ub_regfile_large`), so its core
+- The glue between the laid-out units (`ub_channel`, `ub_llrf`, the timer,
+  the limit switch synchronizers and the build tops) is not laid out, and
+  paths between units are timed only by the whole-build synthesis. The builds
+  and `ub_channel` are past the 40,000 cells that we lay out in one piece, so
+  `make pnr` lays out the units one at a time. The large build's register
+  file has 54,106 cells (`make synth-unit-ub_regfile_large`), so its core
   (`ub_regfile_core_large`) and one channel bank (`ub_regfile_bank_chan`) are
-  laid out instead, and the read path from the banks through the core to
-  `prdata_o` is timed only by the whole-build synthesis.
+  laid out instead, and its read path from the banks through the core to
+  `prdata_o` is also timed only by the whole-build synthesis.
 - The first stage of a sine and cosine lookup (`ub_sincos`) holds the least
   setup slack of both netlists at the slow corner, +0.212 ns and +0.204 ns
-  (`make synth-ub_llrf_small`, `make synth-ub_llrf_large`). The whole-build
-  netlist moves by up to about a nanosecond in units that a change does not
-  touch, so a later change can bring this stage under the 0.1 ns that we aim
-  for, or past the clock. The stage is not split, because a split in
-  `ub_sincos` would mean laying out its users (`ub_ratio_nco`,
-  `ub_rational_synth`, `ub_rational_synth_large` and `ub_chan_ctrl`) again.
+  (`make synth-ub_llrf_small`, `make synth-ub_llrf_large`). A change elsewhere
+  can bring it under the 0.1 ns that we aim for, or past the clock, because
+  the whole-build netlist moves by up to about a nanosecond in units that a
+  change does not touch. The stage is not split, because that would mean
+  laying out its users (`ub_ratio_nco`, `ub_rational_synth`,
+  `ub_rational_synth_large` and `ub_chan_ctrl`) again.
   [doc/timing.rst](doc/timing.rst) gives each run.
-- The latest path of the large build's layout estimate is the register file's
-  read path from the registered address to `prdata_o`, which meets the clock
-  but not the aim that synthesis is given. In the small build's estimate the
-  latest path runs from the feedforward table's SRAM output, which takes about
-  9 ns from the clock, to its read register.
-- Hold repair in `ub_ref_pll` leaves +0.187 ns at the slow corner, and in
-  `ub_regfile_bank_chan` +0.160 ns and `ub_vsum` +0.167 ns at the fast
-  corner, with other units also between 0.17 and 0.2 ns at one corner, under
-  the 0.2 ns margin that the flow aims at but positive. In `ub_pulse_seq` hold
-  repair adds 600 buffers, a fifth of its layout, only 56 of them in front of
-  the macro, and the reason is not known.
+- The large build's layout estimate meets the clock but not the aim that
+  synthesis is given, on the register file's read path from the registered
+  address to `prdata_o`. The small build's latest estimated path runs from the
+  feedforward table's SRAM output, which takes about 9 ns from the clock, to
+  its read register.
+- Hold repair leaves +0.187 ns in `ub_ref_pll` at the slow corner, and
+  +0.160 ns in `ub_regfile_bank_chan` and +0.167 ns in `ub_vsum` at the fast
+  corner, with other units also between 0.17 and 0.2 ns at one corner. That
+  is positive but under the 0.2 ns margin that the flow aims at. In
+  `ub_pulse_seq` hold repair adds 600 buffers, a fifth of its layout, only 56
+  of them in front of the macro, for a reason not known.
 - The layouts are not checked by DRC or LVS, because the kit's KLayout decks
-  are not part of `make pnr`. [doc/timing.rst](doc/timing.rst) records the one
-  DRC run, which flagged pins inside the kit's SRAM macro only.
+  are not part of `make pnr`. The one DRC run, recorded in
+  [doc/timing.rst](doc/timing.rst), flagged pins inside the kit's SRAM macro
+  only.
 - `make formal-rational` is bounded: 48 clocks with free stimulus, 49 clocks
   for a rotator step under a fixed 3/5 ratio and 67 clocks for a second load
   (3/5, then 7/6) without hold, the PLL or rotator moves. With free ratios the
@@ -257,9 +258,9 @@ None of these is a loss of data, a hang or a missing feature.
   constant advance of the accumulators during hold only to 64 clocks.
 - Two mutants (M05, M24) are waived as equivalent by argument, because the
   equivalence check cannot use the invariant that makes them equivalent.
-- The ratio NCO's divider keeps dividing the held word during hold. Its result
-  is never applied, so no phase, step or word changes, but those working
-  registers are not frozen.
+- The ratio NCO's divider keeps dividing the held word during hold, so those
+  working registers are not frozen. Its result is never applied, and no
+  phase, step or word changes.
 - A held frequency word carries the proportional term of its slot, bounded by
   `PLL_KP * PLL_LOCK_THRESHOLD * 2^8` through `HOLD_QUALIFY`. In the dropout
   tests the held word is up to 177 Hz off the reference, which moves P by up
@@ -268,59 +269,59 @@ None of these is a loss of data, a hang or a missing feature.
   detector output of a drive one to two frames old. The drive step stays
   within the bound of the specification in the tests.
 - Capture words never written since power-up read as unknown in simulation,
-  and the tests do not read them. The drive source is tested in an open loop
-  only, and in amplitude/phase mode to the detector's accuracy.
+  and the tests do not read them.
+- The capture drive source is tested in an open loop only, and in
+  amplitude/phase mode to the detector's accuracy.
 - The tuner tests place detected phases by trying up to 20 tap settings until
   both parities of the phase sum appear, so a change of the detector's
-  rounding could make that search fail (it fails with a message). Apart from
-  the `tuner-mode` tests, which time the first step to the clock, the tuner
-  tests accept a decision up to 44 clocks after a window's last frame, so
-  they do not check the decision clock that the specification gives.
-- `make equiv` proves the laid-out units only, with registers matched
-  freely and no clock crossing signed off, so `interlock_ni` and
-  `tuner_limit_ni` are proved as if synchronous. The glue of `ub_channel` and
-  `ub_llrf` is covered at gate level only by `make gate-sim`. No proof covers
-  a whole build's netlist, because the checker left the small build's
-  undecided ([doc/signoff.rst](doc/signoff.rst), Limits). The gate-level runs
-  are without timing, and they read netlists that `make synth` must write
-  first.
+  rounding can make that search fail (it fails with a message).
+- Apart from the `tuner-mode` tests, which time the first step to the clock,
+  the tuner tests accept a decision up to 44 clocks after a window's last
+  frame, so they do not check the specified decision clock.
+- `make equiv` proves the laid-out units only, with registers matched freely
+  and no clock crossing signed off, so `interlock_ni` and `tuner_limit_ni` are
+  proved as if synchronous. The glue of `ub_channel` and `ub_llrf` is covered
+  at gate level only by `make gate-sim`, which runs without timing on the
+  netlists that `make synth` must write first. No proof covers a whole
+  build's netlist, because the checker left the small build's undecided
+  ([doc/signoff.rst](doc/signoff.rst), Limits).
 - On a SEL to I/Q handover the I/Q integrator takes the last SEL drive, which
   leaves the loop about eight frames before the first I/Q drive, because a
   SEL drive takes 21 clocks longer. With the cavity 2 kHz off, the first I/Q
   drive step is 702 LSB against the model's 369, inside the bound of 1,283
   (`make test-top-sel-handover-iq-small`). The model takes the drive of the
   frame before, and its entry frame falls one frame later than the design's.
-- An amplitude/phase or SEL frame takes every bank field, `SEL_FREQ` and the
-  valid bit from clock `4m + 31`, four clocks before its detector output, so
-  the first frame of a new mode and the SEL entry frame run on the bank before
-  the commit (specification, Amplitude/phase mode and Self-excited mode). A
-  commit that enters SEL on an empty cavity and changes `SEL_PHASE` holds the
-  earlier `SEL_PHASE` until the field rises above `SEL_MIN_AMP`, a new
-  `SEL_MIN_AMP` for an entry must be committed one commit earlier, and a live
-  entry frame's delay term rests on the locked mode's estimate, which is near
-  zero. The frequency tracker reads `SEL_MIN_AMP` in clock `4m + 34`, so for
-  one frame after a landing that changes it, the tracker's test of a live
-  frame can differ from the loop's.
+- The first frame of a new mode and the SEL entry frame run on the bank
+  before the commit, because an amplitude/phase or SEL frame takes every bank
+  field, `SEL_FREQ` and the valid bit from clock `4m + 31`, four clocks before
+  its detector output (specification, Amplitude/phase mode and Self-excited
+  mode). So a commit that enters SEL on an empty cavity and changes
+  `SEL_PHASE` keeps the old `SEL_PHASE` until the field rises above
+  `SEL_MIN_AMP`, a new `SEL_MIN_AMP` for an entry must be committed one commit
+  ahead, and a live entry frame's delay term rests on the locked mode's
+  estimate, which is near zero.
+- The frequency tracker reads `SEL_MIN_AMP` in clock `4m + 34`, so for one
+  frame after a landing that changes it, the tracker's test of a live frame
+  can differ from the loop's.
 - `test-ctrl` gives the controller a valid estimate throughout, so the delay
   term's gate by the valid bit is tested at the top level only (`sel-start-up`,
-  `sel-start-down`, `sel-detune-step`). The trip tests of the locked modes
-  (`trip`, `trip-rearm`, `trip-commit`, `trip-mode`) require zeros up to the
-  first new drive but do not check the first ramped frame, which the SEL trip
-  tests do.
+  `sel-start-down`, `sel-detune-step`).
+- The trip tests of the locked modes (`trip`, `trip-rearm`, `trip-commit`,
+  `trip-mode`) require zeros up to the first new drive but do not check the
+  first ramped frame, which the SEL trip tests do.
 - The SEL handover and entry tests search a window of DAC words for the
-  largest step rather than picking the first drive of the new mode, they
-  record the envelope of channel 0 only, and the pull-in test times
-  `irq_o` against polled reads to within 3 clocks. The tracker's unit bench
-  changes banks only at copy edges, as the design does.
+  largest step rather than picking the first drive of the new mode, and they
+  record the envelope of channel 0 only. The pull-in test times `irq_o`
+  against polled reads to within 3 clocks. The tracker's unit bench changes
+  banks only at copy edges, as the design does.
 - `make coverage` runs the small build only. The large build,
   `test-ram-macro`, `test-header` and `test-model` do not run under it.
 - The register file relies on the requester holding address, direction,
   strobes and write data stable from the setup phase to completion, as APB4
   requires. Assertions check it in simulation.
-- A feedforward table window answers every access after 6 wait states, so
-  back-to-back reads come once every 8 clocks, every second frame. Reads in
-  every frame, which the host would need to follow a one-frame entry as it
-  plays, cannot be served by one host slot per frame at fixed wait states.
+- The host cannot read a one-frame feedforward entry in every frame as it
+  plays, because a table window answers every access after 6 wait states, so
+  back-to-back reads come once every 8 clocks, every second frame.
   `ff-throughput` runs reads back to back at that rate.
 - The host tests stop feedforward pulses by a clear or a disable with the
   carrier at phase zero, so no test observes at the DAC the Q component of a
@@ -332,40 +333,36 @@ None of these is a loss of data, a hang or a missing feature.
   level (`pulse-ff-exit`, `ff-clear-mid`, `ff-disable`) and by the
   assertions of `ub_ctrl_iq`. `test-ff-table` checks the stop output itself
   in every clock.
-- The floating-point model learns with real arithmetic. The integer law, with
-  its floors and rounding, is modelled only in `ff_law.py` for the unit bench.
-  In `ff-learn-off` the model itself improves by 5% over 21 pulses at the
-  200-frame period, because the integrator has not settled between pulses,
-  so that test allows 10%. `ff-clamp` checks the held table against the
-  model's range with `OUT_LIMIT` moved by 0.5% either way plus 10% of the
+- The floating-point model learns with real arithmetic, and the integer law,
+  with its floors and rounding, is modelled only in `ff_law.py` for the unit
+  bench. In `ff-learn-off` the model itself improves by 5% over 21 pulses at
+  the 200-frame period, because the integrator has not settled between
+  pulses, so that test allows 10%. `ff-clamp` checks the held table against
+  the model's range with `OUT_LIMIT` moved by 0.5% either way plus 10% of the
   largest entry, because whether a drive reaches the clamp is marginal in
   some entries.
 - A table window write refused for its strobes never reaches the channel, so
   a trigger during it is accepted (specification, Trigger).
-- The controller, the feedforward table and the capture drive source run on a
-  loop frame one clock behind the block's frame, after the vector-sum stage
-  (specification, Loop frame). Banks land in the last clock of a loop frame,
-  the clock in which the I/Q loop reads its measurement, so the I/Q loop
-  copies its integral gains and limits to keep every part of a frame on the
-  bank of that clock (`test-ctrl` commits limits and gains while clamped and
-  winding).
-- The I/Q loop presents its drives in clocks `4k + 1`, and the
-  amplitude/phase loop and SEL in clocks `4k + 2`. After a change from
-  amplitude/phase mode or SEL to I/Q mode while the channel is tripped, or
-  before the first new drive, the capture drive source's first I/Q zero word
-  therefore comes 3 clocks after the last word of the old mode. The buffer
-  skips it as it skips any frame that comes less than 4 clocks after the one
-  before, so that window writes no word (specification, Capture, Counted
-  words). `capture-drive-trip` checks it.
+- Banks land in the clock in which the I/Q loop reads its measurement,
+  because the controller, the feedforward table and the capture drive source
+  run on a loop frame one clock behind the block's frame (specification, Loop
+  frame). The I/Q loop therefore copies its integral gains and limits to keep
+  every part of a frame on the bank of that clock, and `test-ctrl` commits
+  limits and gains while the drive is clamped and the integrators wind.
+- After a change from amplitude/phase mode or SEL to I/Q mode while the
+  channel is tripped, or before the first new drive, the capture buffer
+  writes no word for the first I/Q zero word of the drive source, because it
+  comes 3 clocks after the last word of the old mode (specification, Capture,
+  Counted words). `capture-drive-trip` checks it.
 - The fault manager's latency assertions and the fault bench's interlock
   checks skip the clock edge that releases reset, where the synchronizer is
   still held and a low interlock sample is lost by design. `make test-fault`
-  passes on seeds 1 to 16; CI runs seed 1.
+  passes on seeds 1 to 16, and CI runs seed 1.
 - `vs-detector` holds the 0.02% and 0.02 degree bounds on a follower's own
-  stream with no synthesizer word, so every carrier stands at its alignment
-  phase and the inputs are constant words. A running carrier on a follower's
-  own stream is checked only to the 10% of `vs-loop`; `test-ddc` covers the
-  detector on running carriers.
+  stream only with no synthesizer word, where every carrier stands at its
+  alignment phase and the inputs are constant words. A running carrier on a
+  follower's own stream is checked only to the 10% of `vs-loop`, and
+  `test-ddc` covers the detector on running carriers.
 - `vs-sel` builds its groups from identical cavities whose pickups add to one
   field, so that the single-cavity SEL model's bounds apply. It compares the
   followers' frequency trackers with the leader's over 16-frame windows, not
@@ -375,21 +372,21 @@ None of these is a loss of data, a hang or a missing feature.
 - `formal-group` proves the leader's side at two channels. It does not check
   a follower's own group source or DAC, it reaches a follower's collapse and
   forward sources only through its trip latch, it builds no group of three or
-  more and it leaves the carrier free. The assertion
-  `a_follower_interlock_zeroes_leader` in `ub_llrf` takes the membership of
-  the interlock sample, so a membership change within the four clocks after
-  it is outside that assertion (the group tests do not make one).
+  more and it leaves the carrier free.
+- The assertion `a_follower_interlock_zeroes_leader` in `ub_llrf` takes the
+  membership of the interlock sample, so a membership change within the four
+  clocks after it is outside that assertion. The group tests do not make one.
 - The frequency tracker of a channel that joins or leaves a group keeps its
   window, because only a change of `CH_CTRL.mode` clears it. The controller,
   the feedforward table and the tuner take the role change as a mode change.
 - A membership change steps the leader's measurement in one frame, so the
-  host must change groups with the leader's drive off; nothing in the block
+  host must change groups with the leader's drive off. Nothing in the block
   enforces it.
-- The established flag after leaving pulsed operation or a group waits for
-  the ramped amplitude to reach `SP_AMP`, so the channel has no collapse
-  protection while its CW ramp climbs after the change, as the specification
-  gives. `pulse-trip` times the flag to within one frame of the
-  specified clock, and `test-fault` and `formal-trip` check it to the clock.
+- After the channel leaves pulsed operation or a group, it has no collapse
+  protection while its CW ramp climbs, because the established flag waits for
+  the ramped amplitude to reach `SP_AMP` (specification, Pulsed operation,
+  Trips). `pulse-trip` times the flag to within one frame of the specified
+  clock, and `test-fault` and `formal-trip` check it to the clock.
 - `pulse-period` compares every pulse's open-loop drive at the DAC with the
   first pulse's to within 8 LSB rather than bit for bit, because the carrier
   phase differs from pulse to pulse. The setpoint sequence is bit-exact
@@ -398,15 +395,17 @@ None of these is a loss of data, a hang or a missing feature.
   0.1%.
 - `pulse-mode` sets its switch bound from `CAV_AMP` and `CAV_PHASE` read back
   over a window, so the bound is loose against the measured steps (about 700
-  against 30 LSB in I/Q mode). `pulse-swap` swaps the table of channel 0
-  only, because a whole table per channel takes longer to write than the
-  shortest period. `pulse-ff` checks learning over 20 pulses and the drop of
-  a pulse past its RF pulse; learning off, leak and smoothing over 100 pulses
-  and the feedforward latencies are tested in CW only.
+  against 30 LSB in I/Q mode).
+- `pulse-swap` swaps the table of channel 0 only, because a whole table per
+  channel takes longer to write than the shortest period.
+- `pulse-ff` checks learning over 20 pulses and the drop of a pulse past its
+  RF pulse. Learning off, leak and smoothing over 100 pulses and the
+  feedforward latencies are tested in CW only.
 - `formal-pulse` proves the sequencer at 2-bit durations, a delay of at most
-  3 frames and 4 segments per half. `PULSE_COUNT` is not run to its wrap in
-  any test. `make gate-xcheck` does not read the pulse table windows, which
-  the clear after reset leaves zero by clock 511.
+  3 frames and 4 segments per half.
+- `PULSE_COUNT` is not run to its wrap in any test.
+- `make gate-xcheck` does not read the pulse table windows, which the clear
+  after reset leaves zero by clock 511.
 - A pulse table window write to the shadow half is refused while a swap is
   pending, so the host must write the next table after the swap has been
   taken (specification, Pulse table access).
