@@ -3,7 +3,7 @@ Design review
 
 The table below holds every failing case found in the design reviews and in
 the verification of the block, with its severity, the fix (or the reason there
-is none) and what covers it today. The cases are concrete and timed to the
+is none) and what covers it. The cases are concrete and timed to the
 clock: operations meeting on the same state, limits and budgets, errors and
 mode changes in mid-operation. Target names are the make targets of the
 repository.
@@ -101,8 +101,7 @@ Findings
        amplitude/phase latency came to 69 clocks against a limit of 64.
      - The vectoring CORDIC runs 14 iterations at one per clock (15 clocks).
        Polar to I/Q is a ``ub_sincos`` lookup and a 3-stage amplitude multiply
-       (8 clocks), and the upconverter applies a drive when it arrives. At
-       the fix the amplitude/phase budget came to 50 clocks.
+       (8 clocks), and the upconverter applies a drive when it arrives.
      - ``test-top-latency-small`` and ``-large`` measure both modes
        against 32 and 64 clocks and require the large build to equal the small
        one. ``test-ddc`` checks the DDC timing and ``test-ctrl`` the controller
@@ -192,8 +191,7 @@ Findings
        ``ub_ratio_nco`` and its two ``ub_sincos``). ``make pnr`` lays out the
        units one at a time, and every unit routes with no DRC violation, no
        negative slack at either corner and a netlist within the cell limit of
-       one layout (Timing at the slow corner, section Layout). At release 1.0
-       it laid out 14 units, the largest with 39,284 cells.
+       one layout (Timing at the slow corner, section Layout).
        ``make equiv`` proves each routed unit equal to its RTL.
    * - DR-12
      - medium
@@ -356,11 +354,7 @@ Findings
        one word long or short in every case passed the capture tests.
      - The specification gives the write edge of each source and counts the
        words written at edges after the trigger clock (Capture, sections
-       Source latency and Counted words). At the fix it gave 17 clocks after
-       the frame's last ADC edge for the cavity and forward DDC outputs, 26
-       for the drive in I/Q mode and 46 in amplitude/phase mode, and a
-       simulation probe outside the suite confirmed those figures on both
-       builds, with host and trip triggers at decimations 0 and 2.
+       Source latency and Counted words).
      - ``test-top-capture-latency-small`` and ``-large`` trigger every source
        at decimations 2^0 and 2^2, by host and by trip, on and one clock
        before a write edge. They require the trigger frame's word at
@@ -397,15 +391,15 @@ Findings
      - The assertions ``a_capture_drive_in_slot``,
        ``a_capture_drive_every_frame`` and ``a_capture_fill_zero``
        (``ub_channel``) run in every simulation. A simulation probe outside the
-       suite, on both builds and on the design before DR-28, tripped channels
+       suite, on both builds and without the fix of DR-28, tripped channels
        in I/Q mode, in amplitude/phase mode and with a switch to
        amplitude/phase while tripped. Each buffer froze 24 frames after the
        trip with the channel tripped and held zeros for the frames after the
        trip, after drives that matched the model (I/Q mode) or were non-zero
        (amplitude/phase mode). After a capture re-arm and a channel re-arm it
        held zeros up to the first new drive and the model's drives from it,
-       one word every 4 clocks. The same probe failed on the design before
-       the fix. ``test-top-capture-drive-trip-small`` and ``-large`` trip in
+       one word every 4 clocks. The same probe failed on the unfixed design.
+       ``test-top-capture-drive-trip-small`` and ``-large`` trip in
        every phase against the drive clock in both modes and at two
        decimations, and check the zero fill, a count that ends while tripped,
        a count running through the re-arm and a post count of 0.
@@ -429,8 +423,8 @@ Findings
        frame phase of I/Q mode and in six clocks of amplitude/phase mode, some
        with a drive in the conversion. It checks that no drive is presented
        and the DAC stays at zero from the trip until the first new drive
-       reaches it, and that the integrators start from zero. It failed with
-       108 errors on the design before the fix. The assertions
+       reaches it, and that the integrators start from zero. It fails with
+       108 errors on the unfixed design. The assertions
        ``a_trip_drops_drive`` (``ub_ctrl_iq``, ``ub_ctrl_ap``),
        ``a_trip_drops_drives`` (``ub_chan_ctrl``), ``a_valid_latency``
        (``ub_polar_to_iq``) and ``a_trip_flushes_products`` (``ub_upconv``)
@@ -438,8 +432,8 @@ Findings
        drop the interlock for one clock and re-arm in the latch clock, in
        each frame phase of both modes with the cavity input removed. They
        check the DAC at zero up to the first new drive and the drives after
-       it against a ramp from zero. The small build failed 20 checks on the
-       design before the fix.
+       it against a ramp from zero. On the unfixed design the small build
+       fails 20 checks.
    * - DR-29
      - medium
      - One commit raises ``TUNER_CTRL.enable`` and brings a new
@@ -460,13 +454,13 @@ Findings
        a commit while the tuner is enabled, where a new setpoint or minimum
        amplitude applies from the next frame and a new length or deadband from
        the next window, with two rows in the table of requests that meet.
-     - ``test-top-tuner-deadband-enable-small`` and ``-large`` failed 19 of 481
-       and 34 of 804 checks on the design before the fix and pass after it.
+     - ``test-top-tuner-deadband-enable-small`` and ``-large`` fail 19 of 481
+       and 34 of 804 checks on the unfixed design.
        ``test-tuner`` lands the enable with a new setpoint in a forward frame's
        copy clock for windows of 1, 4 and 16 frames, a deadband in the clock of
        a window's first frame, a setpoint in mid-window and a frame in the last
-       clock of a trip, and it failed with 7 errors on the design before the
-       fix. The assertions ``a_window_frame_enabled``,
+       clock of a trip, and it fails with 7 errors on the unfixed design. The
+       assertions ``a_window_frame_enabled``,
        ``a_window_frame_untripped``, ``a_window_bank_of_first_frame`` and
        ``a_frame_gap`` (``ub_tuner``) run in every simulation.
    * - SEL-1
@@ -505,21 +499,22 @@ Findings
        set by each completed window. ``sel_in_window`` requires it, the valid
        bit is readable in ``CH_STATE``, and the SEL tuner decides only on a new
        estimate. ``sel_in_window`` is also low outside SEL, so the estimate
-       near zero of a locked mode does not keep setting its status bit. The
-       first implementation still raised it in the clock of a change into
-       SEL, from the locked mode's estimate that the valid bit showed until
-       the edge after the copy, and set the status bit and ``irq_o``. After a
-       trip or an empty frame it fell one edge after the valid bit. The fix
-       makes it fall with the valid bit at every clear and holds it low in
-       the clock of a mode change.
+       near zero of a locked mode does not keep setting its status bit. It
+       falls with the valid bit at every clear and is held low in the clock
+       of a mode change, because the valid bit shows the locked mode's
+       estimate until the edge after the copy, and that estimate would
+       otherwise raise it, its status bit and ``irq_o`` in the clock of a
+       change into SEL.
      - ``test-top-sel-window-poll-small`` and ``-large`` poll ``CH_STATE``
        from the clock after the copy edge on a cavity 200 kHz off and inside
-       the window. They failed on the first implementation in the clock after
-       the copy and pass after the fix, with the valid and in-window edges at
-       the specified clocks. ``test-freq-track`` checks the valid bit and
-       ``sel_in_window`` clock by clock against the tracker rules. It failed
-       547 checks after trips and empty frames before the second fix, and
-       ``test-tuner`` decides once per completed window. The assertions
+       the window, and require the valid and in-window edges at the
+       specified clocks. They fail in the clock after the copy on a design
+       that raises ``sel_in_window`` in the clock of a change into SEL.
+       ``test-freq-track`` checks the valid bit and ``sel_in_window`` clock by
+       clock against the tracker rules, and fails 547 checks after trips and
+       empty frames on a design whose ``sel_in_window`` falls one edge after
+       the valid bit. ``test-tuner`` decides once per completed window. The
+       assertions
        ``a_no_in_window_at_mode_change``, ``a_in_window_needs_valid`` and
        ``a_valid_from_window`` (``ub_freq_track``) run in every simulation.
    * - SEL-3
@@ -551,8 +546,7 @@ Findings
        clears it, so SEL runs without the delay term until its own first
        window completes.
      - ``test-top-sel-start-up-small``, ``sel-start-down-large`` and
-       ``sel-detune-step`` (both builds) failed on the first implementation
-       and pass after the fix.
+       ``sel-detune-step`` (both builds) fail on the unfixed design.
    * - DR-31
      - medium
      - A channel in I/Q mode forms drives of zero, so a first commit into SEL
@@ -573,8 +567,8 @@ Findings
        still clamps its drive and writes its integrators after that edge, so
        it took the old gains with the new ``OUT_LIMIT`` and ``INT_LIMIT``. A
        limit lowered from full scale to 40,000 clamped a drive of -85,933 of
-       that frame to -40,000. The controller bench's checker had been written
-       from the pipeline and agreed with it.
+       that frame to -40,000. The controller bench's checker, written from
+       the pipeline, agreed with it.
      - The I/Q loop copies ``KI`` and ``OUT_LIMIT`` in loop phase 0 and
        ``INT_LIMIT`` in phase 2, and passes both limits through a second copy
        a frame later, so every part of a frame uses the bank of the clock that
@@ -594,8 +588,8 @@ Findings
        In SEL a landing that lowered ``OUT_LIMIT`` from 90,000 to 50,000
        clamped the three frames before it to the new limit.
      - Every field that an amplitude/phase or SEL frame uses comes from the
-       bank active in clock ``4m + 31``, where SEL already read its offset
-       fields. The loop samples the fields there and carries copies to the
+       bank active in clock ``4m + 31``, where SEL reads its offset fields.
+       The loop samples the fields there and carries copies to the
        multiplies and the clamps. The first frame of a new mode runs on the
        bank before the commit, and the specification says so.
      - ``test-ctrl`` lands a bank at every slot across amplitude/phase and
@@ -756,7 +750,7 @@ Findings
        with calibration taps to 0.02% of full scale and 0.02 degree, at six
        levels from 0.11 to 0.95 of full scale. It runs with no synthesizer
        word, so every carrier stands at its alignment phase and the inputs are
-       constant words; a running carrier is checked only to the 10% of
+       constant words. A running carrier is checked only to the 10% of
        ``vs-loop``.
        ``test-top-vs-shift`` checks shifts 0 to 3 with exact halves and the
        saturation boundaries, and the overflow event, on the captured sum.
@@ -804,15 +798,15 @@ Findings
      - A pulse freeze holds only until a capture re-arm or a trip. A trip
        restarts writing, freezes on its own count and sets
        ``CH_STATUS.capture_replaced``. Trip and host freezes hold until
-       re-arm as before.
+       re-arm.
      - ``test-top-pulse-capture`` (both builds) captures one whole pulse and
        then trips a later one, and checks the replaced record and the status
        bit. ``test-capture`` and ``formal-capture`` cover the freeze rules.
    * - PUL-4
      - medium
      - ``PULSE_DELAY`` 0, a swap pending and a trigger accepted late in a
-       frame: the two reads of segment 0 and its output register no longer
-       fitted before the next frame boundary, so segment 0 started a frame
+       frame: the two reads of segment 0 and its output register did not
+       fit before the next frame boundary, so segment 0 started a frame
        late for some arrival phases or came from the old half.
      - Segment 0 starts ``PULSE_DELAY`` + 1 frames after the trigger's frame
        boundary. The fixed frame holds the swap and the first read whatever
@@ -976,8 +970,8 @@ Sources
 -------
 
 Most rows come from reviews, in which the reviewers worked concrete cases
-through a plan or the specification. The plan and the specification were
-changed to remove every failing case found.
+through a plan or the specification. Every failing case found there led to a
+change of the plan or the specification that removes it.
 
 - DR-1 to DR-13 come from the review of the architecture plan before any RTL
   was written, by reviewers who had only the requirements and the plan, and
@@ -1004,8 +998,8 @@ feedforward case, and DR-37 and DR-38 from a check of the other assertions on
 that case. DR-39 came from a slot-by-slot probe of the specification's
 preparation rule, and DR-40 from a case that the tuner bench avoided.
 
-The reviews of the later features also worked through the cases below and
-found no fault in them.
+The feature reviews also worked through the cases below and found no fault
+in them.
 
 - For adaptive feedforward, the span of 1,024 entries from one to 128 frames,
   four RAM slots per frame at one-frame entries, one three-stage multiplier
