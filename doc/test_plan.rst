@@ -112,8 +112,8 @@ Top-level tests
 Every top-level test has one target per build, ``test-top-<name>-<build>``,
 with ``<build>`` ``small`` or ``large``. The bench is ``dv/top/ub_top_tb.sv``
 and the tests are in ``dv/top/ub_top_tests.svh`` and the files it includes.
-The budget is the watchdog limit in clocks. The longest runs, the dropout
-groups and the large-build capture tests, take up to 14 s in the simulator.
+The budget is the watchdog limit in clocks, and Running gives the run
+times.
 
 .. list-table::
    :header-rows: 1
@@ -568,21 +568,20 @@ the pointer by one, puts the neighbouring written frame at
 long by one clock up to one written frame makes the trigger on the write edge
 miss its frame, and one that is too short makes the trigger one clock before
 the edge catch it. Either way the trigger frame and the pointer move by one
-word and the freeze moves with the error. We ran ``capture-latency`` with its
-own latencies changed by one clock and by one frame each way for every source
-and loop mode, and with the post count changed by one each way, and every run
-failed. So did ``capture-drive-trip`` with the first new drive expected one
-frame early or late, the first zero word one clock early or one frame late, or
-the post count one word long.
+word and the freeze moves with the error. ``capture-latency`` fails with its
+own latencies changed by one clock or by one frame either way for any source
+and loop mode, and with the post count changed by one either way.
+``capture-drive-trip`` fails with the first new drive expected one frame early
+or late, the first zero word one clock early or one frame late, or the post
+count one word long.
 
 The mode-change cases of ``capture-drive-trip`` build the expected record
 clock by clock from the drive clocks of the specification (Capture, Counted
 words), with the zero words in the drive clock of the mode active in their
 clock and the first I/Q word after a change from A/P mode skipped, so that its
-window writes nothing. We ran the test with the skip left out of the
-expectations and with the words kept in the old mode's drive clock, in a copy
-outside the repository, and both runs failed on the freeze edge and on the
-words.
+window writes nothing. With the skip left out of the expectations, or with
+the words kept in the old mode's drive clock, the test fails on the freeze
+edge and on the words (checked in a copy outside the repository).
 
 ``capture-window`` runs back-to-back reads of a window from shortly after a
 re-arm until past the freeze, at each of the four phases against the capture
@@ -598,9 +597,9 @@ nominal edge is counted, and one under a trip one clock later is not. A delay
 of two clocks or none, a count taken at the nominal edge, a freeze at the
 nominal edge that drops the delayed last word, a post count one word long and
 a delayed word kept at a freeze with a post count of 0 each move the pointer
-or the trigger frame by one word in at least one case. We ran the test with
-each of these six errors in its expectations, in a copy outside the
-repository, and every run failed on both builds.
+or the trigger frame by one word in at least one case. With any of these six
+errors in its expectations the test fails on both builds (checked in a copy
+outside the repository).
 
 The tuner tests run the hold-test loops with the motor detuning each cavity by
 -1,500 Hz per step. A port monitor checks the pulse width, the rising-edge
@@ -1120,7 +1119,7 @@ and a pickup gain and rotation for the same purpose.
 The trip, membership, capture and shift tests force constant ADC words with
 taps of -1, 0 or 1, so every DDC output, sum and captured word is exact. The
 mode tests build groups whose loops are the single-cavity SEL, dropout and
-tuner cases of the earlier tables, so they take those bounds.
+tuner cases of the tables above, so they take those bounds.
 
 .. list-table::
    :header-rows: 1
@@ -1780,15 +1779,15 @@ M01 to M39 come from the first draw, and M40 to M45 add two rows each in the
 reference monitor, the capture unit and the tuner. From M46 on, each group is
 drawn with ``DRAW_SINCE`` set to a commit, so that only lines new or changed
 since that commit are candidates, and the sections below name the commits.
-M11, M17 and M19 are dropped, because their lines are gone (the bank refusal
-input of M11 also takes the SEL refusal). The capture bench kills M43 through
-its model of the frame guard.
+M11, M17 and M19 are left out, because the RTL has no line that matches
+them (the bank refusal input of M11 also takes the SEL refusal). The capture
+bench kills M43 through its model of the frame guard.
 
-Some rows sit on lines that were moved to another file or rewritten after
-their draw, each with its operator kept:
+Some rows sit on a line other than the one drawn, in another file or
+rewritten, each with its operator kept:
 
-- M09, M35 and M36 in ``ub_regfile_core.sv``, where the split of the register
-  file put their lines,
+- M09, M35 and M36 in ``ub_regfile_core.sv``, where the split of the
+  register file places their lines,
 - M14 on the zero-step test of ``amp_step``, which selects the segment's step
   in pulsed operation,
 - M47 on the tracker's longest-window test, M64 on the I error, and M65 and
@@ -1814,7 +1813,7 @@ Adaptive feedforward
 M58 to M71 are drawn with ``DRAW_SINCE`` at the last commit of release 1.1.
 Seven of them are in control logic. The changed lines of the register file
 core, the channel and the top hold no datapath candidate and those of the
-controller hold two, so the table unit took four datapath rows and two
+controller hold two, so the table unit holds four datapath rows and two
 control rows:
 
 - six in ``ub_ff_table.sv`` and ``ub_ff_learn.sv`` against ``test-ff-table``,
@@ -1836,8 +1835,7 @@ and M70 sends one trigger right after reset, while every channel is disabled.
 M67 is proved equivalent, because ``range_write`` feeds only an assertion and
 a cover point. Its proof partitions the whole register file core (7,720
 partitions), so ``prove.sh`` runs the partitions in parallel (``PROVE_JOBS``,
-every core by default). When these rows were drawn the proof took 17 minutes
-on one core and 4 min 50 s on eight.
+every core by default). Running gives its time.
 
 Vector-sum control
 ~~~~~~~~~~~~~~~~~~
@@ -1853,8 +1851,8 @@ M72 to M85 are drawn with ``DRAW_SINCE`` at the last commit of release 1.2:
   (``test-top-latency-small``).
 
 The changed lines of the capture unit and of the register file's channel
-bank hold no candidate, and the core held one control line only. Thirteen are
-killed. M72 sets a signal that feeds only the cover point
+bank hold no candidate, and those of the core one control line only.
+Thirteen are killed. M72 sets a signal that feeds only the cover point
 ``c_leader_two_followers``, so it is proved equivalent. ``prove.sh`` reads
 the small build's file list for a row whose test runs at the top level.
 ``vs-shift`` kills M74 (the negative saturation value of the sum) with its
@@ -1865,8 +1863,8 @@ from the specification's one-bank rule (DR-32). A SymbiYosys proof of
 in loop phase 3, showed the two equal there. That proof was run by hand and
 is not part of the repository.
 
-Release 1.3.1
-~~~~~~~~~~~~~
+Conversion stage and one bank per frame
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 M86 to M94 are drawn with ``DRAW_SINCE`` at the last commit of release 1.3:
 
@@ -1882,9 +1880,7 @@ M86 to M94 are drawn with ``DRAW_SINCE`` at the last commit of release 1.3:
 The changed lines of the tracker hold no datapath candidate, so its row is a
 control row. M87 (the SEL live test at ``SEL_MIN_AMP`` itself) points at
 ``bank-split``, which lands ``SEL_MIN_AMP`` at and one below the amplitude it
-reads back. Every row on a file changed in release 1.3.1, 26 in all, was run
-against its test on the release 1.3.1 RTL (``dv/mutants/run.sh`` with
-their names), and all were killed.
+reads back.
 
 Pulsed operation
 ~~~~~~~~~~~~~~~~
@@ -1902,7 +1898,7 @@ release 1.3.1 (3ec03bd):
   (``test-capture``) and ``ub_regfile_core.sv`` (``test-regfile``),
 - two in ``ub_ff_table.sv`` against ``test-ff-table``.
 
-The draws were made with these commands::
+The draw commands are::
 
    export DRAW_SINCE=3ec03bd
    bash dv/mutants/draw.sh pulse_seq test-pulse-seq 4 3 rtl/ub_pulse_seq.sv
@@ -1920,8 +1916,8 @@ the capture unit, the feedforward table and the register file hold no
 datapath candidate, and those of the fault manager hold one. The changed
 lines of the register file's channel bank hold no candidate at all. Those of
 ``ub_vsum.sv`` hold two, both in the cover block that synthesis drops, so no
-row was drawn there. The wiring of ``ub_channel.sv``, ``ub_llrf.sv`` and
-``ub_regfile.sv`` was not drawn over. Two of the register file rows (M110,
+row comes from there. The wiring of ``ub_channel.sv``, ``ub_llrf.sv`` and
+``ub_regfile.sv`` is not drawn over. Two of the register file rows (M110,
 M111) sit on ``write_ok`` and ``read_ok``, which changed only because the
 reset port left them for timing.
 
@@ -1933,11 +1929,9 @@ landing still ends before the next window access, which comes at least 7
 clocks later, and no port shows the difference. Every other row of this group
 also fails a bench check when the design's assertions are left out
 (``UB_NO_ASSERT``). That was checked by hand and is not part of the runner.
-The changes of release 1.4 moved the lines of 37 earlier rows, and rewrote
-two of them (M14 and M80).
 
-Timing changes of release 1.4
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Upconverter and smoothing window
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 M122 to M124 are drawn with ``DRAW_SINCE`` at 3ec03bd, as the pulsed rows::
 
@@ -1952,15 +1946,11 @@ and ``prove.sh`` finds the synthesized unit unchanged. ``prove.sh`` finds a
 bench folder named with underscores (``dv/unit/ff_table`` for
 ``test-ff-table``), as M124 needs.
 
-All 109 earlier rows were run against their tests on the release 1.4 RTL
-with ``dv/mutants/run.sh`` (``MUTANT_JOBS=3``), and the three timing rows
-after them. The proofs of M15, M22, M67 and M72 were run again with the rest.
+Tuner window fields and the I/Q switch load
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Release 1.4.1
-~~~~~~~~~~~~~
-
-M125 to M127 are drawn over the mends of release 1.4.1, with ``DRAW_SINCE``
-at the last commit of release 1.4::
+M125 to M127 are drawn over the tuner's window latch and the I/Q loop's
+switch load, with ``DRAW_SINCE`` at the last commit of release 1.4::
 
    bash dv/mutants/draw.sh tuner test-tuner 1 0 rtl/ub_tuner.sv
    bash dv/mutants/draw.sh controller test-ctrl 1 0 rtl/ub_ctrl_iq.sv
@@ -1970,11 +1960,7 @@ M125 turns the enable of the tuner's window latch into an OR with the
 forward frame, so the fields follow the bank at every frame. M126 keeps the
 Q write of the frame in flight only at a switch, and M127 loads the drive
 of the frame in flight at every switch in I/Q mode, also from another mode.
-All three are killed. These three and the 17 rows on moved lines of the I/Q
-loop, the feedforward table and the channel were run against their tests
-with ``dv/mutants/run.sh``, the rows of the I/Q loop on its final RTL and the
-others before the feedforward bench gained its stop check, and every one was
-killed. The final ``make ci`` run of release 1.4.1 ran the whole table again.
+All three are killed.
 
 Move-start preparation
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1997,15 +1983,15 @@ build and up to 64 s on the large one (``ff-host-table``), and
 ``test-ff-table`` about 12 s. A single test runs as, for example,
 ``make test-top-hold-iq-small``, with the seed in ``TOP_SEED`` (default 1).
 
-We timed ``bash .ci/run`` of release 1.4.2 from a fresh clone, one run
-after the other on an otherwise idle machine with an empty HOME: pinned to two
-cores with ``taskset -c 0,1`` and on all eight cores. The two-core run lacked
-the last commits, which add the tuner bench's cases of a decision in flight
-(about half a second of simulation) and change documents only. The step
+The table gives the times of ``bash .ci/run`` of release 1.4.2 from a fresh
+clone with an empty HOME on an otherwise idle machine, on all eight cores and
+pinned to two with ``taskset -c 0,1``, one run after the other. The two-core
+run lacks the last commits, which add the tuner bench's cases of a decision in
+flight (about half a second of simulation) and change documents only. Step
 times are read from the times their logs were last written, and the totals
 are those that ``.ci/run`` prints for the test command. Building the virtual
-environment and installing NumPy and SciPy into it came first and took about
-10 s.
+environment and installing NumPy and SciPy into it comes first and takes
+about 10 s.
 
 .. list-table::
    :header-rows: 1
@@ -2032,15 +2018,15 @@ environment and installing NumPy and SciPy into it came first and took about
      - 886 s
      - 2,663 s
 
-The mutants step is the longest because of the proof of M67, whose 7,720
-partitions took about 4.5 minutes on eight cores and 12 minutes on two in
-the runs above.
+The mutants step is the longest because of the proof of M67, whose
+partitions take about 4.5 minutes on eight cores and 12 minutes on two in
+these runs.
 
-Earlier releases were timed as below, each run from a fresh clone with an
+The totals of earlier releases are below, each from a fresh clone with an
 empty HOME and pinned with ``taskset`` where it used fewer than eight cores.
-The two runs of release 1.4 ran at the same time on one eight-core machine.
-Whether these machines had the speed of the one above is not known, so the
-totals are no comparison of releases.
+The two runs of release 1.4 shared one eight-core machine. The speed of these
+machines against the one above is not known, so the totals do not compare
+releases.
 
 .. list-table::
    :header-rows: 1
@@ -2102,7 +2088,7 @@ come from either of them.
 
 The figures below are from the coverage step of the ``.ci/run`` of release
 1.4.2 on eight cores above, with the 16 unit benches and the 127 small-build
-top-level tests. The two-core run gave the same figures.
+top-level tests. The two-core run has the same figures.
 
 .. list-table::
    :header-rows: 1
@@ -2133,9 +2119,9 @@ points, ``c_one_frame_run``, ``c_end_after_all_segments``,
 ``c_pulse_end_in_tail`` are reached by their unit benches only, and
 ``c_refused_no_table`` by ``test-pulse-seq``, once by ``apb`` and once by
 ``pulse-vs``.
-``c_dac_rail`` follows the random register draws of ``apb-random``, which
-change with every new register: 3,946 at release 1.0, 167 at release 1.1,
-1,794 at release 1.2, 2,233 at release 1.3 and 3,190 at release 1.4.1.
+The count of ``c_dac_rail`` follows the random register draws of
+``apb-random``, which change with every new register. Its counts by release
+are 3,946 (1.0), 167 (1.1), 1,794 (1.2), 2,233 (1.3) and 3,190 (1.4.1).
 
 .. list-table::
    :header-rows: 1
@@ -2449,10 +2435,10 @@ one line not reached.
 
 The coverage build keeps the bench's tasks as functions
 (``-fno-inline-funcs``), because inlining them at every call makes one C++
-function that takes most of the build time (39 MB when the option was
-measured). In that measurement the option took Verilator from 322 s to 6 s and
+function that takes most of the build time. In one measurement that
+function was 39 MB, and the option cut Verilator's time from 322 s to 6 s and
 the C++ from 63 MB to 16 MB. The C++ is compiled at ``-O1``, because a dropout
-test ran for 82 s at ``-O0`` and 12 s at ``-O1``, and the unit builds share
+test runs for 82 s at ``-O0`` and 12 s at ``-O1``, and the unit builds share
 the bench's Verilator run-time library. The bench also builds in Verilator
 with ``make top-verilator-small`` or ``make top-verilator-large``. The binary
 takes ``+test=<name>`` and stops with a non-zero exit at the first error.
