@@ -311,9 +311,10 @@ None of these is a loss of data, a hang or a missing feature.
   first ramped frame, which the SEL trip tests do.
 - The SEL handover and entry tests search a window of DAC words for the
   largest step rather than picking the first drive of the new mode, and they
-  record the envelope of channel 0 only. The pull-in test times `irq_o`
-  against polled reads to within 3 clocks. The tracker's unit bench changes
-  banks only at copy edges, as the design does.
+  record the envelope of channel 0 only.
+- The pull-in test times `irq_o` against polled reads to within 3 clocks.
+- The tracker's unit bench changes banks only at copy edges, as the design
+  does.
 - `make coverage` runs the small build only. The large build,
   `test-ram-macro`, `test-header` and `test-model` do not run under it.
 - The register file relies on the requester holding address, direction,
@@ -335,12 +336,13 @@ None of these is a loss of data, a hang or a missing feature.
   in every clock.
 - The floating-point model learns with real arithmetic, and the integer law,
   with its floors and rounding, is modelled only in `ff_law.py` for the unit
-  bench. In `ff-learn-off` the model itself improves by 5% over 21 pulses at
-  the 200-frame period, because the integrator has not settled between
-  pulses, so that test allows 10%. `ff-clamp` checks the held table against
-  the model's range with `OUT_LIMIT` moved by 0.5% either way plus 10% of the
-  largest entry, because whether a drive reaches the clamp is marginal in
-  some entries.
+  bench.
+- `ff-learn-off` allows 10%, because the model itself improves by 5% over 21
+  pulses at the 200-frame period, where the integrator has not settled
+  between pulses.
+- `ff-clamp` checks the held table against the model's range with
+  `OUT_LIMIT` moved by 0.5% either way plus 10% of the largest entry, because
+  whether a drive reaches the clamp is marginal in some entries.
 - A table window write refused for its strobes never reaches the channel, so
   a trigger during it is accepted (specification, Trigger).
 - Banks land in the clock in which the I/Q loop reads its measurement,
@@ -366,9 +368,10 @@ None of these is a loss of data, a hang or a missing feature.
 - `vs-sel` builds its groups from identical cavities whose pickups add to one
   field, so that the single-cavity SEL model's bounds apply. It compares the
   followers' frequency trackers with the leader's over 16-frame windows, not
-  the 1,024-frame windows of the SEL frequency target. `vs-ff` takes the
-  specification's I/Q latency of 30 clocks for its model rather than the
-  measured one (they agree) and learns on one group in both builds.
+  the 1,024-frame windows of the SEL frequency target.
+- `vs-ff` takes the specification's I/Q latency of 30 clocks for its model
+  rather than the measured one (they agree) and learns on one group in both
+  builds.
 - `formal-group` proves the leader's side at two channels. It does not check
   a follower's own group source or DAC, it reaches a follower's collapse and
   forward sources only through its trip latch, it builds no group of three or
