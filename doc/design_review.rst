@@ -398,8 +398,8 @@ Findings
        trip, after drives that matched the model (I/Q mode) or were non-zero
        (amplitude/phase mode). After a capture re-arm and a channel re-arm it
        held zeros up to the first new drive and the model's drives from it,
-       one word every 4 clocks. The same probe failed on the unfixed design.
-       ``test-top-capture-drive-trip-small`` and ``-large`` trip in
+       one word every 4 clocks. The same probe failed on the design before
+       the fix. ``test-top-capture-drive-trip-small`` and ``-large`` trip in
        every phase against the drive clock in both modes and at two
        decimations, and check the zero fill, a count that ends while tripped,
        a count running through the re-arm and a post count of 0.
@@ -423,8 +423,8 @@ Findings
        frame phase of I/Q mode and in six clocks of amplitude/phase mode, some
        with a drive in the conversion. It checks that no drive is presented
        and the DAC stays at zero from the trip until the first new drive
-       reaches it, and that the integrators start from zero. It fails with
-       108 errors on the unfixed design. The assertions
+       reaches it, and that the integrators start from zero. It failed with
+       108 errors on the design before the fix. The assertions
        ``a_trip_drops_drive`` (``ub_ctrl_iq``, ``ub_ctrl_ap``),
        ``a_trip_drops_drives`` (``ub_chan_ctrl``), ``a_valid_latency``
        (``ub_polar_to_iq``) and ``a_trip_flushes_products`` (``ub_upconv``)
@@ -432,8 +432,8 @@ Findings
        drop the interlock for one clock and re-arm in the latch clock, in
        each frame phase of both modes with the cavity input removed. They
        check the DAC at zero up to the first new drive and the drives after
-       it against a ramp from zero. On the unfixed design the small build
-       fails 20 checks.
+       it against a ramp from zero. The small build failed 20 checks on the
+       design before the fix.
    * - DR-29
      - medium
      - One commit raises ``TUNER_CTRL.enable`` and brings a new
@@ -454,13 +454,13 @@ Findings
        a commit while the tuner is enabled, where a new setpoint or minimum
        amplitude applies from the next frame and a new length or deadband from
        the next window, with two rows in the table of requests that meet.
-     - ``test-top-tuner-deadband-enable-small`` and ``-large`` fail 19 of 481
-       and 34 of 804 checks on the unfixed design.
+     - ``test-top-tuner-deadband-enable-small`` and ``-large`` failed 19 of 481
+       and 34 of 804 checks on the design before the fix.
        ``test-tuner`` lands the enable with a new setpoint in a forward frame's
        copy clock for windows of 1, 4 and 16 frames, a deadband in the clock of
        a window's first frame, a setpoint in mid-window and a frame in the last
-       clock of a trip, and it fails with 7 errors on the unfixed design. The
-       assertions ``a_window_frame_enabled``,
+       clock of a trip, and it failed with 7 errors on the design before the
+       fix. The assertions ``a_window_frame_enabled``,
        ``a_window_frame_untripped``, ``a_window_bank_of_first_frame`` and
        ``a_frame_gap`` (``ub_tuner``) run in every simulation.
    * - SEL-1
@@ -508,11 +508,11 @@ Findings
      - ``test-top-sel-window-poll-small`` and ``-large`` poll ``CH_STATE``
        from the clock after the copy edge on a cavity 200 kHz off and inside
        the window, and require the valid and in-window edges at the
-       specified clocks. They fail in the clock after the copy on a design
-       that raises ``sel_in_window`` in the clock of a change into SEL.
+       specified clocks. They failed in the clock after the copy on a design
+       that raised ``sel_in_window`` in the clock of a change into SEL.
        ``test-freq-track`` checks the valid bit and ``sel_in_window`` clock by
-       clock against the tracker rules, and fails 547 checks after trips and
-       empty frames on a design whose ``sel_in_window`` falls one edge after
+       clock against the tracker rules, and failed 547 checks after trips and
+       empty frames on a design whose ``sel_in_window`` fell one edge after
        the valid bit. ``test-tuner`` decides once per completed window. The
        assertions
        ``a_no_in_window_at_mode_change``, ``a_in_window_needs_valid`` and
@@ -546,7 +546,7 @@ Findings
        clears it, so SEL runs without the delay term until its own first
        window completes.
      - ``test-top-sel-start-up-small``, ``sel-start-down-large`` and
-       ``sel-detune-step`` (both builds) fail on the unfixed design.
+       ``sel-detune-step`` (both builds) failed on the design before the fix.
    * - DR-31
      - medium
      - A channel in I/Q mode forms drives of zero, so a first commit into SEL

@@ -568,20 +568,20 @@ the pointer by one, puts the neighbouring written frame at
 long by one clock up to one written frame makes the trigger on the write edge
 miss its frame, and one that is too short makes the trigger one clock before
 the edge catch it. Either way the trigger frame and the pointer move by one
-word and the freeze moves with the error. ``capture-latency`` fails with its
-own latencies changed by one clock or by one frame either way for any source
-and loop mode, and with the post count changed by one either way.
-``capture-drive-trip`` fails with the first new drive expected one frame early
-or late, the first zero word one clock early or one frame late, or the post
-count one word long.
+word and the freeze moves with the error. In a copy outside the repository,
+``capture-latency`` failed with its own latencies changed by one clock or by
+one frame either way for every source and loop mode, and with the post count
+changed by one either way. ``capture-drive-trip`` failed with the first new
+drive expected one frame early or late, the first zero word one clock early or
+one frame late, or the post count one word long.
 
 The mode-change cases of ``capture-drive-trip`` build the expected record
 clock by clock from the drive clocks of the specification (Capture, Counted
 words), with the zero words in the drive clock of the mode active in their
 clock and the first I/Q word after a change from A/P mode skipped, so that its
-window writes nothing. With the skip left out of the expectations, or with
-the words kept in the old mode's drive clock, the test fails on the freeze
-edge and on the words (checked in a copy outside the repository).
+window writes nothing. In a copy outside the repository, the test failed on
+the freeze edge and on the words with the skip left out of the expectations,
+and again with the words kept in the old mode's drive clock.
 
 ``capture-window`` runs back-to-back reads of a window from shortly after a
 re-arm until past the freeze, at each of the four phases against the capture
@@ -597,9 +597,9 @@ nominal edge is counted, and one under a trip one clock later is not. A delay
 of two clocks or none, a count taken at the nominal edge, a freeze at the
 nominal edge that drops the delayed last word, a post count one word long and
 a delayed word kept at a freeze with a post count of 0 each move the pointer
-or the trigger frame by one word in at least one case. With any of these six
-errors in its expectations the test fails on both builds (checked in a copy
-outside the repository).
+or the trigger frame by one word in at least one case. In a copy outside the
+repository, the test failed on both builds with each of these six errors in
+its expectations.
 
 The tuner tests run the hold-test loops with the motor detuning each cavity by
 -1,500 Hz per step. A port monitor checks the pulse width, the rising-edge
