@@ -680,8 +680,8 @@ Findings
        update, and an update does not move a component further in the
        direction in which its drive was clamped.
      - ``test-top-ff-clamp`` (both builds) keeps the table within the model's
-       range with the rule (largest entry about 4,340 against 50,401 in the
-       model without it) and recovers within the model's bound.
+       range with the rule (largest entry 4,356 at most against 50,528 in
+       the model without it) and recovers within the model's bound.
        ``test-ff-table`` checks 916 clamp-flag holds bit-exact.
    * - AFF-8
      - medium

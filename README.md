@@ -145,7 +145,7 @@ Each figure names the make target that measured it.
 | RMS error in the beam window of every learned pulse against the model | same | within 10% | within 10% on every pulse, 1,015 to 57 against the model's 1,011 to 57 |
 | the same pulses with learning off, pulse 21 against pulse 1 | `make test-top-ff-learn-off-small` and `-large` | no improvement beyond 10% | RMS 0.950 (model 0.950) |
 | 100 learned pulses with leak and smoothing, largest RMS error after pulse 20 against pulse 20 | `make test-top-ff-stability-small` and `-large` | +10% | +3.1% (194.9 against 189.1), table within `FF_LIMIT` |
-| beam beyond the output clamp, largest table entry (review case AFF-7) | `make test-top-ff-clamp-small` and `-large` | the model's range | 4,352 at most against the model's 5,245 (50,528 without the clamp-flag rule) |
+| beam beyond the output clamp, largest table entry (review case AFF-7) | `make test-top-ff-clamp-small` and `-large` | the model's range | 4,356 at most against the model's 5,245 (50,528 without the clamp-flag rule) |
 | learning law and pulse sequencer bit-exact against the integer model | `make test-ff-table` | no mismatch | none in 406,617 clocks |
 | clear of both table halves | `make test-ff-table` | 2,048 frames | 683 frames (2,731 clocks at most) |
 | table window reads during pulses at the shortest period | `make test-top-ff-throughput-small` and `-large` | fixed wait states, no entry missed | 1,556 reads at 6 wait states, no entry missed |
@@ -165,7 +165,7 @@ Each figure names the make target that measured it.
 | ramped setpoint of the sequencer against the integer model, random tables, triggers and swaps | `make test-pulse-seq` | no mismatch | none in 438,715 output checks over 396,856 result clocks, 734 pulses accepted and 980 triggers refused |
 | 100 pulses at the shortest trigger period, then a trigger one frame early | `make test-top-pulse-period-small` and `-large` | none refused, then refused with its event | 100 pulses every 23 frames, none refused, the early trigger refused with `pulse_refused` |
 | tables of changing length written and swapped during running pulses | `make test-top-pulse-swap-small` and `-large` | every pulse one whole table, active half refused | 6 pulses on 5 swaps, each its own table whole, every write to the active half refused |
-| drive step when pulsed operation is left mid-pulse, I/Q / A/P, small build | `make test-top-pulse-mode-small` | the switch bound | 21 to 43 of 534 to 571 LSB / 82 to 139 of 350 to 417 LSB |
+| drive step when pulsed operation is left mid-pulse, I/Q / A/P, small build | `make test-top-pulse-mode-small` | the switch bound | 198 to 222 of 534 to 571 LSB / 82 to 139 of 350 to 417 LSB |
 | feedforward learning over 20 pulses: rms error of the flat top against the model, peak amplitude / phase error against the first pulse | `make test-top-pulse-ff-small` and `-large` | within 10%, 20% | rms 720 to 67 against the model's 720 to 65, peak 582 to 81 LSB (14%) and 4.14 to 0.44 deg (11%) |
 | first tuner step after a change of the mode, the follower role or pulsed operation inside a window, with a new `avg_log2` or `TUNER_DEADBAND` in the same commit or a slot before, 11 cases | `make test-top-tuner-mode-fields-small`, `-pulsed-small`, `-follower-small` and `-large` | 6 clocks after the last frame of the first window on the new fields, or no step where the new deadband forbids it | every case at that clock in both builds |
 | drive step when pulsed operation is left while a feedforward table plays, the table ending on the first and the second frame of an entry, both builds | `make test-top-pulse-ff-exit-small test-top-pulse-ff-exit-large` | the switch bound (proportional term plus 0.1% of full scale, 131 LSB) | at most 2.6 LSB beyond the proportional term, no table value after the stop |
@@ -397,8 +397,8 @@ None of these is a loss of data, a hang or a missing feature.
   the top-level open-loop checks see it through the DAC to about 8 LSB and
   0.1%.
 - `pulse-mode` sets its switch bound from `CAV_AMP` and `CAV_PHASE` read back
-  over a window, so the bound is loose against the measured steps (about 700
-  against 30 LSB in I/Q mode).
+  over a window, so the bound is loose, two and a half to four times the
+  measured steps.
 - `pulse-swap` swaps the table of channel 0 only, because a whole table per
   channel takes longer to write than the shortest period.
 - `pulse-ff` checks learning over 20 pulses and the drop of a pulse past its
