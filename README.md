@@ -397,8 +397,8 @@ None of these is a loss of data, a hang or a missing feature.
   the top-level open-loop checks see it through the DAC to about 8 LSB and
   0.1%.
 - `pulse-mode` sets its switch bound from `CAV_AMP` and `CAV_PHASE` read back
-  over a window, so the bound is loose, two and a half to four times the
-  measured steps.
+  over a window, so the bound is loose, 2.4 to 4.3 times the measured
+  steps.
 - `pulse-swap` swaps the table of channel 0 only, because a whole table per
   channel takes longer to write than the shortest period.
 - `pulse-ff` checks learning over 20 pulses and the drop of a pulse past its
