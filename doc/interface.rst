@@ -1122,26 +1122,6 @@ of the setpoint.
    * - clear
      - both halves zero within 2,048 frames
 
-Feedforward registers
-~~~~~~~~~~~~~~~~~~~~~
-
-The fields sit in the channel bank. A write whose value is out of range
-returns ``pslverr_o`` and leaves the shadow unchanged:
-
-.. list-table::
-   :header-rows: 1
-
-   * - register
-     - accepted values of the written word
-   * - ``FF_ENTRY_LOG2``
-     - 0 to 7
-   * - ``FF_LENGTH``
-     - 1 to 1,024
-   * - ``FF_ADVANCE``
-     - 0 to 63
-   * - ``FF_LEAK``
-     - 0 to 14
-
 Vector-sum control
 ------------------
 
@@ -1157,9 +1137,8 @@ and the group trip routing.
 Membership
 ~~~~~~~~~~
 
-Each channel bank has ``VS_LEADER`` (a channel index, reset to the channel's
-own index) and ``VS_SHIFT`` (0 to 3, reset 0). With L(k) the active
-``VS_LEADER`` of channel k:
+Each channel bank holds ``VS_LEADER`` and ``VS_SHIFT``, the leader and shift
+fields of ``VS_CTRL``. With L(k) the active ``VS_LEADER`` of channel k:
 
 - channel k is a follower of leader j when ``L(k) = j``, ``j != k`` and
   ``L(j) = j``;
@@ -1168,10 +1147,9 @@ own index) and ``VS_SHIFT`` (0 to 3, reset 0). With L(k) the active
   names a follower). An invalid channel runs as a standalone channel;
 - every other channel is standalone.
 
-A write of ``VS_CTRL`` whose leader field is not below ``NUM_CHANNELS`` is
-refused with ``pslverr_o`` and leaves the shadow unchanged, so an active field
-always names a channel of the build. The role (0 standalone, 1 leader,
-2 follower, 3 invalid) reads in ``CH_STATE[10:9]``. The group of channel k is
+A ``VS_CTRL`` write that names a channel beyond the build is refused as given
+under Access rules, so an active field always names a channel of the build.
+The role reads in ``CH_STATE[10:9]``. The group of channel k is
 its leader when k is a follower and k itself otherwise, so a standalone or
 invalid channel is a group of one, and every path below is the same for it.
 
@@ -1322,30 +1300,6 @@ The leader's re-arm is refused while any current follower is tripped: it sets
 else. So the host re-arms the followers first, then the leader. A follower's
 re-arm follows the rules of its own sources, also while its leader is tripped.
 
-Registers of the vector sum
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-.. list-table::
-   :header-rows: 1
-
-   * - register
-     - fields
-   * - ``VS_CTRL`` (bank 0x0D8)
-     - [2:0] leader, reset the channel's index, below ``NUM_CHANNELS``;
-       [5:4] shift, 0 to 3
-   * - ``VS_AMP``, ``VS_PHASE`` (local 0x154, 0x158)
-     - latest detector output of the channel's sum, as ``CAV_AMP`` and
-       ``CAV_PHASE``
-   * - ``CH_STATE`` [10:9]
-     - role: 0 standalone, 1 leader, 2 follower, 3 invalid
-   * - ``CH_STATUS`` [9], [10], [11]
-     - ``vs_overflow``, ``group_trip``, ``rearm_group``, each with its enable in
-       ``CH_IRQ_ENABLE``
-   * - ``TRIP_CAUSE``
-     - [3:0] first cause, [7:4] all causes, bit 3 is the group source
-   * - ``CAPTURE_CTRL`` [1:0]
-     - source 3 is the channel's sum
-
 Where vector-sum requests meet
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1424,6 +1378,9 @@ in ``ub_channel``, holds the table, accepts triggers and presents the targets
 and steps of each segment to the controller's setpoint ramp. The setpoint is
 formed off the feedback path, so every feedback latency stays as given under
 Latency.
+
+SEL starts a cavity in CW, so a bank never holds SEL with pulsed operation.
+The writes that would combine the two are refused as given under Access rules.
 
 Segments
 ~~~~~~~~
@@ -1891,39 +1848,8 @@ and its table plays once it leaves the group.
 A reference dropout does not stop a pulse. Hold freezes the NCO frequency as
 in CW, and a ratio or alignment change that lands leaves the pulse running.
 
-Registers of pulsed operation
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-.. list-table::
-   :header-rows: 1
-
-   * - register
-     - fields
-   * - ``PULSE_CTRL`` (bank 0x0DC)
-     - [0] enable, [1] capture (start a capture count at S0)
-   * - ``PULSE_DELAY`` (bank 0x0E0)
-     - [15:0] delay frames between the fixed frame and segment 0, 0 to 65,535
-   * - ``PULSE_CMD`` (local 0x15C)
-     - [0] swap
-   * - ``PULSE_STATE`` (local 0x160)
-     - [1:0] state (0 idle, 1 delay, 2 segment), [13:8] segment, [16] active
-       half, [17] valid, [18] pending, [19] busy
-   * - ``PULSE_COUNT`` (local 0x164)
-     - accepted triggers, 32 bits, wraps
-   * - ``CH_STATUS`` [12], [13], [14], [15]
-     - ``pulse_ended``, ``pulse_stopped``, ``pulse_refused``,
-       ``capture_replaced``, each with its enable in ``CH_IRQ_ENABLE``
-   * - ``FF_CAUSE`` [7]
-     - pulse: the RF pulse ended or stopped while the feedforward pulse ran
-   * - pulse table window (0x1C000 + 0x800 k)
-     - four words per segment, 64 segments per half, half 1 at +0x400
-
-SEL starts a cavity in CW, so a bank never holds SEL with pulsed operation. A
-write of ``CH_CTRL`` with mode SEL while the shadow ``PULSE_CTRL.enable`` is
-set, and a write of ``PULSE_CTRL`` with enable set while the shadow
-``CH_CTRL.mode`` is SEL, return ``pslverr_o`` and leave the shadow unchanged.
-The four events are sticky like every ``CH_STATUS`` bit and reach ``irq_o``
-through ``CH_IRQ_ENABLE``.
+Reset
+~~~~~
 
 A reset ends everything in flight. After it the sequencer is idle, half 0 is
 active, neither half is valid, no swap is pending, the held words,
@@ -2401,7 +2327,8 @@ change nothing and read as zero:
 - a write of ``CH_CTRL`` with the reserved mode value 3, which leaves the
   shadow unchanged;
 - a write of ``FF_ENTRY_LOG2``, ``FF_LENGTH``, ``FF_ADVANCE`` or ``FF_LEAK``
-  with a value out of range, which leaves the shadow unchanged;
+  whose written word is not among the accepted values listed under Map, which
+  leaves the shadow unchanged;
 - a write of ``VS_CTRL`` whose leader field is not below ``NUM_CHANNELS``
   (whatever its other bits), which leaves the shadow unchanged;
 - a write of ``CH_CTRL`` with mode SEL while the shadow ``PULSE_CTRL.enable``
@@ -2441,8 +2368,7 @@ clearing write wins, so the bit stays set. Reading ``TIMESTAMP_LO``,
 status and enable bits it depends on. ``CH_STATE.active mode`` (bits 6 and 2) is
 ``CH_CTRL.mode`` of the active bank and ``PLL_STATE.enabled`` is
 ``CTRL.pll_enable`` of the active bank. ``CH_STATUS.ratio_refused`` is set in
-the clock after the synthesizer refuses the load. ``CAPTURE_CTRL.source`` value
-3 selects the channel's vector-sum output. ``CH_STATUS.tuner_limit`` is set in
+the clock after the synthesizer refuses the load. ``CH_STATUS.tuner_limit`` is set in
 every clock in which either end-of-travel switch of the channel reads low after
 its synchronizer.
 
@@ -2806,11 +2732,11 @@ fields are sign-extended on reads. Unused bits read zero and ignore writes.
    * - 0x0B4
      - ``FF_ENTRY_LOG2``
      - 0
-     - [2:0] frames per entry 2^n, 0 to 7
+     - [2:0] frames per entry 2^n
    * - 0x0B8
      - ``FF_LENGTH``
      - 1
-     - [10:0] entries played, 1 to 1,024
+     - [10:0] entries played
    * - 0x0BC
      - ``FF_DELAY``
      - 0
@@ -2818,7 +2744,7 @@ fields are sign-extended on reads. Unused bits read zero and ignore writes.
    * - 0x0C0
      - ``FF_ADVANCE``
      - 0
-     - [5:0] entries, 0 to 63
+     - [5:0] entries
    * - 0x0C4, 0x0C8
      - ``FF_GAIN_RE``, ``FF_GAIN_IM``
      - 0
@@ -2826,7 +2752,7 @@ fields are sign-extended on reads. Unused bits read zero and ignore writes.
    * - 0x0CC
      - ``FF_LEAK``
      - 0
-     - [3:0] 0 to 14, 0 is no leak
+     - [3:0], 0 is no leak
    * - 0x0D0
      - ``FF_LIMIT``
      - 0x1FFFF
@@ -2843,11 +2769,28 @@ fields are sign-extended on reads. Unused bits read zero and ignore writes.
    * - 0x0DC
      - ``PULSE_CTRL``
      - 0
-     - [0] enable, [1] capture, enable refused while the shadow mode is SEL
+     - [0] enable, [1] capture (start a capture count at S0)
    * - 0x0E0
      - ``PULSE_DELAY``
      - 0
      - [15:0] frames from the fixed frame to segment 0
+
+Four channel bank registers take only some values of the written word. A
+write of any other value is refused as given under Access rules.
+
+.. list-table:: Accepted values
+   :header-rows: 1
+
+   * - register
+     - accepted values of the written word
+   * - ``FF_ENTRY_LOG2``
+     - 0 to 7
+   * - ``FF_LENGTH``
+     - 1 to 1,024
+   * - ``FF_ADVANCE``
+     - 0 to 63
+   * - ``FF_LEAK``
+     - 0 to 14
 
 .. list-table:: Channel local registers (0x04100 + 0x400 k)
    :header-rows: 1
@@ -2953,7 +2896,7 @@ fields are sign-extended on reads. Unused bits read zero and ignore writes.
    * - 0x164
      - ``PULSE_COUNT``
      - RO
-     - accepted pulse triggers, wraps
+     - accepted pulse triggers, 32 bits, wraps
 
 All other reset values are zero. All RO and W1C values are zero after reset,
 except ``FF_STATE.busy`` and ``PULSE_STATE.busy``, which are set from clock 0
