@@ -1066,9 +1066,8 @@ Host access to the table
 
 Each channel has a table window with two words per entry of the active half:
 the I component at ``8k`` and the Q component at ``8k + 4``. Every access to
-the window of a channel in the build takes exactly 6 wait states (``pready_o``
-low for the first six clocks of the access phase) in every state, a refused
-write included. So the window serves one read every 8 clocks at most.
+the window takes the fixed wait states given under Access rules, so the window
+serves one read every 8 clocks at most.
 
 - Reading the I word of entry k returns ``T_k,I`` of the active half and
   latches ``T_k,Q`` from the same RAM read. Reading the Q word of the entry
@@ -1474,8 +1473,7 @@ other half the shadow half.
   zero. A refused write returns ``pslverr_o`` and changes neither the RAM nor
   a held word. A write refused for its strobes never reaches the channel.
 - Every access to the window of a channel in the build takes exactly 5 wait
-  states (``pready_o`` low for the first five clocks of the access phase), a
-  refused write included.
+  states, as given under Access rules.
 
 While a swap is pending the shadow half can become active at any trigger, so
 it takes no writes. The host therefore writes a whole table into the shadow
@@ -1488,10 +1486,10 @@ request reaches the sequencer at the edge ending the first clock a of the
 access phase, and the next host clock is at most three clocks later. The RAM
 output of a read is registered in the clock after it, so the word is on
 ``prdata_o`` in clock a + 5. The two writes of a landing take the first two
-host clocks after a, the later one no later than clock a + 4. The wait states
-are therefore 5 in every state. No swap can fall between the first clock of
-an accepted write and its landing, because a swap needs a swap command, which
-is an APB write itself.
+host clocks after a, the later one no later than clock a + 4. This schedule
+sets the window's wait states, which are the same in every state. No swap can
+fall between the first clock of an accepted write and its landing, because a
+swap needs a swap command, which is an APB write itself.
 
 Pulse table clear
 ~~~~~~~~~~~~~~~~~
@@ -1855,9 +1853,9 @@ A reset ends everything in flight. After it the sequencer is idle, half 0 is
 active, neither half is valid, no swap is pending, the held words,
 ``PULSE_COUNT``, ``PULSE_CTRL`` and ``PULSE_DELAY`` are zero, so every channel
 runs CW, and the clear runs from clock 0 as given under Pulse table clear. A
-window transfer whose setup phase is in the first clock after reset takes its
-5 wait states, a read returns zero and a write is refused, because the clear
-is busy. An access phase in that clock without a setup phase completes at
+window transfer whose setup phase is in the first clock after reset takes the
+window's wait states, a read returns zero and a write is refused, because the
+clear is busy. An access phase in that clock without a setup phase completes at
 once with ``pslverr_o``, as under Access rules.
 
 Where pulsed-operation requests meet
@@ -1907,11 +1905,12 @@ Where pulsed-operation requests meet
        the pulse there with that segment's index. Seen in clock E, it gives
        ``pulse_stopped`` and not ``pulse_ended``
    * - window read in a clock of a prefetch
-     - the two never share a RAM clock. The read takes its 5 wait states
+     - the two never share a RAM clock. The read takes the window's wait
+       states
    * - window write naming the active half, while a swap is pending or while
        busy, and a word 3 write with a zero duration
-     - refused with ``pslverr_o`` after 5 wait states, the RAM and the held
-       words unchanged
+     - refused with ``pslverr_o`` after the window's wait states, the RAM and
+       the held words unchanged
    * - swap command while a swap is pending
      - no effect
    * - mode-change strobe while a pulse runs
@@ -1987,8 +1986,8 @@ the flat top.
      - the regulated sum on the flat top within 10% of the model, no follower
        tripped by a decay
    * - window accesses during pulses and the clear
-     - exactly 5 wait states each, every landed segment read back, every
-       refused write without effect, both halves zero once busy falls
+     - exactly the window's wait states each, every landed segment read back,
+       every refused write without effect, both halves zero once busy falls
    * - proof at small widths
      - the active half unchanged from the edge ending t until the pulse is
        idle, and the pulse idle by clock ``t + 4 (D + sum(d)) + 8``
@@ -2008,9 +2007,8 @@ the address of the last word written, or 4095 when nothing has been written
 since the reset or the last re-arm. A frozen buffer is never written again
 until ``CAPTURE_CMD`` re-arms it, or, when a pulse froze it, until a trip (see
 Pulsed operation). The host reads a buffer through its capture
-window. Every window read takes exactly 2 wait states (``pready_o`` low for the
-first two clocks of the access phase), because a capture write and a window
-read never use the RAM in the same clock.
+window. A capture write and a window read never use the RAM in the same clock,
+so a window read takes the fixed wait states given under Access rules.
 
 - After reset the buffer is writing, the first word goes to address 0 and
   ``CAPTURE_POINTER`` reads 0 until the first freeze.
@@ -2315,10 +2313,16 @@ Access rules
 ~~~~~~~~~~~~
 
 Registers answer with zero wait states. Capture windows answer with 2,
-feedforward table windows with 6 and pulse table windows with 5. As
-APB4 requires, the address, direction, strobes and write data must stay stable
-from the setup phase to the completion. These transfers return ``pslverr_o``,
-change nothing and read as zero:
+feedforward table windows with 6 and pulse table windows with 5. Every access
+to a window of a channel in the build takes its window's wait states in every
+state, a refused write included, with ``pready_o`` low for that many clocks at
+the start of the access phase. An access to a capture, feedforward table or
+pulse table window of a channel beyond the build, or to the space from
+``0x1F000`` to ``0x1FFFF``, answers with zero wait states and ``pslverr_o``.
+
+As APB4 requires, the address, direction, strobes and write data must stay
+stable from the setup phase to the completion. These transfers return
+``pslverr_o``, change nothing and read as zero:
 
 - an address that is not in the map, including channels, inputs and capture
   windows beyond the build's counts and gaps between registers;
@@ -2334,10 +2338,9 @@ change nothing and read as zero:
 - a write of ``CH_CTRL`` with mode SEL while the shadow ``PULSE_CTRL.enable``
   is set, or of ``PULSE_CTRL`` with enable set while the shadow mode is SEL,
   which leaves the shadow unchanged;
-- a table window write that the channel does not accept (see Adaptive
-  feedforward), which takes the window's 6 wait states;
-- a pulse table window write that the channel does not accept (see Pulsed
-  operation), which takes the window's 5 wait states;
+- a feedforward or pulse table window write that the channel does not accept
+  (see Adaptive feedforward and Pulsed operation), which takes the window's
+  wait states;
 - a shadow write to a bank whose commit is pending, outside its copy clock;
 - a ``COMMIT`` write that names a bank the build lacks or a channel whose
   shadow ratio is invalid;
@@ -2347,15 +2350,8 @@ change nothing and read as zero:
 
 Bits 8 + k of ``COMMIT`` for k from ``NUM_CHANNELS`` to 5 name an absent
 bank. Bits 2 to 7 and 14 to 31 are ignored in both builds. A refused ``COMMIT`` write requests
-no bank at all, including the control and synthesizer bits. Every access to a
-capture window of the build takes exactly 2 wait states, a write included,
-which then returns ``pslverr_o``. An access to a window beyond the build answers
-with zero wait states and ``pslverr_o``. ``pstrb_i`` is ignored on reads, and a
-refused low-word read does not latch the high word.
-
-A feedforward or pulse table window of a channel beyond the build, and the
-space from ``0x1F000`` to ``0x1FFFF``, answer with zero wait states and
-``pslverr_o``.
+no bank at all, including the control and synthesizer bits. ``pstrb_i`` is
+ignored on reads, and a refused low-word read does not latch the high word.
 
 Reading an action register (``REARM``, ``CAPTURE_CMD``, ``FF_CMD``,
 ``PULSE_CMD``, ``FF_TRIGGER``) returns zero. Status
