@@ -1223,12 +1223,11 @@ Follower
 A follower's loop is idle. Its controller is held as during a trip (integrators
 and ramped setpoints at zero, every drive in flight dropped, DAC words zero)
 without tripping the channel: ``trip_o`` stays low and no cause is latched. Its
-feedforward table refuses triggers as a channel out of I/Q mode does, and sets
-``CH_STATUS.ff_refused``. Its tuner uses the cavity minus forward phase
+feedforward table refuses triggers as listed under Trigger in Adaptive
+feedforward. Its tuner uses the cavity minus forward phase
 whatever ``CH_CTRL.mode`` says, because a follower is always driven. Its
 frequency tracker, fault manager, capture and readback run as in a standalone
-channel. Its pulse sequencer ignores triggers, and it takes its leader's pulses
-as given under Pulsed operation.
+channel. It takes its leader's pulses as given under Pulsed operation.
 
 Becoming a follower and ceasing to be one raise the mode-change strobe of the
 channel's controller, feedforward table and tuner, in the first clock that
@@ -1504,11 +1503,9 @@ clears the table.
 Pulse trigger
 ~~~~~~~~~~~~~
 
-The pulse trigger is the feedforward trigger, from ``ff_trigger_i`` or from a
-write of ``FF_TRIGGER[0]``, exactly as given under Adaptive feedforward. Every
-channel decides in the accepting clock t, which is ``s + 3`` for the input,
-with s the first edge at which its high level meets setup at the first flop,
-and ``w + 2`` for a software trigger whose write completes in clock w.
+The pulse trigger is the feedforward trigger. Its two sources, the edge s of
+the input and the accepting clock t, in which every channel decides, are
+those given under Trigger in Adaptive feedforward.
 
 A channel that is not in pulsed operation in clock t, or is a follower,
 ignores the trigger. A channel in pulsed operation refuses it, and sets
@@ -1807,11 +1804,10 @@ Feedforward on pulses
 ~~~~~~~~~~~~~~~~~~~~~
 
 In pulsed operation the feedforward table accepts a trigger only in the clock
-in which the channel's sequencer accepts it, so a feedforward pulse always
-starts inside an RF pulse. When the sequencer refuses, an enabled feedforward
-refuses too and sets ``CH_STATUS.ff_refused``. The refusals of the
-feedforward table still apply, so an RF pulse can run without feedforward. In
-CW the feedforward takes the trigger as under Adaptive feedforward.
+in which the channel's sequencer accepts it, as listed under Trigger in
+Adaptive feedforward, so a feedforward pulse always starts inside an RF pulse.
+The other refusals of the feedforward table still apply, so an RF pulse can
+run without feedforward.
 
 Both pulses count from the trigger frame, so feedforward pulse frame f is
 clocks ``b - 3 + 4 f`` to ``b + 4 f``, and an ``FF_DELAY`` of D + 2 adds entry 0
@@ -1830,8 +1826,8 @@ Pulses of a group
 
 A group's leader plays its table, and its loop regulates the sum through the
 pulse. Followers stay idle as in CW. A follower's own ``PULSE_CTRL`` and
-``PULSE_DELAY`` are ignored, its sequencer ignores triggers, and it is in
-pulsed operation exactly while its leader is. ``ub_vsum`` hands every follower
+``PULSE_DELAY`` are ignored, and it is in pulsed operation exactly while its
+leader is. ``ub_vsum`` hands every follower
 its leader's pulse state in the same clock:
 
 - its collapse source and its tuner use the leader's segment flags, lined up
