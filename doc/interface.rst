@@ -526,7 +526,7 @@ For an interlock input the start edge is the first edge at which the low input
 meets setup at the first synchronizer flop. For the collapse and forward
 sources it is the edge that registers the detector output that completes the
 trip condition. The DAC register holds zero from the fourth edge counted this
-way, that is from start edge + 3, until re-arm.
+way, that is from start edge + 3, for as long as given under Trip input.
 
 Reference PLL
 -------------
@@ -731,8 +731,8 @@ amplitude first rises above the collapse threshold after a re-arm, and cleared
 by a trip. A trip zeroes the DAC words within the trip latency, latches the
 first cause, the set of causes and the timestamp, asserts ``trip_o``, sets
 ``CH_STATUS.trip`` and freezes the channel's capture. A trip persists until the
-host writes ``REARM``. The DAC words stay at zero after the re-arm until the
-first drive formed after it, as the controller's trip input describes. Re-arm
+host writes ``REARM``. The DAC words after the re-arm are given under Trip
+input. Re-arm
 is refused, and ``CH_STATUS.rearm_refused`` set, while the interlock input is
 low or the forward amplitude is above its threshold, and in a group leader
 while any follower is tripped (which also sets ``CH_STATUS.rearm_group``). Trips do not depend on the
@@ -2091,9 +2091,9 @@ output of frame m, so its latency depends on the loop mode.
 Counted words
 ~~~~~~~~~~~~~
 
-A trigger acts in its trigger clock T. For a ``CAPTURE_CMD`` trigger, T is the
-clock after the write completes. For a trip, T is the clock that ends with the
-latch edge, which is the value of ``TRIP_TIME``. The words counted are those
+We call the clock in which a trigger acts, as given in the list above, its
+trigger clock T. For a trip T is the value of ``TRIP_TIME``. The words counted
+are those
 written at edge T + 1 or later, at the edge of the actual write. With latency d
 of the source, the first counted word is that of the first written frame m
 with ``4m + 3 + d > T``, when no window read delays it. We call the last frame
@@ -2108,17 +2108,16 @@ clock 602, T is 603. Frame 145, written at edge 600, is the trigger frame, and
 a post count of 5 counts frames 146 to 150 and freezes at edge 620. With
 decimation the same rule applies to the frames that are written.
 
-A trip does not stop the drive source. The controller clears its pipeline on a
-trip and the DAC is held at zero, so the drive source offers a word for every
-frame that the trip leaves without a drive, and while the channel is a follower
+A trip does not stop the drive source. The trip drops the drives in flight as
+given under Trip input, so the drive source offers a word for every frame that
+the trip leaves without a drive, and while the channel is a follower
 it offers a zero word for every frame in the same way. The I/Q loop presents
 its drives in clocks ``4k + 1`` only (clock ``4m + 29`` for frame m), and the
 amplitude/phase loop and SEL in clocks ``4k + 2`` only (clock ``4m + 50``). We
 call these the drive clocks of the modes, and the words below take the drive
-clock of the mode active in that clock. We write L for the trip clock, which is
-the value of ``TRIP_TIME`` and ends with the latch edge, and R for the clock
-after an accepted ``REARM`` write completes, which ends with the edge that
-clears the trip.
+clock of the mode active in that clock. We write L for the trip clock, the T
+of the trip, and R for the clock after an accepted ``REARM`` write completes,
+which ends with the edge that clears the trip.
 
 - Drives presented up to clock L keep their values.
 - In every drive clock after L, for as long as the channel is tripped, the
@@ -2126,10 +2125,9 @@ clears the trip.
   the pipeline at the trip are among these words.
 - After the re-arm, every drive clock before the first new drive presents one
   word, and it is zero.
-- The first new drive is that of the first frame m whose vector-sum output
-  (clock ``4m + 20``, I/Q mode) or its detector output (clock ``4m + 35``,
-  amplitude/phase mode and SEL) comes after clock R. It is presented in its own
-  clock ``4m + 29`` or ``4m + 50``, and the drives follow once per frame.
+- The first new drive is the first drive formed after the re-arm, as given
+  under Trip input. For frame m it is presented in clock ``4m + 29`` or
+  ``4m + 50``, and the drives follow once per frame.
 - Every drive clock from L + 1 to the first new drive thus presents exactly one
   word, so no frame is written twice and none is missing. A word in clock
   ``4k + 1`` stands for frame ``k - 7`` in I/Q mode, and a word in clock
@@ -2143,9 +2141,9 @@ clears the trip.
   after the last word of the old mode, and the buffer skips it as a frame that
   arrives less than 4 clocks after the previous one. That window then writes
   no word. A change between amplitude/phase mode and SEL moves no word.
-- No drive formed before the trip reaches the DAC or the record with its
-  value, however soon the re-arm follows. The drive record and the DAC are
-  thus zero from the trip to the first new drive, also after a trip of a
+- No drive formed before the trip reaches the record with its value, however
+  soon the re-arm follows. The drive record is thus zero from the trip to the
+  first new drive, as the DAC is under Trip input, also after a trip of a
   single clock.
 - Outside these intervals a frame without a drive offers no word. This is the
   case after reset until the first drive, and for frames whose drive the
