@@ -334,8 +334,8 @@ channel's vector-sum output ``y(m)``, and the drive phase, the live test and the
 frequency tracker the channel's own cavity, held one clock so that both are
 read in clock ``4m + 35``. For a standalone channel with ``VS_SHIFT`` 0 the two
 are equal. No
-integrator acts on the phase. A frame is live when ``A(m) > SEL_MIN_AMP``, and
-the drive phase is
+integrator acts on the phase. A frame is live when ``A(m) > SEL_MIN_AMP``, so
+an amplitude equal to ``SEL_MIN_AMP`` is not live, and the drive phase is
 
 - ``up(m) = (phi(m) + o(m) + d(m)) mod 2^18`` for a live frame;
 - ``up(m) = h(m)`` otherwise, the held phase.
@@ -776,9 +776,8 @@ a locked mode the phasor does not turn and the estimate stays near zero. In SEL
 it is the offset of the resonance from the channel frequency, and while the
 field rings down after a trip it is the cavity's own offset.
 
-- A frame is live when its cavity amplitude is above ``SEL_MIN_AMP``. An
-  amplitude equal to ``SEL_MIN_AMP`` is not live.
-- The window is cleared by reset, by a frame that is not live, by a trip (in
+- The window is cleared by reset, by a frame that is not live (see
+  Self-excited mode), by a trip (in
   the clock that ends with the latch edge) and by every change of the active
   ``CH_CTRL.mode`` (at the copy edge). A clear drops the partial sum and the
   previous phase and clears the valid bit. It leaves ``SEL_FREQ`` as it was.
