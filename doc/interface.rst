@@ -638,8 +638,8 @@ PLL is enabled.
 - A set is saved at the return boundary when the PLL is qualified there. A loss
   and a return within one slot are not a new hold entry.
 - From entry until return the integrator, the frequency word, every step, the
-  rotator and all ratio state are frozen. Synthesizer-bank commits and
-  ratio-changing channel commits stay pending.
+  rotator and all ratio state are frozen. Banks and commit gives the commits
+  that wait for the return.
 - A reference frame updates the loop filter only if hold stayed low from the
   clock the frame reaches the PLL to its update 7 clocks later. A frame in
   flight when hold rises or falls changes neither the integrator nor the
