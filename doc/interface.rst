@@ -622,8 +622,8 @@ PLL is enabled.
   never a transient one. With 0 the boundaries at which the loop still pulls in
   after a return save sets too, so a loss during a re-lock can restore a
   transient set and slip a subharmonic channel by whole reference turns. The
-  measured dropout figures (``make test-top-dropouts-1-small`` to ``-5-small``
-  and ``test-top-dropout-half-large``) were taken with ``HOLD_QUALIFY`` 64.
+  dropout tests (``make test-top-dropouts-1-small`` to ``-5-small`` and
+  ``test-top-dropout-half-large``) run with ``HOLD_QUALIFY`` 64.
 - A channel ratio load discards every set saved before the load began, for
   all channels, so that the remaining sets stay consistent. Hold therefore
   never restores steps that belong to an earlier ratio. A load begins at the
