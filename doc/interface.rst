@@ -1265,8 +1265,8 @@ Trips of a group
 ~~~~~~~~~~~~~~~~
 
 A trip of any member trips every member of its group through the trip source
-``group`` (cause bit 3, last in the priority order interlock, forward,
-collapse, group):
+``group`` (cause bit 3, last in the priority order given under Interlocks and
+trips):
 
 - in a leader the source is a level, high in every clock in which any of its
   current followers is tripped. A follower that joins while tripped, or trips
@@ -1292,9 +1292,9 @@ from the first edge at which the low input meets setup at that follower's
 synchronizer. The gate holds the leader's DAC at zero in the clock before the
 leader's own latch follows, and the leader's latch then holds it.
 
-The leader's re-arm is refused while any current follower is tripped: it sets
-``CH_STATUS.rearm_refused`` and ``CH_STATUS.rearm_group``, and changes nothing
-else. So the host re-arms the followers first, then the leader. A follower's
+The leader's re-arm is refused while any current follower is tripped, as given
+under Interlocks and trips, and changes nothing else. So the host re-arms the
+followers first, then the leader. A follower's
 re-arm follows the rules of its own sources, also while its leader is tripped.
 
 Where vector-sum requests meet
@@ -1712,9 +1712,9 @@ the active bank:
 Trips
 ~~~~~
 
-A trip stops a running pulse in the first clock in which the channel is
-tripped (the clock after the latch edge). The sequencer returns to idle at the
-edge ending that clock and sets ``CH_STATUS.pulse_stopped``. The trip path and
+The sequencer sees a trip in the first clock in which the channel is tripped
+(the clock after the latch edge), and a running pulse stops there as given
+under Pulse timing. The trip path and
 its latency are those of CW. After the re-arm the channel waits in idle, with
 the loop held, for the next accepted trigger. The interlock and forward
 sources act as in CW.
