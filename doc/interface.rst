@@ -1057,8 +1057,7 @@ clock): it stops a running pulse and drops a pending half with the clear
 cause, and a trigger in that clock is refused. ``FF_STATE.busy`` is set while
 the clear runs, from clock 0 after reset and from the clock after the command
 clock otherwise, and it falls within 683 frames. A clear command while busy is
-ignored. While busy, every window read returns zero and triggers and table
-writes are refused.
+ignored. What busy blocks is given under Trigger and Host access to the table.
 
 Host access to the table
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1475,8 +1474,8 @@ other half the shadow half.
 
 While a swap is pending the shadow half can become active at any trigger, so
 it takes no writes. The host therefore writes a whole table into the shadow
-half before it commands the swap. After reset half 0 is active, so the first
-table goes into half 1.
+half before it commands the swap. The first table after reset therefore goes
+into half 1, the shadow half.
 
 The RAM has one port with one clock of read latency. In every loop frame the
 sequencer owns loop frame phases 0 and 1 and the host phases 2 and 3. A
@@ -1495,8 +1494,8 @@ Pulse table clear
 The RAM powers up with any content. After reset the sequencer writes zero into
 both halves, two words per frame in its own RAM clocks and in address order.
 ``PULSE_STATE.busy`` is set from clock 0 and falls at the edge ending clock
-510, after the 256th write. While busy, triggers and window writes are refused
-and window reads return zero. There is no clear command, so only a reset
+510, after the 256th write. What busy blocks is given under Pulse table access
+and Pulse trigger. There is no clear command, so only a reset
 clears the table.
 
 Pulse trigger
@@ -1844,10 +1843,10 @@ in CW, and a ratio or alignment change that lands leaves the pulse running.
 Reset
 ~~~~~
 
-A reset ends everything in flight. After it the sequencer is idle, half 0 is
-active, neither half is valid, no swap is pending, the held words,
-``PULSE_COUNT``, ``PULSE_CTRL`` and ``PULSE_DELAY`` are zero, so every channel
-runs CW, and the clear runs from clock 0 as given under Pulse table clear. A
+A reset ends everything in flight and leaves the sequencer idle. Every channel
+then runs CW, because ``PULSE_CTRL`` resets to zero. The halves, the held words
+and the valid bit after reset are given under Pulse table access and Pulse
+trigger, and the clear runs from clock 0 as given under Pulse table clear. A
 window transfer whose setup phase is in the first clock after reset takes the
 window's wait states, a read returns zero and a write is refused, because the
 clear is busy. An access phase in that clock without a setup phase completes at
