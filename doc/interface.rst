@@ -1767,8 +1767,7 @@ the segment that plays in clock ``4n + 1`` has its ``tuner`` flag set.
   decision.
 - A frame follows these rules when the channel is in pulsed operation in
   the clock of its forward detector output. Entering or leaving pulsed
-  operation clears the window and the decision, as a change of the active
-  mode does.
+  operation acts on the window and the decision as given under Tuner.
 
 Capture of a pulse
 ~~~~~~~~~~~~~~~~~~
