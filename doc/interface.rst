@@ -852,13 +852,12 @@ Pulse
 ~~~~~
 
 A trigger starts a pulse in every channel whose ``FF_CTRL.enable`` is set and
-whose active mode is I/Q, all on the same frame. The pulse counts loop frames,
-where loop frame m is the frame whose vector-sum output comes in clock
-``4m + 20`` (the frame whose I/Q drive is presented in clock ``4m + 29``). A
-trigger accepted in clock t makes loop frame m0 its pulse frame 0, where
-``4 m0 + 20`` is the first clock at or after t with frame phase 0. Pulse frame
-f is loop frame ``m0 + f``, and with ``n = 2^FF_ENTRY_LOG2`` the pulse runs
-through these phases:
+whose active mode is I/Q, all on the same frame. The pulse counts loop frames
+(see Clock, reset and timing), and the I/Q drive of loop frame m is presented
+in clock ``4m + 29``. A trigger accepted in clock t makes loop frame m0 its
+pulse frame 0, where ``4 m0 + 20`` is the first clock at or after t with frame
+phase 0. Pulse frame f is loop frame ``m0 + f``, and with
+``n = 2^FF_ENTRY_LOG2`` the pulse runs through these phases:
 
 .. list-table::
    :header-rows: 1
@@ -1218,14 +1217,13 @@ come in clocks ``4m + 34`` (own cavity), ``4m + 35`` (sum), ``4m + 36``
 Follower
 ~~~~~~~~
 
-A follower's loop is idle. Its controller is held as during a trip (integrators
-and ramped setpoints at zero, every drive in flight dropped, DAC words zero)
-without tripping the channel: ``trip_o`` stays low and no cause is latched. Its
-feedforward table refuses triggers as listed under Trigger in Adaptive
-feedforward. Its tuner uses the cavity minus forward phase
-whatever ``CH_CTRL.mode`` says, because a follower is always driven. Its
-frequency tracker, fault manager, capture and readback run as in a standalone
-channel. It takes its leader's pulses as given under Pulsed operation.
+A follower's loop is idle. Its controller is held as during a trip (see Trip
+input) without tripping the channel: ``trip_o`` stays low and no cause is
+latched. Its feedforward table refuses triggers as listed under Trigger in
+Adaptive feedforward. Its tuner uses the cavity minus forward phase whatever
+``CH_CTRL.mode`` says, because a follower is always driven. Its frequency
+tracker, fault manager, capture and readback run as in a standalone channel. It
+takes its leader's pulses as given under Pulsed operation.
 
 Becoming a follower and ceasing to be one raise the mode-change strobe of the
 channel's controller, feedforward table and tuner, in the first clock that
@@ -1285,11 +1283,12 @@ first member, and every capture of the group freezes on its own trip event.
 its sources.
 
 The leader's trip gate also takes the OR of its current followers' trip
-latches, so the leader's DAC words are zero within 4 clocks of any member's own
-source, counted as for the leader's own sources: for a follower's interlock,
-from the first edge at which the low input meets setup at that follower's
-synchronizer. The gate holds the leader's DAC at zero in the clock before the
-leader's own latch follows, and the leader's latch then holds it.
+latches, so the leader's DAC words are zero within the trip latency (see
+Latency) of any member's own source, counted as for the leader's own sources:
+for a follower's interlock, from the first edge at which the low input meets
+setup at that follower's synchronizer. The gate holds the leader's DAC at zero
+in the clock before the leader's own latch follows, and the leader's latch then
+holds it.
 
 The leader's re-arm is refused while any current follower is tripped, as given
 under Interlocks and trips, and changes nothing else. So the host re-arms the
@@ -1656,10 +1655,9 @@ Loop in pulsed operation
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 In pulsed operation the loop runs in the clocks S0 to E of a pulse and is held
-in every other clock, as a follower's is: integrators and ramped setpoints at
-zero, every drive in flight dropped and the DAC words zero, with no trip. It is
-also held in a clock in which a stopping cause is seen. So the field decays
-freely between pulses, and every pulse starts from zero as after a re-arm.
+in every other clock, as a follower's is (see Follower). It is also held in a
+clock in which a stopping cause is seen. So the field decays freely between
+pulses, and every pulse starts from zero as after a re-arm.
 
 - The loop starts as after a re-arm whose R (see Trip input) is ``S0 - 1``. The
   ramp takes its first step at the edge ending ``S0 + 2``, and the first drive
