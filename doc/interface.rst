@@ -330,12 +330,12 @@ With the cavity detector output ``(A(m), phi(m))`` of frame m, the drive
 amplitude ``ua(m)`` and the amplitude integrator are formed exactly as in
 amplitude/phase mode, with the same gains, limits and anti-windup. Here the
 amplitude loop and the setpoint load below use the detector output of the
-channel's vector-sum output ``y(m)``, and the drive phase, the live test and the
-frequency tracker the channel's own cavity, held one clock so that both are
+channel's vector-sum output ``y(m)``, and the drive phase, the live test and
+the frequency tracker the channel's own cavity, held one clock so that both are
 read in clock ``4m + 35``. For a standalone channel with ``VS_SHIFT`` 0 the two
-are equal. No
-integrator acts on the phase. A frame is live when ``A(m) > SEL_MIN_AMP``, so
-an amplitude equal to ``SEL_MIN_AMP`` is not live, and the drive phase is
+are equal. No integrator acts on the phase. A frame is live when
+``A(m) > SEL_MIN_AMP``, so an amplitude equal to ``SEL_MIN_AMP`` is not live,
+and the drive phase is
 
 - ``up(m) = (phi(m) + o(m) + d(m)) mod 2^18`` for a live frame;
 - ``up(m) = h(m)`` otherwise, the held phase.
@@ -723,22 +723,21 @@ Interlocks and trips
 --------------------
 
 Each channel trips on its interlock input, on cavity amplitude below
-``COLLAPSE_THRESHOLD`` for ``COLLAPSE_FRAMES`` consecutive frames once the field
-has been established, and on forward amplitude above ``FWD_THRESHOLD`` for
-``FWD_FRAMES`` consecutive frames, and, in a vector-sum group, on the group
+``COLLAPSE_THRESHOLD`` for ``COLLAPSE_FRAMES`` consecutive frames once the
+field has been established, and on forward amplitude above ``FWD_THRESHOLD``
+for ``FWD_FRAMES`` consecutive frames, and, in a vector-sum group, on the group
 source (see Vector-sum control). The established flag is set when the cavity
 amplitude first rises above the collapse threshold after a re-arm, and cleared
 by a trip. A trip zeroes the DAC words within the trip latency, latches the
 first cause, the set of causes and the timestamp, asserts ``trip_o``, sets
 ``CH_STATUS.trip`` and freezes the channel's capture. A trip persists until the
 host writes ``REARM``. The DAC words after the re-arm are given under Trip
-input. Re-arm
-is refused, and ``CH_STATUS.rearm_refused`` set, while the interlock input is
-low or the forward amplitude is above its threshold, and in a group leader
-while any follower is tripped (which also sets ``CH_STATUS.rearm_group``). Trips do not depend on the
-PLL state. After reset no channel is tripped. In pulsed operation the
-collapse source and the established flag follow the rules under Pulsed
-operation.
+input. Re-arm is refused, and ``CH_STATUS.rearm_refused`` set, while the
+interlock input is low or the forward amplitude is above its threshold, and in
+a group leader while any follower is tripped (which also sets
+``CH_STATUS.rearm_group``). Trips do not depend on the PLL state. After reset
+no channel is tripped. In pulsed operation the collapse source and the
+established flag follow the rules under Pulsed operation.
 
 - A ``COLLAPSE_THRESHOLD`` of 0 turns the collapse source off and keeps the
   established flag clear, so noise on an idle input cannot establish the field
@@ -776,11 +775,11 @@ a locked mode the phasor does not turn and the estimate stays near zero. In SEL
 it is the offset of the resonance from the channel frequency, and while the
 field rings down after a trip it is the cavity's own offset.
 
-- The window is cleared by reset, by a frame that is not live (see
-  Self-excited mode), by a trip (in
-  the clock that ends with the latch edge) and by every change of the active
-  ``CH_CTRL.mode`` (at the copy edge). A clear drops the partial sum and the
-  previous phase and clears the valid bit. It leaves ``SEL_FREQ`` as it was.
+- The window is cleared by reset, by a frame that is not live (see Self-excited
+  mode), by a trip (in the clock that ends with the latch edge) and by every
+  change of the active ``CH_CTRL.mode`` (at the copy edge). A clear drops the
+  partial sum and the previous phase and clears the valid bit. It leaves
+  ``SEL_FREQ`` as it was.
 - After a clear the first live frame gives the previous phase. Every later
   live frame adds the wrapped difference
   ``wrap(phi(m) - phi(m - 1))`` in ``[-2^17, 2^17)`` to the window sum S.
@@ -1144,10 +1143,10 @@ fields of ``VS_CTRL``. With L(k) the active ``VS_LEADER`` of channel k:
 - every other channel is standalone.
 
 A ``VS_CTRL`` write that names a channel beyond the build is refused as given
-under Access rules, so an active field always names a channel of the build.
-The role reads in ``CH_STATE[10:9]``. The group of channel k is
-its leader when k is a follower and k itself otherwise, so a standalone or
-invalid channel is a group of one, and every path below is the same for it.
+under Access rules, so an active field always names a channel of the build. The
+role reads in ``CH_STATE[10:9]``. The group of channel k is its leader when k
+is a follower and k itself otherwise, so a standalone or invalid channel is a
+group of one, and every path below is the same for it.
 
 Membership is decided in every clock from the active banks, so it changes at
 the slot boundary where a bank lands. The host changes a group by committing
@@ -1292,8 +1291,8 @@ holds it.
 
 The leader's re-arm is refused while any current follower is tripped, as given
 under Interlocks and trips, and changes nothing else. So the host re-arms the
-followers first, then the leader. A follower's
-re-arm follows the rules of its own sources, also while its leader is tripped.
+followers first, then the leader. A follower's re-arm follows the rules of its
+own sources, also while its leader is tripped.
 
 Where vector-sum requests meet
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1494,8 +1493,7 @@ The RAM powers up with any content. After reset the sequencer writes zero into
 both halves, two words per frame in its own RAM clocks and in address order.
 ``PULSE_STATE.busy`` is set from clock 0 and falls at the edge ending clock
 510, after the 256th write. What busy blocks is given under Pulse table access
-and Pulse trigger. There is no clear command, so only a reset
-clears the table.
+and Pulse trigger. There is no clear command, so only a reset clears the table.
 
 Pulse trigger
 ~~~~~~~~~~~~~
@@ -1711,10 +1709,9 @@ Trips
 
 The sequencer sees a trip in the first clock in which the channel is tripped
 (the clock after the latch edge), and a running pulse stops there as given
-under Pulse timing. The trip path and
-its latency are those of CW. After the re-arm the channel waits in idle, with
-the loop held, for the next accepted trigger. The interlock and forward
-sources act as in CW.
+under Pulse timing. The trip path and its latency are those of CW. After the
+re-arm the channel waits in idle, with the loop held, for the next accepted
+trigger. The interlock and forward sources act as in CW.
 
 The collapse source works differently in pulsed operation:
 
@@ -1822,8 +1819,8 @@ Pulses of a group
 A group's leader plays its table, and its loop regulates the sum through the
 pulse. Followers stay idle as in CW. A follower's own ``PULSE_CTRL`` and
 ``PULSE_DELAY`` are ignored, and it is in pulsed operation exactly while its
-leader is. ``ub_vsum`` hands every follower
-its leader's pulse state in the same clock:
+leader is. ``ub_vsum`` hands every follower its leader's pulse state in the
+same clock:
 
 - its collapse source and its tuner use the leader's segment flags, lined up
   with its own detector outputs by the clocks above;
