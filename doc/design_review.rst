@@ -659,7 +659,7 @@ Findings
      - Reading the I word latches the Q word from the same RAM read, and the
        Q word read of that entry returns the latch.
      - ``test-top-ff-swap-read`` (both builds) reads across a swap.
-       ``test-ff-table`` checks 303 reads paired across swaps.
+       ``test-ff-table`` checks 428 reads paired across swaps.
    * - AFF-6
      - medium
      - A leak by arithmetic shift with 8 fraction bits and ``FF_LEAK`` 10
@@ -682,7 +682,7 @@ Findings
      - ``test-top-ff-clamp`` (both builds) keeps the table within the model's
        range with the rule (largest entry 4,356 at most against 50,528 in
        the model without it) and recovers within the model's bound.
-       ``test-ff-table`` checks 916 clamp-flag holds bit-exact.
+       ``test-ff-table`` checks 882 clamp-flag holds bit-exact.
    * - AFF-8
      - medium
      - The collapse trip counts 20 frames. A spark 5 frames before the end of

@@ -122,16 +122,16 @@ Each figure names the make target that measured it.
 | cavity phase to DAC latency, SEL, both builds | `make test-top-sel-latency-small test-top-sel-latency-large` | 64 clocks | 51 clocks |
 | SEL start from zero field 400 kHz (40 half bandwidths) above and below, clock of 90% of the setpoint, both builds | `make test-top-sel-start-up-small test-top-sel-start-down-small` and `-large` | the model's 2,323 plus 10% | 2,323 on every channel |
 | same, I/Q mode with the same drive limit and detuning, peak field | same | under 10% of the setpoint | 7.0% |
-| closed-loop amplitude error in SEL against the model | `make test-top-sel-error-small` | within 10% | rms 1,267.4 at most, within 1,116.3 to 1,408.7 |
-| `SEL_FREQ` against the model's oscillation offset, 1,024-frame window, -1 MHz to +1 MHz | `make test-top-sel-freq-small test-top-sel-freq-large` | 1% or 10 Hz | within 1.9 Hz |
+| closed-loop amplitude error in SEL against the model | `make test-top-sel-error-small` | within 10% | rms 1,267.5 at most, within 1,116.3 to 1,408.7 |
+| `SEL_FREQ` against the model's oscillation offset, 1,024-frame window, -1 MHz to +1 MHz | `make test-top-sel-freq-small test-top-sel-freq-large` | 1% or 10 Hz | within 4.2 Hz |
 | tuner pull-in from 400 kHz above and below: steps in the wrong direction, `sel_in_window` interrupt | `make test-top-sel-pull-in-small` and `-large` | none, raised | none, raised on every channel |
 | handover to I/Q / A/P: drive step, DAC relation to the reference off the model, rms error | `make test-top-sel-handover-iq-small`, `-ap-small` | switch bound, 1 deg, within 10% of the model | 702 of 1,283 / 492 of 1,281 LSB, DAC relation as the test checks, 4,307 against 4,250 / 4,546 against 4,555 |
 | entry into SEL from I/Q and A/P, cavity 30 degrees off resonance, largest drive step, both builds | `make test-top-sel-entry-iq-small`, `-ap-small` and `-large` | switch bound | at most 27% of the bound (49.9 of 193.8 LSB small, 51.5 of 192.2 LSB large) |
 | DDC plus detector amplitude error, 23.06 / 46.12 / 4.612 MHz | `make test-ddc` | 0.02 % FS | 0.0016 / 0.0013 / 0.0016 % FS |
-| DDC plus detector phase error, same carriers | `make test-ddc` | 0.02 deg | 0.008 / 0.010 / 0.009 deg |
+| DDC plus detector phase error, same carriers | `make test-ddc` | 0.02 deg | 0.009 / 0.010 / 0.009 deg |
 | sine and cosine error over all 2^20 phases | `make test-sincos` | 2 LSB | 1 LSB |
 | channel phase against the exact model, 10,000,000 clocks at 1/5 and 2/1 | `make test-synth` | under 1 LSB | 0 LSB |
-| channel phase relation to the reference at the DAC, 1/1, 2/1, 1/5 | `make test-top-pll-lock-small` | | within 0.2 deg |
+| channel phase relation to the reference at the DAC, 1/1, 2/1, 1/5 | `make test-top-pll-lock-small` | | within 0.22 deg |
 | reference PLL lock from 12 start phases at +/-350 Hz (unit) | `make test-pll` | | slowest 222 us |
 | 50 dropouts up to 500 us, return up to 300 Hz off at any phase, slowest re-lock | `make test-top-dropouts-1-small` to `-5-small` | 400 us | 44.9 us |
 | same, worst residual against the pre-dropout relation at the DAC | same | 1 deg | 0.149 deg |
@@ -141,12 +141,12 @@ Each figure names the make target that measured it.
 | frame to capture write, drive in SEL, both builds | `make test-top-sel-capture-small test-top-sel-capture-large` | as specified (48 clocks) | 48 clocks |
 | cavity input to DAC latency, I/Q mode with a feedforward table playing, both builds | `make test-top-ff-latency-small test-top-ff-latency-large` | 32 clocks, unchanged | 30 clocks, as without the table |
 | feedforward trigger to DAC for a setup edge at frame phase 0 / 1 / 2 / 3, every channel, both builds | `make test-top-ff-trigger-small test-top-ff-trigger-large` | 32 clocks, fixed per phase | 17 / 16 / 19 / 18 clocks |
-| peak amplitude / phase error in the beam window after 20 learned pulses, against the first pulse | `make test-top-ff-learn-small` and `-large` | 20% | 9.7% / 7.5% |
+| peak amplitude / phase error in the beam window after 20 learned pulses, against the first pulse | `make test-top-ff-learn-small` and `-large` | 20% | 9.8% / 7.6% |
 | RMS error in the beam window of every learned pulse against the model | same | within 10% | within 10% on every pulse, 1,015 to 57 against the model's 1,011 to 57 |
 | the same pulses with learning off, pulse 21 against pulse 1 | `make test-top-ff-learn-off-small` and `-large` | no improvement beyond 10% | RMS 0.950 (model 0.950) |
 | 100 learned pulses with leak and smoothing, largest RMS error after pulse 20 against pulse 20 | `make test-top-ff-stability-small` and `-large` | +10% | +3.1% (194.9 against 189.1), table within `FF_LIMIT` |
 | beam beyond the output clamp, largest table entry (review case AFF-7) | `make test-top-ff-clamp-small` and `-large` | the model's range | 4,356 at most against the model's 5,245 (50,528 without the clamp-flag rule) |
-| learning law and pulse sequencer bit-exact against the integer model | `make test-ff-table` | no mismatch | none in 406,617 clocks |
+| learning law and pulse sequencer bit-exact against the integer model | `make test-ff-table` | no mismatch | none in 409,648 clocks |
 | clear of both table halves | `make test-ff-table` | 2,048 frames | 683 frames (2,731 clocks at most) |
 | table window reads during pulses at the shortest period | `make test-top-ff-throughput-small` and `-large` | fixed wait states, no entry missed | 1,556 reads at 6 wait states, no entry missed |
 | vector-sum latency from a follower's cavity input and from the leader's own, in a group and standalone, I/Q / A/P / SEL, both builds | `make test-top-vs-latency-small test-top-vs-latency-large` | 32 / 64 / 64 clocks, the same in every configuration | 30 / 51 / 51 clocks in every configuration |
