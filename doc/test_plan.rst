@@ -960,7 +960,7 @@ model's for the same pulse.
      - the open-loop step latency with feedforward enabled and a nonzero
        table playing equals the I/Q latency that ``latency`` measured, on every
        channel
-     - about 6,900
+     - about 8,100
      - ``c_table_in_sum``
    * - ``ff-trigger``
      - the input meets setup at edges of all four frame phases, and the first
@@ -968,7 +968,7 @@ model's for the same pulse.
        every channel. The software trigger's timing from its write. Impulse
        tables at entry sizes 2^0 and 2^7 with delays of 5 and 37 frames, every
        DAC word on its edge
-     - about 7,500
+     - about 8,500
      - ``c_trigger_input``, ``c_trigger_software``,
        ``ub_ff_table.c_accept_phase_0``, ``ub_ff_table.c_accept_phase_3``
    * - ``ff-learn``
@@ -994,7 +994,7 @@ model's for the same pulse.
        within the model's range with the clamp-flag rule, far below the
        model's value without it, and after the beam stops the error falls
        within the model's bound
-     - about 13,300
+     - 16,031 small, 18,335 large
      - ``c_ff_clamped``, ``c_hold_high``
    * - ``ff-period``
      - one-frame entries, length 1,000, advance 4, smoothing on: triggers at
@@ -1160,7 +1160,7 @@ tuner cases of the tables above, so they take those bounds.
        sums and the saturation boundaries on the captured sum of leader and
        follower, ``vs_overflow`` and ``irq_o`` exactly on saturating cases and
        never on followers, a follower's own ``VS_SHIFT`` ignored
-     - 4,620 small, 4,100 large
+     - 4,880 small, 4,360 large
      - ``c_sum_saturated``, ``c_vs_overflow_set``
    * - ``vs-ff``
      - 21 triggers on a group with beam in every member. After 20 learned
