@@ -140,7 +140,11 @@ The ADC word registered at edge c holds samples ``n = 2c`` (``s0``) and
 which are registered at edges ``4m`` to ``4m + 3``. Update slot j covers clocks
 ``16j`` to ``16j + 15`` and samples ``32j`` to ``32j + 31``. The slot boundary
 of slot j is edge ``16j - 1``, the edge that ends the last clock of slot j - 1.
-Bank copies and every synthesizer state change happen at slot boundaries.
+Bank copies and every synthesizer state change happen at slot boundaries. The
+edge that copies a bank is its copy edge, and the clock that this edge ends is
+its copy clock. The bank is active from the next clock, its landing clock. For
+a bank that lands at the boundary of slot j the copy clock is clock
+``16j - 1`` and the landing clock is clock ``16j``.
 
 The controller, the feedforward table and the pulse sequencer run on the
 loop frame, one clock behind: their frame phase in clock c is
@@ -298,10 +302,11 @@ Frame m takes every bank field it uses from the bank active in clock
 ``4m + 31``, four clocks before its detector output. These are the four gains
 and both limits, in the output clamp, the integrator clamp and the anti-windup
 alike. A bank that lands later reaches only the frames whose clock ``4m + 31``
-follows the landing, so no frame mixes two banks. The first frame of a new mode
-reads this clock before the copy edge of its commit and therefore runs on the
-gains and limits of the bank before the commit. The ramped setpoint is not a
-bank field, and a frame takes it as given under Trip input.
+is its landing clock or later, so no frame mixes two banks. The first frame of
+a new mode has this clock at or before the copy clock of its commit and
+therefore runs on the gains and limits of the bank before the commit. The
+ramped setpoint is not a bank field, and a frame takes it as given under Trip
+input.
 
 Mode switch
 ~~~~~~~~~~~
@@ -1042,9 +1047,8 @@ which the cause is seen is not added either, so a cause seen in clock
 ``4m + 25`` or ``4m + 26`` leaves loop frame m with ``T_k,I`` alone. A cause seen in
 the accepting clock of a trigger that is accepted drops the pending half (no
 swap) and sets ``CH_STATUS.ff_dropped``, but belongs to the old pulse and is
-not kept in the cleared ``FF_CAUSE``. A mode change and a ratio change are
-seen in the first clock that shows the new active bank, and the disable
-likewise.
+not kept in the cleared ``FF_CAUSE``. A mode change, a ratio change and the
+disable are seen in the landing clock of the bank that makes them.
 
 Clear
 ~~~~~
@@ -1225,9 +1229,10 @@ tracker, fault manager, capture and readback run as in a standalone channel. It
 takes its leader's pulses as given under Pulsed operation.
 
 Becoming a follower and ceasing to be one raise the mode-change strobe of the
-channel's controller, feedforward table and tuner, in the first clock that
-shows the new role, as a commit of a new mode does. A role change does not
-clear the frequency tracker's window, which a change of ``CH_CTRL.mode`` does.
+channel's controller, feedforward table and tuner, in the landing clock of the
+bank that changes the role, as a commit of a new mode does. A role change does
+not clear the frequency tracker's window, which a change of ``CH_CTRL.mode``
+does.
 A pulse of the channel's feedforward is dropped with cause bit 1 (mode).
 A channel that leaves a group starts its loop as after a re-arm: integrators
 from zero and the setpoints ramping from zero.
@@ -1673,16 +1678,16 @@ pulses, and every pulse starts from zero as after a re-arm.
   gains, clamps and anti-windup, and with the feedback latencies of CW.
 
 A change of the channel's pulsed operation raises its mode-change strobe in
-the first clock that shows it, as a new ``CH_CTRL.mode`` does. A mode-change
-strobe seen while a pulse runs (a new active mode, follower role or pulsed
-operation) stops the pulse with ``pulse_stopped``, and the loop then follows
-the active bank:
+the landing clock of the bank that makes it, as a new ``CH_CTRL.mode`` does.
+A mode-change strobe seen while a pulse runs (a new active mode, follower role
+or pulsed operation) stops the pulse with ``pulse_stopped``, and the loop then
+follows the active bank:
 
 .. list-table::
    :header-rows: 1
 
    * - landing
-     - loop from the first clock that shows the bank
+     - loop from the landing clock
    * - ``PULSE_CTRL.enable`` set
      - held, the RF off
    * - ``PULSE_CTRL.enable`` cleared while the loop is held (idle, or a pulse
@@ -1865,10 +1870,10 @@ Where pulsed-operation requests meet
        the channel a follower stops the new pulse in the next clock with
        ``pulse_stopped``. A new ``PULSE_DELAY`` or capture option applies
        from the next trigger
-   * - trigger in the first clock that shows ``PULSE_CTRL.enable`` set
+   * - trigger in the landing clock of a bank that sets ``PULSE_CTRL.enable``
      - accepted when the other conditions hold. The loop is held from that
        clock either way
-   * - trigger in the first clock that shows ``PULSE_CTRL.enable`` cleared
+   * - trigger in the landing clock of a bank that clears ``PULSE_CTRL.enable``
      - ignored. The loop starts as after a re-arm
    * - commit that changes only ``PULSE_DELAY`` or the capture option,
        landing while a pulse runs
@@ -2126,10 +2131,10 @@ which ends with the edge that clears the trip.
   ``4k + 2`` for frame ``k - 12`` in amplitude/phase mode and SEL.
 - A loop-mode change while the channel is tripped, or before the first new
   drive, moves the words to the drive clock of the new mode and decides which
-  loop presents the first new drive. A mode lands in a clock ``4k`` and every
-  drive clock of a mode lies in the four clocks from ``4k`` to ``4k + 3``, so
-  each such window still presents one word. After a change from
-  amplitude/phase mode or SEL to I/Q mode the first I/Q word comes 3 clocks
+  loop presents the first new drive. The landing clock of a mode is a clock
+  ``4k``, and every drive clock of a mode lies in the four clocks from ``4k``
+  to ``4k + 3``, so each such window still presents one word. After a change
+  from amplitude/phase mode or SEL to I/Q mode the first I/Q word comes 3 clocks
   after the last word of the old mode, and the buffer skips it as a frame that
   arrives less than 4 clocks after the previous one. That window then writes
   no word. A change between amplitude/phase mode and SEL moves no word.
@@ -2170,8 +2175,8 @@ operation.
   starts with the first frame after reset or after ``TUNER_CTRL.enable``
   rises, and each window takes ``avg_log2`` and ``TUNER_DEADBAND`` at its
   first frame. After a change of the active mode, of the follower role or of
-  pulsed operation, the next window starts with the forward frame of the first
-  clock that shows the change, so it takes both from the new bank.
+  pulsed operation, the next window starts with the forward frame of the
+  landing clock, so it takes both from the new bank.
 - A frame belongs to the clock in which its forward detector output comes, and
   it uses the active bank of that clock. Its error uses that bank's
   ``TUNER_SETPOINT`` and its amplitude test that bank's ``TUNER_MIN_AMP``.
@@ -2199,8 +2204,8 @@ operation.
   A pulse or direction change that starts in a clock shows at the ports from
   the next clock. No pulse or direction change starts in a clock that shows
   the enable low or the change. One may still start in the copy clock of
-  that commit, and it then shows from the first clock that shows the change,
-  a pulse at its full width.
+  that commit, and it then shows from the landing clock, a pulse at its full
+  width.
 - The interval is counted in clocks from the rising edge of one pulse to the
   next, and from a direction change to the first pulse. A width of 0 acts as
   1, and an interval not above the width acts as the width plus 1. A pulse
@@ -2282,18 +2287,17 @@ copies whole to its active bank at a slot boundary:
   is asserted with the PLL enabled.
 
 Every field of a bank changes at the same edge and at no other, with one
-exception: the active ``ROT_START`` bit is high only in the clock in which the
-synthesizer commit strobe is high and falls at the edge after the copy. A
-``COMMIT`` write that completes in the last clock of a slot sets the pending
-bit at the edge ending that clock, and the bank copies at the following
-boundary. A ``COMMIT`` write in the copy clock of a pending bank has no effect,
-and the bank is not pending after the copy. While a bank's
-pending bit is set, a write to its shadow returns ``pslverr_o`` and changes
-nothing, so the copy and any ratio load use exactly the values the host
-committed. The one exception is the clock whose ending edge performs the copy:
-a shadow write completing in that clock is accepted, and the active bank takes
-the values from before it. Writing ``COMMIT`` for a bank that is already
-pending has no further effect.
+exception: the active ``ROT_START`` bit is high only in the landing clock of
+its commit and falls at the edge that ends it. A ``COMMIT`` write that
+completes in the last clock of a slot sets the pending bit at the edge ending
+that clock, and the bank copies at the following boundary. A ``COMMIT`` write
+in the copy clock of a pending bank has no effect, and the bank is not pending
+after the copy. While a bank's pending bit is set, a write to its shadow
+returns ``pslverr_o`` and changes nothing, so the copy and any ratio load use
+exactly the values the host committed. The one exception is the copy clock (see
+Clock, reset and timing). A shadow write completing in that clock is accepted,
+and the active bank takes the values from before it. Writing ``COMMIT`` for a
+bank that is already pending has no further effect.
 
 Access rules
 ~~~~~~~~~~~~
@@ -3044,7 +3048,7 @@ Bank handshake
      - active bank, changes only at the copy edge
    * - ``*_commit``
      - register file
-     - high in the first clock that shows a newly copied bank
+     - high in the landing clock of a newly copied bank
    * - ``synth_shadow``, ``chan_shadow``
      - register file
      - shadow bank, frozen while pending
@@ -3127,9 +3131,8 @@ table value to the I/Q loop. Clocks below refer to loop frame m.
      - active mode is I/Q and the channel is not a follower
    * - ``mode_change_i``, ``ratio_change_i``
      - channel
-     - high in the first clock that shows a new active mode, a new follower
-       role or a change of pulsed operation, or a new active ratio or
-       alignment
+     - high in the landing clock of a bank that changes the active mode, the
+       follower role, pulsed operation, or the active ratio or alignment
    * - ``pulsed_i``
      - channel
      - the channel is in pulsed operation, level
