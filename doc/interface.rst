@@ -2246,8 +2246,11 @@ stays near zero whatever the detuning. While the active mode is SEL the tuner
 therefore takes the frequency estimate as its error instead of the phase
 windows.
 
-- The tuner decides once per completed tracker window, in the clock after
-  ``SEL_FREQ`` takes the window's value. It requests steps while
+- The tuner decides once per completed tracker window. For a window whose last
+  frame is m it decides at the edge ending clock ``4m + 37``, one edge after
+  ``SEL_FREQ`` takes the window's value (see Frequency tracker), so a first
+  pulse or direction change that no interval or stop delays starts in clock
+  ``4m + 38`` and shows from clock ``4m + 39``. It requests steps while
   ``|SEL_FREQ| > SEL_TUNER_DEADBAND``, with ``tuner_dir_o`` high for a positive
   estimate, so one motor direction convention serves both error sources. The
   comparison uses the whole estimate, not a value rounded to a phase LSB.
