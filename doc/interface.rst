@@ -781,10 +781,9 @@ it is the offset of the resonance from the channel frequency, and while the
 field rings down after a trip it is the cavity's own offset.
 
 - The window is cleared by reset, by a frame that is not live (see Self-excited
-  mode), by a trip (in the clock that ends with the latch edge) and by every
-  change of the active ``CH_CTRL.mode`` (at the copy edge). A clear drops the
-  partial sum and the previous phase and clears the valid bit. It leaves
-  ``SEL_FREQ`` as it was.
+  mode), by a trip and by every change of the active ``CH_CTRL.mode``, at the
+  edges given below. A clear drops the partial sum and the previous phase and
+  clears the valid bit. It leaves ``SEL_FREQ`` as it was.
 - After a clear the first live frame gives the previous phase. Every later
   live frame adds the wrapped difference
   ``wrap(phi(m) - phi(m - 1))`` in ``[-2^17, 2^17)`` to the window sum S.
