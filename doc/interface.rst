@@ -758,9 +758,10 @@ established flag follow the rules under Pulsed operation.
   interlock, forward, collapse, group. While tripped, later causes are added to the
   set of causes.
 - The latch edge is start edge + 2 for an interlock and start edge + 1 for the
-  collapse and forward sources (see Latency). ``TRIP_TIME`` is the timestamp of
-  the clock that ends with the latch edge. ``TRIP_CAUSE`` and ``TRIP_TIME`` keep
-  their values after a re-arm until the next trip.
+  collapse and forward sources (see Latency). The clock that ends with the
+  latch edge is the trip clock, and ``TRIP_TIME`` is its timestamp.
+  ``TRIP_CAUSE`` and ``TRIP_TIME`` keep their values after a re-arm until the
+  next trip.
 - A re-arm in the same clock as a new trip condition starts a new trip with its
   own cause and time. A re-arm while not tripped changes nothing, but it is
   still refused and flagged while a source is active. The forward check for a
@@ -1269,19 +1270,19 @@ A trip of any member trips every member of its group through the trip source
 trips):
 
 - in a leader the source is a level, high in every clock in which any of its
-  current followers is tripped. A follower that joins while tripped, or trips
-  in the clock its membership lands, therefore trips the leader at the next
-  edge;
-- in a follower the source is an event, high in the clock after a trip event
-  (the clock in which a trip latch started) of its leader or of another
-  follower of the same leader, with the membership of the clock in which the
-  source is high. A trip event in the clock before a channel joins therefore
-  reaches the group's other followers when the membership lands. Followers can
-  be re-armed one at a time without tripping each other again, because an
-  event passes once.
+  current followers is tripped. A follower that joins while tripped, or whose
+  trip clock is the copy clock of its membership, is tripped in the landing
+  clock of that membership, which therefore becomes the leader's trip clock;
+- in a follower the source is an event, high in the clock after the trip clock
+  of a new trip of its leader or of another follower of the same leader, with
+  the membership of the clock in which the source is high. A trip whose trip
+  clock is the copy clock of a membership change therefore reaches the
+  followers of the new membership, and the landing clock becomes their trip
+  clock. Followers can be re-armed one at a time without tripping each other
+  again, because an event passes once.
 
 So every member latches its trip, cause and timestamp one clock after the
-first member, and every capture of the group freezes on its own trip event.
+first member, and every capture of the group freezes in its own trip clock.
 ``CH_STATUS.group_trip`` is set when a trip starts with the group source among
 its sources.
 
@@ -1307,11 +1308,13 @@ Where vector-sum requests meet
    * - requests
      - outcome
    * - a tripped channel committed as a follower of a running leader
-     - the leader's group source is high from the clock the membership lands,
-       the leader trips at its edge with cause group, and its gate holds the DAC
-       at zero in that clock
-   * - a follower's trip latch rising at the edge where its membership lands
-     - as above: the leader trips at the next edge
+     - the leader's group source is high from the landing clock, which is the
+       leader's trip clock (cause group), and its gate zeroes the DAC word
+       loaded at the edge that ends that clock. The other followers' trip
+       clock is the next clock
+   * - a follower whose trip clock is the copy clock of its membership
+     - the landing clock is the trip clock of the leader, as above, and of
+       the group's other followers
    * - a member's trip and a setpoint commit in the same clock
      - both take effect; the committed values apply after the re-arm
    * - a trip of a member during a reference dropout
@@ -1712,7 +1715,7 @@ Trips
 ~~~~~
 
 The sequencer sees a trip in the first clock in which the channel is tripped
-(the clock after the latch edge), and a running pulse stops there as given
+(the clock after the trip clock), and a running pulse stops there as given
 under Pulse timing. The trip path and its latency are those of CW. After the
 re-arm the channel waits in idle, with the loop held, for the next accepted
 trigger. The interlock and forward sources act as in CW.
@@ -1860,7 +1863,7 @@ Where pulsed-operation requests meet
      - outcome
    * - trigger in a clock in which the channel is tripped
      - refused, ``pulse_refused`` set
-   * - trigger in the trip clock (the clock that ends with the latch edge)
+   * - trigger in the trip clock
      - accepted, with its swap and count. The pulse stops in the next clock,
        the first one tripped, with ``pulse_stopped``, and the loop stays held
    * - trigger in the copy clock of a channel commit
@@ -2017,9 +2020,8 @@ so a window read takes the fixed wait states given under Access rules.
   frozen in its clock, and a frame dropped at a re-arm or a freeze still
   counts as offered.
 - A ``CAPTURE_CMD`` trigger or re-arm acts in the clock after its write
-  completes. A trip triggers in the clock that ends with its latch edge, so a
-  buffer re-armed while the channel stays tripped waits for a host trigger or
-  the next trip.
+  completes. A trip triggers in its trip clock, so a buffer re-armed while the
+  channel stays tripped waits for a host trigger or the next trip.
 - The post count is read at the trigger. The writes counted are those in the
   clocks after the trigger. A count of 0 freezes the buffer at the trigger, and
   a write in the trigger clock is then the last one.
@@ -3330,8 +3332,7 @@ registered ones marked below. m is a frame, t any clock.
      - ``vs_role_e`` of clock t
    * - ``trip_i[k]``, ``trip_event_i[k]``
      - channel k's fault manager
-     - trip latch, and trip start (high in the clock that ends with the latch
-       edge of a new trip)
+     - trip latch, and trip start (high in the trip clock of a new trip)
    * - ``group_trip_o[k]``
      - channel k's fault manager
      - the group source: in a leader, any current follower's ``trip_i``; in a
