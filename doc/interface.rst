@@ -3165,12 +3165,12 @@ table value to the I/Q loop. Clocks below refer to loop frame m.
        It holds the value of frame m in clocks ``4m + 24`` to ``4m + 27`` and
        changes at edges that end a clock of frame phase 3 (loop frame phase
        2), and at the edge ending the clock in which a stopping cause is seen,
-       where it becomes zero. The controller adds I in clock ``4m + 25`` and Q
-       in clock ``4m + 27``
+       where it becomes zero. The controller takes I and Q in the clocks
+       given under Table and drive
    * - ``stop_o``
      - controller
      - high in the clock in which a stopping cause is seen while a pulse
-       runs, so the controller drops the component taken in that clock
+       runs, so the controller drops a component that it takes in that clock
    * - ``access_i``
      - register file
      - ``ff_access_t``, ``req`` high in the first clock a of a window access
