@@ -2165,8 +2165,8 @@ near half a turn. When the average exceeds ``TUNER_DEADBAND`` in magnitude it
 issues step pulses of ``TUNER_PULSE`` width and interval (clocks), with
 ``tuner_dir_o`` high for a positive average. The direction is set one interval
 before the first step in a new direction. It does not step towards a limit
-switch that is low, while the channel is tripped, or while the cavity amplitude
-is below ``TUNER_MIN_AMP``. ``TUNER_STEPS`` counts steps, up with
+switch that is low, and it stops while the channel is tripped or the cavity
+amplitude is below ``TUNER_MIN_AMP``. ``TUNER_STEPS`` counts steps, up with
 ``tuner_dir_o`` high and down with it low, and the host can load it, for
 example to set the motor position at a reference mark. In pulsed operation
 the windows take only the frames that the table flags, as given under Pulsed
@@ -2216,9 +2216,11 @@ operation.
   width and interval, and a new ``TUNER_PULSE`` applies from the next start.
 - The direction changes only when an interval has passed since the last
   pulse start or direction change.
-- A stop condition blocks new pulses and direction changes, and a pulse
-  already started runs to its full width. A request towards a low limit switch
-  changes neither. The amplitude test uses the latest cavity frame.
+- No pulse or direction change starts in a clock in which the channel is
+  tripped or the latest cavity amplitude is below ``TUNER_MIN_AMP``. One that
+  starts in the trip clock shows from the first tripped clock, a pulse at its
+  full width, and a pulse already started runs to its full width. A request
+  towards a low limit switch changes neither.
 - ``TUNER_STEPS`` is a signed 32-bit count that wraps, so a step up from
   0x7FFFFFFF gives 0x80000000 and a step down from 0x80000000 gives
   0x7FFFFFFF. A step whose pulse rises at edge r is counted at edge r + 2.
