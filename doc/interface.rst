@@ -1543,11 +1543,11 @@ Pulse timing
 ~~~~~~~~~~~~
 
 The sequencer runs on the loop frame. Its frame n is the four clocks
-``4n + 1`` to ``4n + 4`` (loop frame phases 0 to 3), the frame of the
-feedforward table. Let b be the first clock at or after t with frame phase 0,
-which ends the trigger frame and is the last clock of feedforward pulse frame
-0, and let D be the ``PULSE_DELAY`` taken at t. A pulse then runs through
-these frames:
+``4n + 1`` to ``4n + 4`` (loop frame phases 0 to 3), which are the clocks of
+loop frame n - 4. Let b be the first clock at or after t with ``b mod 4 = 0``
+(loop frame phase 3), which ends the trigger frame and is the last clock of
+feedforward pulse frame 0, and let D be the ``PULSE_DELAY`` taken at t. A
+pulse then runs through these frames:
 
 .. list-table::
    :header-rows: 1
