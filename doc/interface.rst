@@ -702,8 +702,7 @@ running move does not pause.
        by a ``COMMIT`` write
      - the ``COMMIT`` write returns ``pslverr_o`` and requests nothing
    * - ``p F >= 2^47 q`` for the word applied at the load boundary
-     - the load is refused, the pending bit clears, the active bank is unchanged
-       and ``CH_STATUS.ratio_refused`` is set
+     - the load is refused at that boundary, as given under Banks and commit
    * - a later word change makes ``p F >= 2^47 q``
      - not checked, the channel phase stays exact modulo 2^48
 
@@ -2285,12 +2284,16 @@ copies whole to its active bank at a slot boundary:
   slot boundary;
 - a channel bank whose ratio or alignment differ while the active or the
   shadow ``CH_CTRL.mode`` is SEL is refused at the next slot boundary, whatever
-  the hold state: the pending bit clears, ``CH_STATUS.ratio_refused`` is set at
-  that edge, the active bank is unchanged and the synthesizer never sees the
-  load;
+  the hold state, and the synthesizer never sees the load;
 - the synthesizer bank, and a channel bank whose ratio or alignment differ, at
   the boundary where the synthesizer applies them, which is deferred while hold
   is asserted with the PLL enabled.
+
+A channel bank refused for SEL, or by the synthesizer (see Ratio validity),
+leaves the active bank unchanged. Its pending bit clears and
+``CH_STATUS.ratio_refused`` is set at the slot boundary that refuses it, the
+edge that ends the last clock of the slot, so the bit reads 1 from the next
+clock.
 
 Every field of a bank changes at the same edge and at no other, with one
 exception: the active ``ROT_START`` bit is high only in the landing clock of
@@ -2350,17 +2353,16 @@ no bank at all, including the control and synthesizer bits. ``pstrb_i`` is
 ignored on reads, and a refused low-word read does not latch the high word.
 
 Reading an action register (``REARM``, ``CAPTURE_CMD``, ``FF_CMD``,
-``PULSE_CMD``, ``FF_TRIGGER``) returns zero. Status
-registers are sticky and cleared by writing one. An event in the clock of the
-clearing write wins, so the bit stays set. Reading ``TIMESTAMP_LO``,
-``PLL_FREQ_LO`` or ``TRIP_TIME_LO`` latches the high word, which the matching
-``_HI`` register returns until the next low-word read. ``irq_o`` is the OR of
+``PULSE_CMD``, ``FF_TRIGGER``) returns zero. Status registers are sticky and
+cleared by writing one. An event in the clock of the clearing write wins, so
+the bit stays set. Reading ``TIMESTAMP_LO``, ``PLL_FREQ_LO`` or
+``TRIP_TIME_LO`` latches the high word, which the matching ``_HI`` register
+returns until the next low-word read. ``irq_o`` is the OR of
 ``STATUS & IRQ_ENABLE``, ``OVR_STATUS & OVR_IRQ_ENABLE`` and, per channel,
-``CH_STATUS & CH_IRQ_ENABLE``, registered, so it changes at the same edge as the
-status and enable bits it depends on. ``CH_STATE.active mode`` (bits 6 and 2) is
-``CH_CTRL.mode`` of the active bank and ``PLL_STATE.enabled`` is
-``CTRL.pll_enable`` of the active bank. ``CH_STATUS.ratio_refused`` is set in
-the clock after the synthesizer refuses the load. ``CH_STATUS.tuner_limit`` is set in
+``CH_STATUS & CH_IRQ_ENABLE``, registered, so it changes at the same edge as
+the status and enable bits it depends on. ``CH_STATE.active mode`` (bits 6 and
+2) is ``CH_CTRL.mode`` of the active bank and ``PLL_STATE.enabled`` is
+``CTRL.pll_enable`` of the active bank. ``CH_STATUS.tuner_limit`` is set in
 every clock in which either end-of-travel switch of the channel reads low after
 its synchronizer.
 
