@@ -1649,11 +1649,12 @@ it keeps the index of the last segment that started, until the next accepted
 trigger sets it to 0.
 
 A pulse accepted in clock t is idle again from clock ``E + 1``, no later than
-clock ``t + 4 (D + sum(d)) + 8``, and a stopped pulse earlier.
-The shortest trigger period is therefore ``N = D + sum(d) + 2`` frames of the
-running pulse. A trigger 4 N clocks or more after the accepting clock of the
-running pulse is accepted, and one 4 (N - 1) clocks or less after it is
-refused with ``pulse_refused`` and leaves the running pulse alone.
+clock ``t + 4 (D + sum(d)) + 8``, and a stopped pulse earlier. The shortest
+trigger period is therefore ``N = D + sum(d) + 2`` frames of the running pulse.
+A trigger whose accepting clock is 4 N clocks or more after the accepting clock
+of the running pulse is accepted, and one whose accepting clock is 4 (N - 1)
+clocks or less after it is refused with ``pulse_refused`` and leaves the
+running pulse alone.
 
 Loop in pulsed operation
 ~~~~~~~~~~~~~~~~~~~~~~~~
