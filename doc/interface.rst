@@ -249,16 +249,18 @@ Channel controller
 Setpoints
 ~~~~~~~~~
 
-The host gives the setpoint as an amplitude and a phase in both modes. The
-loop uses a ramped setpoint that moves once per frame towards the committed
-target by at most ``RAMP_AMP_STEP`` in amplitude and ``RAMP_PHASE_STEP`` in
-phase. A step of zero makes the ramped value follow the target at once. The
-phase moves the shorter way round. A difference of exactly half a turn moves in
-the negative direction. After reset and after a re-arm the ramped amplitude and
-phase start from zero. A bank lands at a slot boundary, which is also a frame
-boundary, and the ramp takes its first step towards the new target in the
-frame that starts there. In pulsed operation the target and the steps come
-from the segment that plays (see Pulsed operation).
+The host gives the setpoint as an amplitude and a phase in both modes. The loop
+uses a ramped setpoint that moves once per frame towards the committed target
+by at most ``RAMP_AMP_STEP`` in amplitude and ``RAMP_PHASE_STEP`` in phase. A
+step of zero makes the ramped value follow the target at once. The phase moves
+the shorter way round. A difference of exactly half a turn moves in the
+negative direction. After reset and after a re-arm the ramped amplitude and
+phase start from zero. The ramp steps at the edges that end clocks ``4k + 3``
+(loop frame phase 2). A bank whose landing clock is ``16j`` gives the first
+step towards its target at the edge ending clock ``16j + 3``, and the step at
+its copy edge still moves towards the target of the bank before. In pulsed
+operation the target and the steps come from the segment that plays (see Pulsed
+operation).
 
 I/Q mode
 ~~~~~~~~
