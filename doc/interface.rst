@@ -2290,7 +2290,11 @@ copies whole to its active bank at a slot boundary:
   the hold state, and the synthesizer never sees the load;
 - the synthesizer bank, and a channel bank whose ratio or alignment differ, at
   the boundary where the synthesizer applies them, which is deferred while hold
-  is asserted with the PLL enabled.
+  is asserted with the PLL enabled. A synthesizer commit without ``ROT_START``
+  whose ``COMMIT`` write completes in slot s lands at the boundary of slot
+  s + 2, whatever the clock of slot s, the last one included, unless hold or a
+  preparation delays it. Channel phase gives the boundaries of a ratio load
+  and a move start.
 
 A channel bank refused for SEL, or by the synthesizer (see Ratio validity),
 leaves the active bank unchanged. Its pending bit clears and
