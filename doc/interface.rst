@@ -2305,15 +2305,19 @@ clock.
 Every field of a bank changes at the same edge and at no other, with one
 exception: the active ``ROT_START`` bit is high only in the landing clock of
 its commit and falls at the edge that ends it. A ``COMMIT`` write that
-completes in the last clock of a slot sets the pending bit at the edge ending
-that clock, and the bank copies at the following boundary. A ``COMMIT`` write
-in the copy clock of a pending bank has no effect, and the bank is not pending
-after the copy. While a bank's pending bit is set, a write to its shadow
-returns ``pslverr_o`` and changes nothing, so the copy and any ratio load use
-exactly the values the host committed. The one exception is the copy clock (see
-Clock, reset and timing). A shadow write completing in that clock is accepted,
-and the active bank takes the values from before it. Writing ``COMMIT`` for a
-bank that is already pending has no further effect.
+completes in the last clock of slot s sets the pending bit at the edge ending
+that clock, which is the boundary of slot s + 1, so a bank that copies at the
+next slot boundary (the control bank, and a channel bank whose ratio and
+alignment are unchanged) copies at the boundary of slot s + 2. The synthesizer
+bank, a ratio load and a move start are not delayed this way, because they
+count their boundaries from slot s (see above and Channel phase). A ``COMMIT``
+write in the copy clock of a pending bank has no effect, and the bank is not
+pending after the copy. While a bank's pending bit is set, a write to its
+shadow returns ``pslverr_o`` and changes nothing, so the copy and any ratio
+load use exactly the values the host committed. The one exception is the copy
+clock (see Clock, reset and timing). A shadow write completing in that clock is
+accepted, and the active bank takes the values from before it. Writing
+``COMMIT`` for a bank that is already pending has no further effect.
 
 Access rules
 ~~~~~~~~~~~~
