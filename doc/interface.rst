@@ -563,7 +563,9 @@ anti-windup as the channel controller. While ``CTRL.pll_enable`` is low,
 ``Ipll`` and ``corr`` are zero and the synthesizer runs open loop on the
 nominal word. The word applied in slot j is ``FREQ + corr`` sampled during
 slot j - 1, with ``FREQ`` from the synthesizer bank that lands at the boundary
-of slot j where one does, and from the active bank otherwise.
+of slot j where one does, and from the active bank otherwise. A read of
+``PLL_FREQ_LO`` that completes in a clock of slot j returns the word applied in
+slot j.
 
 Lock
 ~~~~
