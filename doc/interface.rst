@@ -1330,7 +1330,8 @@ Where vector-sum requests meet
      - its followers become invalid (standalone) in the same clock, each with a
        mode-change strobe, and start as after a re-arm
    * - a trigger on a follower
-     - refused, ``ff_refused`` set
+     - refused with ``ff_refused`` set when its ``FF_CTRL.enable`` is set, and
+       ignored when it is clear, as in any channel (see Trigger)
    * - a membership change while the leader runs
      - the sum steps in the frame whose clock ``4m + 19`` sees the new
        membership, and the carrier changes as given under Local oscillator
