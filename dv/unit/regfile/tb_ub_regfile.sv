@@ -1630,15 +1630,20 @@ module tb_ub_regfile;
     #1;
   endtask
 
-  task automatic apb(input bit write, input logic [17:0] addr, input logic [31:0] data,
-                     input logic [3:0] strb, output logic [31:0] rdata, output bit err);
-    psel = 1'b1;
-    penable = 1'b0;
+  function automatic void drive_request(input bit write, input logic [17:0] addr,
+                                        input logic [31:0] data, input logic [3:0] strb);
     pwrite = write;
     paddr = addr;
     pwdata = write ? data : $urandom;
     pstrb = write ? strb : 4'h0;
     pprot = $urandom;
+  endfunction
+
+  task automatic apb(input bit write, input logic [17:0] addr, input logic [31:0] data,
+                     input logic [3:0] strb, output logic [31:0] rdata, output bit err);
+    psel = 1'b1;
+    penable = 1'b0;
+    drive_request(write, addr, data, strb);
     next_clock();
     penable = 1'b1;
     complete_access(rdata, err);
@@ -1668,11 +1673,7 @@ module tb_ub_regfile;
                               input logic [3:0] strb, output logic [31:0] rdata, output bit err);
     psel = 1'b1;
     penable = 1'b1;
-    pwrite = write;
-    paddr = addr;
-    pwdata = write ? data : $urandom;
-    pstrb = write ? strb : 4'h0;
-    pprot = $urandom;
+    drive_request(write, addr, data, strb);
     complete_access(rdata, err);
   endtask
 
@@ -1716,6 +1717,79 @@ module tb_ub_regfile;
     penable = 1'b0;
     idle(clocks);
     rst_n = 1'b1;
+  endtask
+
+  // Setup phase and the first access clock, left for the caller to complete or abandon
+  task automatic start_access(input bit write, input logic [17:0] addr,
+                              input logic [31:0] data = '0);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    if (write) begin
+      pwdata = data;
+      pstrb = 4'hF;
+    end
+    next_clock();
+    penable = 1'b1;
+  endtask
+
+  // Reset after the given wait states of a started access, held for two clocks
+  task automatic reset_in_waits(int waits);
+    idle(waits);
+    rst_n = 1'b0;
+    idle(2);
+    psel = 1'b0;
+    penable = 1'b0;
+    rst_n = 1'b1;
+  endtask
+
+  // One CH_STATUS bit raised by the given events: sticky, kept out of irq by its enable, then
+  // into irq, held by a clear that meets another event and cleared by the next
+  task automatic status_bit_irq(int k, int position, chan_events_t events);
+    logic [17:0] status;
+    logic [17:0] enable;
+    status = 18'(chan_base(k) + 'h100);
+    enable = 18'(chan_base(k) + 'h104);
+    write(status, CH_STATUS_ALL);
+    write(enable, CH_STATUS_ALL ^ (32'h1 << position));
+    force_chan_events[k] = events;
+    next_clock();
+    force_chan_events[k] = '0;
+    next_clock();
+    if (irq) fail($sformatf("irq from CH_STATUS bit %0d with its enable low", position));
+    read_expect(status, 32'h1 << position);
+    write(enable, 32'h1 << position);
+    if (!irq) fail($sformatf("irq low with CH_STATUS bit %0d enabled", position));
+
+    // clear meeting an event
+    start_access(1'b1, status, 32'h1 << position);
+    force_chan_events[k] = events;
+    next_clock();
+    psel = 1'b0;
+    penable = 1'b0;
+    force_chan_events[k] = '0;
+    read_expect(status, 32'h1 << position);
+    if (!irq) fail($sformatf("CH_STATUS bit %0d cleared by a write that met an event", position));
+    write(status, 32'h1 << position);
+    read_expect(status, 32'h0);
+    if (irq) fail($sformatf("irq stayed high after the clear of CH_STATUS bit %0d", position));
+    write(enable, 32'h0);
+  endtask
+
+  // Commits channel k in slot phase 3 with a write refused while pending, then completes one
+  // more write in the copy clock
+  task automatic commit_across_copy(int k, logic [17:0] pending_addr, logic [31:0] pending_data,
+                                    logic [17:0] copy_addr, logic [31:0] copy_data,
+                                    bit copy_refused);
+    int copy_before;
+    to_phase(3);
+    write(18'h0_0008, 32'h100 << k);
+    write(pending_addr, pending_data, 1'b1);
+    to_phase(14);
+    copy_before = n_copy[2+k];
+    write(copy_addr, copy_data, copy_refused);
+    if (n_copy[2+k] != copy_before + 1) fail("channel bank did not copy at the boundary");
   endtask
 
   // DIRECTED TESTS
@@ -1957,14 +2031,7 @@ module tb_ub_regfile;
     if (!irq) fail("irq low with an enabled status bit");
     n_irq_rise++;
     // clear with an event on the same bit in the clearing clock
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = 1'b1;
-    paddr = 18'h0_0010;
-    pwdata = 32'h4;
-    pstrb = 4'hF;
-    next_clock();
-    penable = 1'b1;
+    start_access(1'b1, 18'h0_0010, 32'h4);
     force_pll_events = '{ref_return: 1'b1, default: 1'b0};
     next_clock();
     psel = 1'b0;
@@ -2026,14 +2093,7 @@ module tb_ub_regfile;
   task automatic test_reset_mid_transfer();
     logic [31:0] data;
     // a write abandoned in its access phase
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = 1'b1;
-    paddr = 18'h0_0014;
-    pwdata = 32'h1F;
-    pstrb = 4'hF;
-    next_clock();
-    penable = 1'b1;
+    start_access(1'b1, 18'h0_0014, 32'h1F);
     #2;
     rst_n = 1'b0;
     next_clock();
@@ -2042,51 +2102,14 @@ module tb_ub_regfile;
     idle(2);
     rst_n = 1'b1;
     read_expect(18'h0_0014, 32'h0);
-    // a table write abandoned in its wait states
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = 1'b1;
-    paddr = 18'h1_0008;
-    pwdata = 32'h600D_F00D;
-    pstrb = 4'hF;
-    next_clock();
-    penable = 1'b1;
-    idle(3);
-    rst_n = 1'b0;
-    idle(2);
-    psel = 1'b0;
-    penable = 1'b0;
-    rst_n = 1'b1;
-    // a pulse table write abandoned in its wait states
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = 1'b1;
-    paddr = 18'h1_C41C;
-    pwdata = 32'h600D_F00D;
-    pstrb = 4'hF;
-    next_clock();
-    penable = 1'b1;
-    idle(4);
-    rst_n = 1'b0;
-    idle(2);
-    psel = 1'b0;
-    penable = 1'b0;
-    rst_n = 1'b1;
-    // a window read abandoned in its wait states
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = 1'b0;
-    paddr = 18'h2_0040;
-    next_clock();
-    penable = 1'b1;
-    next_clock();
-    rst_n = 1'b0;
-    psel  = 1'b1;
-    idle(2);
-    psel = 1'b0;
-    penable = 1'b0;
+    // a table write, a pulse table write and a window read abandoned in their wait states
+    start_access(1'b1, 18'h1_0008, 32'h600D_F00D);
+    reset_in_waits(3);
+    start_access(1'b1, 18'h1_C41C, 32'h600D_F00D);
+    reset_in_waits(4);
+    start_access(1'b0, 18'h2_0040);
+    reset_in_waits(1);
     // access in the first clock after the release
-    rst_n = 1'b1;
     write(18'h0_0014, 32'h3);
     read_expect(18'h0_0014, 32'h3);
     reset_block(2);
@@ -2261,14 +2284,7 @@ module tb_ub_regfile;
       write(18'(chan_base(k) + 'h104), 32'h20);
       if (!irq) fail("irq low with sel_in_window enabled");
       read_expect(18'(chan_base(k) + 'h104), 32'h20);
-      psel = 1'b1;
-      penable = 1'b0;
-      pwrite = 1'b1;
-      paddr = 18'(chan_base(k) + 'h100);
-      pwdata = 32'h20;
-      pstrb = 4'hF;
-      next_clock();
-      penable = 1'b1;
+      start_access(1'b1, 18'(chan_base(k) + 'h100), 32'h20);
       force_chan_events[k] = '{sel_in_window: 1'b1, default: 1'b0};
       next_clock();
       psel = 1'b0;
@@ -2386,7 +2402,6 @@ module tb_ub_regfile;
 
   task automatic test_ff_registers();
     logic [31:0] kept;
-    int copy_before;
     quiet = 1'b1;
     land_percent = 100;
     refuse_percent = 0;
@@ -2446,13 +2461,8 @@ module tb_ub_regfile;
 
       // refused while pending, and refused by value in the copy clock
       write(18'(chan_base(k) + 'h0B8), 32'h200);
-      to_phase(3);
-      write(18'h0_0008, 32'h100 << k);
-      write(18'(chan_base(k) + 'h0CC), 32'h2, 1'b1);
-      to_phase(14);
-      copy_before = n_copy[2+k];
-      write(18'(chan_base(k) + 'h0B8), 32'h0, 1'b1);
-      if (n_copy[2+k] != copy_before + 1) fail("channel bank did not copy at the boundary");
+      commit_across_copy(k, 18'(chan_base(k) + 'h0CC), 32'h2, 18'(chan_base(k) + 'h0B8), 32'h0,
+                         1'b1);
       if (chan_active[k].ff.length !== 11'h200) fail("copy lost the pending FF_LENGTH");
       read_expect(18'(chan_base(k) + 'h0B8), 32'h200);
       read_expect(18'(chan_base(k) + 'h0CC), 32'h9);
@@ -2495,6 +2505,7 @@ module tb_ub_regfile;
 
   task automatic test_ff_status();
     ff_status_t ff;
+    chan_events_t events;
     logic [31:0] want;
     quiet = 1'b1;
     fixed_status = 1'b1;
@@ -2521,37 +2532,9 @@ module tb_ub_regfile;
     // learned, dropped and refused: sticky, enabled into irq, cleared by one
     for (int k = 0; k < NUM_CHANNELS; k++) begin
       for (int b = 6; b < 9; b++) begin
-        write(18'(chan_base(k) + 'h100), CH_STATUS_ALL);
-        write(18'(chan_base(k) + 'h104), CH_STATUS_ALL ^ (32'h1 << b));
-        force_chan_events[k] = '0;
-        force_chan_events[k].ff = ff_events_t'(3'b001 << (b - 6));
-        next_clock();
-        force_chan_events[k] = '0;
-        next_clock();
-        if (irq) fail($sformatf("irq from CH_STATUS bit %0d with its enable low", b));
-        read_expect(18'(chan_base(k) + 'h100), 32'h1 << b);
-        write(18'(chan_base(k) + 'h104), 32'h1 << b);
-        if (!irq) fail($sformatf("irq low with CH_STATUS bit %0d enabled", b));
-        // a clear that meets an event on the same bit leaves it set
-        psel = 1'b1;
-        penable = 1'b0;
-        pwrite = 1'b1;
-        paddr = 18'(chan_base(k) + 'h100);
-        pwdata = 32'h1 << b;
-        pstrb = 4'hF;
-        next_clock();
-        penable = 1'b1;
-        force_chan_events[k].ff = ff_events_t'(3'b001 << (b - 6));
-        next_clock();
-        psel = 1'b0;
-        penable = 1'b0;
-        force_chan_events[k] = '0;
-        read_expect(18'(chan_base(k) + 'h100), 32'h1 << b);
-        if (!irq) fail("feedforward status cleared by a write that met an event");
-        write(18'(chan_base(k) + 'h100), 32'h1 << b);
-        read_expect(18'(chan_base(k) + 'h100), 32'h0);
-        if (irq) fail("irq stayed high after the feedforward status clear");
-        write(18'(chan_base(k) + 'h104), 32'h0);
+        events = '0;
+        events.ff = ff_events_t'(3'b001 << (b - 6));
+        status_bit_irq(k, b, events);
       end
     end
     fixed_status = 1'b0;
@@ -2732,8 +2715,8 @@ module tb_ub_regfile;
   task automatic test_vs_status();
     vs_role_e roles[4] = '{VS_STANDALONE, VS_LEADER, VS_FOLLOWER, VS_INVALID};
     logic [3:0] first[5] = '{4'b0000, 4'b0001, 4'b0010, 4'b0100, 4'b1000};
+    chan_events_t events;
     logic [31:0] want;
-    int position;
     quiet = 1'b1;
     fixed_status = 1'b1;
     for (int k = 0; k < NUM_CHANNELS; k++) fixed_chan_status[k] = '0;
@@ -2773,43 +2756,11 @@ module tb_ub_regfile;
     // vs_overflow, group_trip and rearm_group: sticky, enabled into irq, cleared by one
     for (int k = 0; k < NUM_CHANNELS; k++) begin
       for (int flag = 0; flag < 3; flag++) begin
-        position = 9 + flag;
-        write(18'(chan_base(k) + 'h100), CH_STATUS_ALL);
-        write(18'(chan_base(k) + 'h104), CH_STATUS_ALL ^ (32'h1 << position));
-        force_chan_events[k] = '0;
-        force_chan_events[k].vs_overflow = flag == 0;
-        force_chan_events[k].group_trip = flag == 1;
-        force_chan_events[k].rearm_group = flag == 2;
-        next_clock();
-        force_chan_events[k] = '0;
-        next_clock();
-        if (irq) fail($sformatf("irq from CH_STATUS bit %0d with its enable low", position));
-        read_expect(18'(chan_base(k) + 'h100), 32'h1 << position);
-        write(18'(chan_base(k) + 'h104), 32'h1 << position);
-        if (!irq) fail($sformatf("irq low with CH_STATUS bit %0d enabled", position));
-        // a clear that meets an event on the same bit leaves it set
-        psel = 1'b1;
-        penable = 1'b0;
-        pwrite = 1'b1;
-        paddr = 18'(chan_base(k) + 'h100);
-        pwdata = 32'h1 << position;
-        pstrb = 4'hF;
-        next_clock();
-        penable = 1'b1;
-        force_chan_events[k].vs_overflow = flag == 0;
-        force_chan_events[k].group_trip = flag == 1;
-        force_chan_events[k].rearm_group = flag == 2;
-        next_clock();
-        psel = 1'b0;
-        penable = 1'b0;
-        force_chan_events[k] = '0;
-        read_expect(18'(chan_base(k) + 'h100), 32'h1 << position);
-        if (!irq) fail($sformatf("CH_STATUS bit %0d cleared by a write that met an event",
-                                 position));
-        write(18'(chan_base(k) + 'h100), 32'h1 << position);
-        read_expect(18'(chan_base(k) + 'h100), 32'h0);
-        if (irq) fail($sformatf("irq stayed high after the clear of CH_STATUS bit %0d", position));
-        write(18'(chan_base(k) + 'h104), 32'h0);
+        events = '0;
+        events.vs_overflow = flag == 0;
+        events.group_trip = flag == 1;
+        events.rearm_group = flag == 2;
+        status_bit_irq(k, 9 + flag, events);
       end
     end
     fixed_status = 1'b0;
@@ -2819,7 +2770,6 @@ module tb_ub_regfile;
   // PULSED OPERATION
   task automatic test_pulse_registers();
     int c;
-    int copy_before;
     quiet = 1'b1;
     land_percent = 100;
     refuse_percent = 0;
@@ -2840,13 +2790,7 @@ module tb_ub_regfile;
 
       // the fields land with the bank, refused while pending and taken in the copy clock
       write(18'(c + 'h004), 32'h0_0ABC + k);
-      to_phase(3);
-      write(18'h0_0008, 32'h100 << k);
-      write(18'(c + 'h0E0), 32'h7, 1'b1);
-      to_phase(14);
-      copy_before = n_copy[2+k];
-      write(18'(c + 'h0DC), 32'h2);
-      if (n_copy[2+k] != copy_before + 1) fail("channel bank did not copy at the boundary");
+      commit_across_copy(k, 18'(c + 'h0E0), 32'h7, 18'(c + 'h0DC), 32'h2, 1'b0);
       if (chan_active[k].pulse.enable !== 1'b1 || chan_active[k].pulse.capture !== 1'b0
           || chan_active[k].pulse.delay !== 16'h8001 || chan_active[k].sp_amp !== 18'h0_0ABC + k)
         fail($sformatf("channel %0d pulse fields after the copy: %h", k, chan_active[k].pulse));
@@ -2996,39 +2940,7 @@ module tb_ub_regfile;
     for (int k = 0; k < NUM_CHANNELS; k++) fixed_chan_status[k] = '0;
 
     for (int k = 0; k < NUM_CHANNELS; k++) begin
-      c = chan_base(k);
-      for (int b = 12; b < 16; b++) begin
-        write(18'(c + 'h100), CH_STATUS_ALL);
-        write(18'(c + 'h104), CH_STATUS_ALL ^ (32'h1 << b));
-        force_chan_events[k] = pulse_event(b);
-        next_clock();
-        force_chan_events[k] = '0;
-        next_clock();
-        if (irq) fail($sformatf("irq from CH_STATUS bit %0d with its enable low", b));
-        read_expect(18'(c + 'h100), 32'h1 << b);
-        write(18'(c + 'h104), 32'h1 << b);
-        if (!irq) fail($sformatf("irq low with CH_STATUS bit %0d enabled", b));
-        // a clear that meets an event on the same bit leaves it set
-        psel = 1'b1;
-        penable = 1'b0;
-        pwrite = 1'b1;
-        paddr = 18'(c + 'h100);
-        pwdata = 32'h1 << b;
-        pstrb = 4'hF;
-        next_clock();
-        penable = 1'b1;
-        force_chan_events[k] = pulse_event(b);
-        next_clock();
-        psel = 1'b0;
-        penable = 1'b0;
-        force_chan_events[k] = '0;
-        read_expect(18'(c + 'h100), 32'h1 << b);
-        if (!irq) fail($sformatf("CH_STATUS bit %0d cleared by a write that met an event", b));
-        write(18'(c + 'h100), 32'h1 << b);
-        read_expect(18'(c + 'h100), 32'h0);
-        if (irq) fail($sformatf("irq stayed high after the clear of CH_STATUS bit %0d", b));
-        write(18'(c + 'h104), 32'h0);
-      end
+      for (int b = 12; b < 16; b++) status_bit_irq(k, b, pulse_event(b));
     end
     fixed_status = 1'b0;
     reset_block(3);
