@@ -121,7 +121,7 @@ coverage-top: $(COVERAGE_TOP)
 	+@$(SHELL) dv/scripts/run_targets.sh "$(MAKE) BUILD=$(COVERAGE_RUNS) COVERAGE_BINARY=$(COVERAGE_TOP)" \
 	  $(COVERAGE_BUILD)/top.log $(COVERAGE_TESTS)
 
-$(COVERAGE_UNITS): $(COVERAGE_SOURCES) $(wildcard dv/unit/*/*.sv dv/unit/*/*.f dv/unit/*/*.py \
+$(COVERAGE_UNITS): $(COVERAGE_SOURCES) $(wildcard dv/unit/*/*.sv dv/unit/*/*.svh dv/unit/*/*.f dv/unit/*/*.py \
   dv/tests/cases/ctrl_unit.* dv/formal/rational/*.sv) dv/coverage/run_units.py $(COVERAGE_RUNTIME)
 	@mkdir -p $(@D)
 	@echo "unit benches with coverage -> $(@D)"

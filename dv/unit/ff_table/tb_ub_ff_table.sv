@@ -5,7 +5,6 @@ module tb_ub_ff_table;
   localparam longint WATCHDOG_CLOCKS = 4_000_000;
   localparam int unsigned MAX_REPORTS = 30;
   localparam int unsigned NUM_EVENTS = 3;
-  localparam int unsigned MAX_FIELDS = 13;
   localparam int unsigned CAUSE_W = $bits(ff_cause_t);
   localparam int unsigned NUM_STOPS = 5;  // trip, mode, clear, disable, RF pulse end
   localparam int unsigned NUM_PHASES = 4;  // delay to tail
@@ -72,68 +71,7 @@ module tb_ub_ff_table;
       .events_o      (events)
   );
 
-  int unsigned errors = 0;
-  longint clock = 0;  // clocks since the release of reset
-  longint total_clocks = 0;
-  int unsigned segment = 0;
-
-  int unsigned errors_by_kind[string];  // by the first word of the message
-
-  task automatic check(input logic ok, input string what);
-    string word;
-    if (!ok) begin
-      void'($sscanf(what, "%s", word));
-      if (errors_by_kind.exists(word)) errors_by_kind[word]++;
-      else errors_by_kind[word] = 1;
-      errors++;
-      if (errors <= MAX_REPORTS) begin
-        $error("segment %0d clock %0d: %s", segment, clock, what);
-      end
-    end
-  endtask
-
-  // VECTORS
-  int     vectors;
-  string  line;
-  string  kind;
-  longint at;
-  longint field              [MAX_FIELDS];  // numbers after the clock
-  logic   have_record = 1'b0;
-
-  task automatic next_record();
-    have_record = 1'b0;
-    while (!$feof(
-        vectors
-    )) begin
-      void'($fgets(line, vectors));
-      // A line that ends before the last field makes some simulators return
-      // -1, so the record is recognized by its kind and clock alone.
-      if ($sscanf(line, "%s %d", kind, at) != 2) begin
-        continue;
-      end
-      void'($sscanf(
-          line,
-          "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
-          kind,
-          at,
-          field[0],
-          field[1],
-          field[2],
-          field[3],
-          field[4],
-          field[5],
-          field[6],
-          field[7],
-          field[8],
-          field[9],
-          field[10],
-          field[11],
-          field[12]
-      ));
-      have_record = 1'b1;
-      return;
-    end
-  endtask
+`include "ub_vector_bench.svh"
 
   // EXPECTED OUTPUTS
   logic value_known = 1'b1;
@@ -172,7 +110,6 @@ module tb_ub_ff_table;
   int unsigned busy_falls = 0;
   longint busy_longest = 0;
   int unsigned cause_windows = 0;
-  int unsigned resets = 0;
   int unsigned pulsed_clocks = 0;
   int unsigned sequencer_accepts = 0;
   int unsigned pulse_ends = 0;
@@ -180,7 +117,6 @@ module tb_ub_ff_table;
   int unsigned stops_expected = 0;
   int unsigned stops_seen = 0;
   int unsigned stops_by_cause[NUM_STOPS][NUM_PHASES];
-  longint end_counts[6];
 
   // INPUTS
   ff_access_t access_held;
@@ -514,107 +450,56 @@ module tb_ub_ff_table;
     end
   endtask
 
-  always @(posedge clk) begin
-    if (total_clocks > WATCHDOG_CLOCKS) begin
-      $fatal(1, "watchdog: no end after %0d clocks", WATCHDOG_CLOCKS);
+  // The error and clamp words of a frame are offered in its first clock.
+  function automatic void after_records();
+    if (clock % FRAME_CLOCKS == 0) begin
+      error = error_next;
+      clamp = clamp_next;
     end
-  end
+  endfunction
 
-  // MAIN LOOP
-  // Inputs of a clock are driven just after the edge that starts it, and
-  // outputs are checked at its falling edge.
+  // Events that could only show within the reset are dropped.
+  task automatic reset_record();
+    foreach (expected_events[index]) begin
+      check(expected_events[index].first >= clock - 1, $sformatf(
+            "%s event of clock %0d not seen before the reset",
+            event_name(
+                expected_events[index].kind
+            ),
+            expected_events[index].first
+            ));
+    end
+    expected_events.delete();
+    result_active = 1'b0;
+    access_until  = -1;
+    busy_first    = -1;
+    stop_clock    = -1;
+    cause_first   = -1;
+    cause_last    = -1;
+  endtask
+
+  task automatic check_clock();
+    if (pulsed) pulsed_clocks++;
+    if (pulse_accept) sequencer_accepts++;
+    if (pulse_end) begin
+      pulse_ends++;
+      if (status.state != FF_IDLE) pulse_drops++;
+    end
+    check_value();
+    check_stop();
+    check_status();
+    check_events();
+    check_result();
+  endtask
+
   initial begin
-    string path;
-    logic  done;
-    if (!$value$plusargs("vectors=%s", path)) begin
-      $fatal(1, "no +vectors= file given");
-    end
-    vectors = $fopen(path, "r");
-    if (vectors == 0) begin
-      $fatal(1, "cannot open %s", path);
-    end
-
     bank        = '0;
     iq_mode     = 1'b1;
     pulsed      = 1'b0;
     trip        = 1'b0;
     hold        = 1'b0;
     access_held = '0;
-    clock       = 0;
-    drive_timing();
-    idle_inputs();
-    next_record();
-    repeat (3) @(posedge clk);
-    #1 rst_n = 1'b1;
-
-    done = 1'b0;
-    while (!done) begin
-      drive_timing();
-      idle_inputs();
-      while (have_record && at == clock && kind != "Z" && kind != "END") begin
-        apply_record();
-        next_record();
-      end
-      if (clock % FRAME_CLOCKS == 0) begin
-        error = error_next;
-        clamp = clamp_next;
-      end
-      check(!have_record || at > clock || (at == clock && (kind == "Z" || kind == "END")),
-            $sformatf("vector record %s for clock %0d is late", kind, at));
-
-      if (have_record && kind == "END" && at == clock) begin
-        end_counts[0] = field[0];
-        end_counts[1] = field[1];
-        end_counts[2] = field[2];
-        end_counts[3] = field[3];
-        end_counts[4] = field[4];
-        end_counts[5] = field[5];
-        done = 1'b1;
-      end else if (have_record && kind == "Z" && at == clock) begin
-        // reset: events that could only show within it are dropped
-        foreach (expected_events[index]) begin
-          check(expected_events[index].first >= clock - 1, $sformatf(
-                "%s event of clock %0d not seen before the reset",
-                event_name(
-                    expected_events[index].kind
-                ),
-                expected_events[index].first
-                ));
-        end
-        expected_events.delete();
-        rst_n = 1'b0;
-        repeat (int'(field[0])) @(posedge clk);
-        #1 rst_n = 1'b1;
-        clock = 0;
-        segment++;
-        resets++;
-        result_active = 1'b0;
-        access_until  = -1;
-        busy_first    = -1;
-        stop_clock    = -1;
-        cause_first   = -1;
-        cause_last    = -1;
-        next_record();
-      end else begin
-        @(negedge clk);
-        if (pulsed) pulsed_clocks++;
-        if (pulse_accept) sequencer_accepts++;
-        if (pulse_end) begin
-          pulse_ends++;
-          if (status.state != FF_IDLE) pulse_drops++;
-        end
-        check_value();
-        check_stop();
-        check_status();
-        check_events();
-        check_result();
-        @(posedge clk);
-        #1;
-        clock++;
-        total_clocks++;
-      end
-    end
-    $fclose(vectors);
+    run_vectors();
 
     check(expected_events.size() == 0, "expected events left at the end");
     check(
@@ -624,7 +509,7 @@ module tb_ub_ff_table;
     check(read_checks == end_counts[3] && write_checks == end_counts[4],
           "result count differs from the vectors");
     check(stops_expected == end_counts[5], "stop count differs from the vectors");
-    $display("clocks %0d in %0d segments, resets %0d", total_clocks, segment + 1, resets);
+    $display("clocks %0d in %0d segments, resets %0d", total_clocks, resets + 1, resets);
     $display("value checks %0d (%0d with a table value), status checks %0d", value_checks,
              value_played, status_checks);
     $display("reads %0d (%0d paired across a swap), writes %0d", read_checks, reads_paired,
@@ -641,12 +526,7 @@ module tb_ub_ff_table;
                stops_by_cause[cause][0], stops_by_cause[cause][1], stops_by_cause[cause][2],
                stops_by_cause[cause][3]);
     end
-    if (errors != 0) begin
-      foreach (errors_by_kind[word]) $display("mismatches of %s: %0d", word, errors_by_kind[word]);
-      $fatal(1, "feedforward table check failed with %0d errors", errors);
-    end
-    $display("TEST PASSED");
-    $finish;
+    finish_run("feedforward table");
   end
 
 endmodule

@@ -4,8 +4,6 @@ module tb_ub_pulse_seq;
 
   localparam longint WATCHDOG_CLOCKS = 3_000_000;
   localparam int unsigned MAX_REPORTS = 30;
-  localparam int unsigned MAX_FIELDS = 12;
-  localparam int unsigned NUM_COUNTS = 6;
 
   logic            clk = 1'b0;
   logic            rst_n = 1'b0;
@@ -53,67 +51,7 @@ module tb_ub_pulse_seq;
       .events_o     (events)
   );
 
-  int unsigned errors = 0;
-  longint clock = 0;  // clocks since the release of reset
-  longint total_clocks = 0;
-  int unsigned epoch = 0;
-  int unsigned errors_by_kind[string];  // by the first word of the message
-
-  task automatic check(input logic ok, input string what);
-    string word;
-    if (!ok) begin
-      void'($sscanf(what, "%s", word));
-      if (errors_by_kind.exists(word)) errors_by_kind[word]++;
-      else errors_by_kind[word] = 1;
-      errors++;
-      if (errors <= MAX_REPORTS) begin
-        $error("epoch %0d clock %0d: %s", epoch, clock, what);
-      end
-    end
-  endtask
-
-  // VECTORS
-  int     vectors;
-  string  line;
-  string  kind;
-  longint at;
-  longint field              [MAX_FIELDS];
-  logic   have_record = 1'b0;
-
-  task automatic next_record();
-    have_record = 1'b0;
-    while (!$feof(
-        vectors
-    )) begin
-      void'($fgets(line, vectors));
-      // A line that ends before the last field makes some simulators return
-      // -1, so the record is recognized by its kind and clock alone.
-      if ($sscanf(line, "%s %d", kind, at) != 2) begin
-        continue;
-      end
-      foreach (field[index]) field[index] = 0;
-      void'($sscanf(
-          line,
-          "%s %d %d %d %d %d %d %d %d %d %d %d %d %d",
-          kind,
-          at,
-          field[0],
-          field[1],
-          field[2],
-          field[3],
-          field[4],
-          field[5],
-          field[6],
-          field[7],
-          field[8],
-          field[9],
-          field[10],
-          field[11]
-      ));
-      have_record = 1'b1;
-      return;
-    end
-  endtask
+`include "ub_vector_bench.svh"
 
   // EXPECTED OUTPUTS
   pulse_status_t   status_expected;
@@ -131,10 +69,8 @@ module tb_ub_pulse_seq;
   // SUMMARY
   int unsigned     output_checks = 0;
   int unsigned     playing_checks = 0;
-  longint          seen[NUM_COUNTS] = '{0, 0, 0, 0, 0, 0};  // accepts, events, reads, writes
-  longint          expected_counts[NUM_COUNTS];
+  longint          seen[END_COUNTS] = '{0, 0, 0, 0, 0, 0};  // accepts, events, reads, writes
   int unsigned     result_clocks = 0;
-  int unsigned     resets = 0;
 
   // INPUTS
   pulse_access_t   access_held;
@@ -230,7 +166,7 @@ module tb_ub_pulse_seq;
   endtask
 
   // CHECKS
-  task automatic check_outputs();
+  task automatic check_clock();
     output_checks++;
     check(!$isunknown(
         {accept, pulse_end, hold, playing, segment, flags, status, events}
@@ -285,101 +221,43 @@ module tb_ub_pulse_seq;
     end
   endtask
 
-  always @(posedge clk) begin
-    if (total_clocks > WATCHDOG_CLOCKS) begin
-      $fatal(1, "watchdog: no end after %0d clocks", WATCHDOG_CLOCKS);
-    end
-  end
+  // Every input comes straight from its record
+  function automatic void after_records();
+  endfunction
 
-  // MAIN LOOP
-  // Inputs of a clock are driven just after the edge that starts it, and
-  // outputs are checked at its falling edge.
+  // The register file and fault manager return to their reset values.
+  task automatic reset_record();
+    bank          = '0;
+    follower      = 1'b0;
+    trip          = 1'b0;
+    trigger       = 1'b0;
+    swap          = 1'b0;
+    mode_change   = 1'b0;
+    access.req    = 1'b0;
+    result_active = 1'b0;
+    access_until  = -1;
+  endtask
+
   initial begin
-    string path;
-    logic  done;
-    if (!$value$plusargs("vectors=%s", path)) begin
-      $fatal(1, "no +vectors= file given");
-    end
-    vectors = $fopen(path, "r");
-    if (vectors == 0) begin
-      $fatal(1, "cannot open %s", path);
-    end
-
     bank        = '0;
     follower    = 1'b0;
     trip        = 1'b0;
     access_held = '0;
-    clock       = 0;
-    drive_timing();
-    idle_inputs();
-    next_record();
-    repeat (3) @(posedge clk);
-    #1 rst_n = 1'b1;
+    run_vectors();
 
-    done = 1'b0;
-    while (!done) begin
-      drive_timing();
-      idle_inputs();
-      while (have_record && at == clock && kind != "Z" && kind != "END") begin
-        apply_record();
-        next_record();
-      end
-      check(!have_record || at > clock || (at == clock && (kind == "Z" || kind == "END")),
-            $sformatf("vector record %s for clock %0d is late", kind, at));
-
-      if (!have_record) begin
-        check(1'b0, "vectors end without an END record");
-        done = 1'b1;
-      end else if (kind == "END" && at == clock) begin
-        foreach (expected_counts[index]) expected_counts[index] = field[index];
-        done = 1'b1;
-      end else if (kind == "Z" && at == clock) begin
-        // reset: the register file and fault manager return to their reset values
-        rst_n         = 1'b0;
-        bank          = '0;
-        follower      = 1'b0;
-        trip          = 1'b0;
-        trigger       = 1'b0;
-        swap          = 1'b0;
-        mode_change   = 1'b0;
-        access.req    = 1'b0;
-        result_active = 1'b0;
-        access_until  = -1;
-        repeat (int'(field[0])) @(posedge clk);
-        #1 rst_n = 1'b1;
-        clock = 0;
-        epoch++;
-        resets++;
-        next_record();
-      end else begin
-        @(negedge clk);
-        check_outputs();
-        @(posedge clk);
-        #1;
-        clock++;
-        total_clocks++;
-      end
-    end
-    $fclose(vectors);
-
-    check(seen[0] == expected_counts[0], $sformatf(
-          "accepted triggers %0d, vectors %0d", seen[0], expected_counts[0]));
-    check(seen[1] == expected_counts[1] && seen[2] == expected_counts[2] &&
-              seen[3] == expected_counts[3], "event count differs from the vectors");
-    check(seen[4] == expected_counts[4] && seen[5] == expected_counts[5],
+    check(seen[0] == end_counts[0], $sformatf(
+          "accepted triggers %0d, vectors %0d", seen[0], end_counts[0]));
+    check(seen[1] == end_counts[1] && seen[2] == end_counts[2] &&
+              seen[3] == end_counts[3], "event count differs from the vectors");
+    check(seen[4] == end_counts[4] && seen[5] == end_counts[5],
           "result count differs from the vectors");
-    $display("clocks %0d in %0d epochs, resets %0d", total_clocks, epoch + 1, resets);
+    $display("clocks %0d in %0d epochs, resets %0d", total_clocks, resets + 1, resets);
     $display("output checks %0d (%0d playing), result clocks %0d", output_checks, playing_checks,
              result_clocks);
     $display("events accepted %0d, refused %0d, stopped %0d, ended %0d", seen[0], seen[1], seen[2],
              seen[3]);
     $display("reads %0d, writes %0d", seen[4], seen[5]);
-    if (errors != 0) begin
-      foreach (errors_by_kind[word]) $display("mismatches of %s: %0d", word, errors_by_kind[word]);
-      $fatal(1, "pulse sequencer check failed with %0d errors", errors);
-    end
-    $display("TEST PASSED");
-    $finish;
+    finish_run("pulse sequencer");
   end
 
 endmodule
