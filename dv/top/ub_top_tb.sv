@@ -302,6 +302,11 @@ module ub_top_tb;
     end
   endtask
 
+  task automatic commit_and_wait(input logic [31:0] banks, input int unsigned limit_clocks);
+    apb.write_ok(global_addr(REG_COMMIT), banks);
+    wait_commit_landed(banks, limit_clocks);
+  endtask
+
   task automatic write_freq(input logic [47:0] word);
     apb.write_ok(synth_addr(REG_FREQ_LO), word[31:0]);
     apb.write_ok(synth_addr(REG_FREQ_HI), 32'(word[47:32]));

@@ -100,8 +100,7 @@
   // COMMON SET-UP
   task automatic start_synth(input logic [47:0] word);
     write_freq(word);
-    apb.write_ok(global_addr(REG_COMMIT), 32'h1 << COMMIT_SYNTH_BIT);
-    wait_commit_landed(32'h1 << COMMIT_SYNTH_BIT, 300);
+    commit_and_wait(32'h1 << COMMIT_SYNTH_BIT, 300);
   endtask
 
   task automatic write_loop_gains(input int unsigned ch);

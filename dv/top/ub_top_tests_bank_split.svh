@@ -255,8 +255,7 @@
   endtask
 
   task automatic split_commit();
-    apb.write_ok(global_addr(REG_COMMIT), commit_all_channels());
-    wait_commit_landed(commit_all_channels(), 40);
+    commit_and_wait(commit_all_channels(), 40);
   endtask
 
   // Shadow writes start once the bank before has landed, unless they were

@@ -266,11 +266,6 @@
     write_chan(ch, REG_CAPTURE_CTRL, capture_ctrl(source, decim_log2, post));
   endtask
 
-  task automatic capture_commit(input logic [31:0] banks);
-    apb.write_ok(global_addr(REG_COMMIT), banks);
-    wait_commit_landed(banks, 40);
-  endtask
-
   // FREEZE
   // Polls CH_STATE until the buffer shows frozen. `seen` is the clock of the
   // read that first saw it, and `exact` says that an earlier read saw it running.
@@ -479,7 +474,7 @@
     banks = commit_all_channels();
     for (int ch = 0; ch < NUM_CHANNELS; ch++) capture_setup_channel(ch, CAPTURE_CAVITY, 0, post[ch]);
     apb.write_ok(chan_addr(1, REG_CH_IRQ_ENABLE), 32'h1 << CH_STATUS_CAPTURE_FROZEN);
-    capture_commit(banks);
+    commit_and_wait(banks, 40);
     for (int ch = 0; ch < NUM_CHANNELS; ch++) capture_expect_frozen_state(ch, 1'b0, $sformatf("channel %0d before trips", ch));
 
     // Reads at full rate while capture runs, once every word has been written
@@ -497,7 +492,7 @@
         write_chan(ch, REG_FWD_FRAMES, 32'(capture_trip_frames));
       end
     end
-    capture_commit(banks);
+    commit_and_wait(banks, 40);
     for (int ch = 0; ch < NUM_CHANNELS; ch += 3) begin
       wait_clock(ARM_CLOCK + 100 + 120 * ch);
       interlocks.open_chain(ch, $urandom_range(12000, 100));
@@ -554,7 +549,7 @@
     // A first trip measures the clocks from the interlock's start edge to the
     // latch edge, and the second puts the re-arm on the latch clock.
     write_chan(0, REG_CAPTURE_CTRL, capture_ctrl(CAPTURE_CAVITY, 0, 0));
-    capture_commit(32'h1 << COMMIT_CHAN_BIT);
+    commit_and_wait(32'h1 << COMMIT_CHAN_BIT, 40);
     for (int attempt = 0; attempt < 2; attempt++) begin
       longint start_edge;
       longint latch;
@@ -635,7 +630,7 @@
     capture_start_stimulus();
     banks = commit_all_channels();
     for (int ch = 0; ch < NUM_CHANNELS; ch++) capture_setup_channel(ch, ch % 3, 0, post[ch]);
-    capture_commit(banks);
+    commit_and_wait(banks, 40);
     wait_clock(17000);
 
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
@@ -646,7 +641,7 @@
     // A new post count and a second trigger while counting change nothing.
     wait_clock(trigger[0] + 400);
     write_chan(0, REG_CAPTURE_CTRL, capture_ctrl(CAPTURE_CAVITY, 0, 7));
-    capture_commit(32'h1 << COMMIT_CHAN_BIT);
+    commit_and_wait(32'h1 << COMMIT_CHAN_BIT, 40);
     apb.write_ok(chan_addr(0, REG_CAPTURE_CMD), 32'h1 << CAPTURE_CMD_TRIGGER);
     wait_clocks(60);
     capture_expect_frozen_state(0, 1'b0, "channel 0 counting after a new post count and a second trigger");
@@ -708,7 +703,7 @@
       write_chan(ch, REG_CAPTURE_CTRL, capture_ctrl(ch % 3, decim[ch], repost[ch]));
       apb.write_ok(chan_addr(ch, REG_CH_STATUS), 32'h1F);
     end
-    capture_commit(banks);
+    commit_and_wait(banks, 40);
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
       timed_write(chan_addr(ch, REG_CAPTURE_CMD), 32'h1 << CAPTURE_CMD_REARM, done);
       rearm_clock[ch] = done + 1;
@@ -757,7 +752,7 @@
 
     // Source 3 is the vector-sum output, written one clock after the cavity DDC output.
     write_chan(1, REG_CAPTURE_CTRL, capture_ctrl(CAPTURE_SUM, 0, 5));
-    capture_commit(32'h1 << (COMMIT_CHAN_BIT + 1));
+    commit_and_wait(32'h1 << (COMMIT_CHAN_BIT + 1), 40);
     expect_read(chan_addr(1, REG_CAPTURE_CTRL), capture_ctrl(CAPTURE_SUM, 0, 5), "CAPTURE_CTRL source 3 reads back");
     timed_write(chan_addr(1, REG_CAPTURE_CMD), (32'h1 << CAPTURE_CMD_REARM) | (32'h1 << CAPTURE_CMD_TRIGGER), done);
     capture_wait_frozen(1, done + 4 * (5 + 2) + 400, seen, exact);
@@ -778,7 +773,7 @@
     // by a re-arm, so a word held back at one freeze would show at address 0
     // of the next buffer.
     for (int ch = 0; ch < 2; ch++) write_chan(ch, REG_CAPTURE_CTRL, capture_ctrl(ch, 0, 0));
-    capture_commit(32'h3 << COMMIT_CHAN_BIT);
+    commit_and_wait(32'h3 << COMMIT_CHAN_BIT, 40);
     for (int k = 0; k < 8; k++) begin
       int ch;
       longint rearmed;
@@ -799,7 +794,7 @@
     // from address 0 on is matched to its frame, and the gaps must run 2, ...,
     // 2, 8, ... with the change at the first frame written from the copy edge.
     write_chan(0, REG_CAPTURE_CTRL, capture_ctrl(CAPTURE_CAVITY, 1, 30));
-    capture_commit(32'h1 << COMMIT_CHAN_BIT);
+    commit_and_wait(32'h1 << COMMIT_CHAN_BIT, 40);
     timed_write(chan_addr(0, REG_CAPTURE_CMD), 32'h1 << CAPTURE_CMD_REARM, done);
     change_rearm = done + 1;
     wait_clocks(600);
@@ -854,7 +849,7 @@
     // after a presentation and a separate trigger two clocks later, in the next
     // presentation clock, whose frame the freeze drops.
     write_chan(0, REG_CAPTURE_CTRL, capture_ctrl(CAPTURE_CAVITY, 0, 0));
-    capture_commit(32'h1 << COMMIT_CHAN_BIT);
+    commit_and_wait(32'h1 << COMMIT_CHAN_BIT, 40);
     capture_read_pointer(0, pointer);
     check(pointer != CAPTURE_DEPTH - 1, $sformatf("channel 0 pointer %0d before the empty freezes", pointer));
     for (int together = 1; together >= 0; together--) begin
@@ -903,7 +898,7 @@
     capture_start_stimulus();
     banks = commit_all_channels();
     for (int ch = 0; ch < NUM_CHANNELS; ch++) capture_setup_channel(ch, ch % 3, 0, (ch == 0) ? 4000 : 10);
-    capture_commit(banks);
+    commit_and_wait(banks, 40);
     wait_clock(3000);
     for (int ch = 0; ch < NUM_CHANNELS; ch++) apb.write_ok(chan_addr(ch, REG_CAPTURE_CMD), 32'h1 << CAPTURE_CMD_TRIGGER);
     wait_clock(3400);
@@ -944,7 +939,7 @@
 
     // Capture again from the reset on
     for (int ch = 0; ch < NUM_CHANNELS; ch++) capture_setup_channel(ch, ch % 3, 0, 20);
-    capture_commit(banks);
+    commit_and_wait(banks, 40);
     landed = clock_count;
     wait_clock(2800);
     timed_write(chan_addr(0, REG_CAPTURE_CMD), 32'h1 << CAPTURE_CMD_TRIGGER, done);
@@ -1132,7 +1127,7 @@
                      (source == CAPTURE_DRIVE) ? (capture_drive_ap[ch] ? " (A/P)" : " (I/Q)") : "", decim_log2, post,
                      by_trip ? "trip" : "host trigger", early ? "one clock before" : "on");
     write_chan(ch, REG_CAPTURE_CTRL, capture_ctrl(source, decim_log2, post));
-    capture_commit(32'h1 << (COMMIT_CHAN_BIT + ch));
+    commit_and_wait(32'h1 << (COMMIT_CHAN_BIT + ch), 40);
     capture_rearm_clear(ch, latency, rearm_clock);
     first = capture_first_frame(latency, rearm_clock);
     planned = capture_write_edge(latency, first + CAPTURE_LEAD_WORDS * step) - longint'(early);
@@ -1181,7 +1176,7 @@
     end
     write_chan(ap_channel, REG_CH_CTRL, 32'h1 << CH_CTRL_MODE);
     expect_tripped(ap_channel, 1'b1, "amplitude/phase channel tripped for the mode change");
-    capture_commit(banks);
+    commit_and_wait(banks, 40);
     capture_trip_release(ap_channel);
     read_chan(ap_channel, REG_CH_STATE, value);
     check(value[CH_STATE_MODE] == 1'b1, $sformatf("channel %0d CH_STATE %h, amplitude/phase mode", ap_channel, value));
@@ -1252,7 +1247,7 @@
                      (rearm_phase < 0) ? "no re-arm" : $sformatf("re-arm %0d clocks before a sum output",
                                                                  rearm_phase));
     write_chan(ch, REG_CAPTURE_CTRL, capture_ctrl(CAPTURE_DRIVE, decim_log2, post));
-    capture_commit(32'h1 << (COMMIT_CHAN_BIT + ch));
+    commit_and_wait(32'h1 << (COMMIT_CHAN_BIT + ch), 40);
     capture_rearm_clear(ch, latency, rearm_clock);
     first = capture_first_frame(latency, rearm_clock);
     planned = capture_write_edge(latency, first + CAPTURE_LEAD_WORDS * step) - 1 + phase;
@@ -1356,7 +1351,7 @@
                      ch, old_ap ? "A/P" : "I/Q", new_ap ? "A/P" : "I/Q", decim_log2, post, phase,
                      (rearm_phase < 0) ? "no re-arm" : $sformatf("re-arm %0d clocks before a sum output", rearm_phase));
     write_chan(ch, REG_CAPTURE_CTRL, capture_ctrl(CAPTURE_DRIVE, decim_log2, post));
-    capture_commit(32'h1 << (COMMIT_CHAN_BIT + ch));
+    commit_and_wait(32'h1 << (COMMIT_CHAN_BIT + ch), 40);
     capture_rearm_clear(ch, latency, rearm_clock);
     first = capture_first_frame(latency, rearm_clock);
     planned = capture_write_edge(latency, first + CAPTURE_LEAD_WORDS * step) - 1 + phase;
@@ -1570,7 +1565,7 @@
     what = $sformatf("channel %0d, reads of channel %0d at phase %0d, trip %0d clocks from the write edge, post %0d", ch,
                      read_ch, phase, offset, post);
     write_chan(ch, REG_CAPTURE_CTRL, capture_ctrl(CAPTURE_CAVITY, 0, post));
-    capture_commit(32'h1 << (COMMIT_CHAN_BIT + ch));
+    commit_and_wait(32'h1 << (COMMIT_CHAN_BIT + ch), 40);
     capture_rearm_clear(ch, CAPTURE_LATENCY_DDC, rearm_clock);
     first = capture_first_frame(CAPTURE_LATENCY_DDC, rearm_clock);
     placed = capture_write_edge(CAPTURE_LATENCY_DDC, first + CAPTURE_LEAD_WORDS);

@@ -216,8 +216,7 @@
     end
     banks = commit_all_channels() | (32'h1 << COMMIT_SYNTH_BIT);
     if (!together) begin
-      apb.write_ok(global_addr(REG_COMMIT), banks);
-      wait_commit_landed(banks, 400);
+      commit_and_wait(banks, 400);
       banks = 32'h0;
     end
 
@@ -795,8 +794,7 @@
     write_chan(0, REG_SP_AMP, 32'd0);
     write_chan(0, REG_SP_PHASE, 32'd0);
     write_chan(0, REG_KP_RE, 32'd0);
-    apb.write_ok(global_addr(REG_COMMIT), 32'h1 << COMMIT_CHAN_BIT);
-    wait_commit_landed(32'h1 << COMMIT_CHAN_BIT, 40);
+    commit_and_wait(32'h1 << COMMIT_CHAN_BIT, 40);
     wait_clocks(2000);
     record_envelope = 1'b1;
     stats_channel = 0;
@@ -859,8 +857,7 @@
       write_chan(ch, REG_COLLAPSE_FRAMES, 32'(TRIP_COLLAPSE_FRAMES));
       banks[COMMIT_CHAN_BIT+ch] = 1'b1;
     end
-    apb.write_ok(global_addr(REG_COMMIT), banks);
-    wait_commit_landed(banks, 40);
+    commit_and_wait(banks, 40);
     wait_clocks(2000);
     for (int i = 1; i < NUM_INPUTS; i++) adc_forced[i] = 1'b0;
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
@@ -871,8 +868,7 @@
       drop_p[ch] = 1;
       drop_q[ch] = 1;
     end
-    apb.write_ok(global_addr(REG_COMMIT), banks);
-    wait_commit_landed(banks, 400);
+    commit_and_wait(banks, 400);
   endtask
 
   task automatic trip_in_dropout(input int unsigned ch, input int source);
@@ -1117,8 +1113,7 @@
     apb.write_ok(synth_addr(REG_ROT_COUNT), 32'(STEPS));
     apb.write_ok(synth_addr(REG_ROT_INTERVAL), 32'(INTERVAL));
     apb.write_ok(synth_addr(REG_ROT_START), 32'h1);
-    apb.write_ok(global_addr(REG_COMMIT), 32'h1 << COMMIT_SYNTH_BIT);
-    wait_commit_landed(32'h1 << COMMIT_SYNTH_BIT, 300);
+    commit_and_wait(32'h1 << COMMIT_SYNTH_BIT, 300);
     do begin
       apb.read_ok(global_addr(REG_ROT_STATE), value);
     end while (value[0] && int'(value[31:16]) > STEPS - 10);
@@ -1301,8 +1296,7 @@
     end
     check(held == 0, $sformatf("%0d reads show hold or a reference after a re-enable in the dropout", held));
     write_freq(HOLD_IQ_FREQ_WORD);
-    apb.write_ok(global_addr(REG_COMMIT), 32'h1 << COMMIT_SYNTH_BIT);
-    wait_commit_landed(32'h1 << COMMIT_SYNTH_BIT, LAND_LIMIT);
+    commit_and_wait(32'h1 << COMMIT_SYNTH_BIT, LAND_LIMIT);
 
     // Reference back
     end_dropout(clock_count + 4);

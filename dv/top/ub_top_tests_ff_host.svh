@@ -316,16 +316,9 @@
     ff_host_write_reg(chan_addr(ch, REG_FF_ERR_LIMIT), 32'(cfg.err_limit), what);
   endtask
 
-  task automatic ff_host_commit(input int ch);
-    logic [31:0] bank;
-    bank = 32'h1 << (COMMIT_CHAN_BIT + ch);
-    apb.write_ok(global_addr(REG_COMMIT), bank);
-    wait_commit_landed(bank, 400);
-  endtask
-
   task automatic ff_host_apply(input int ch, input ff_bank_t cfg, input string what);
     ff_host_write_config(ch, cfg, what);
-    ff_host_commit(ch);
+    commit_and_wait(32'h1 << (COMMIT_CHAN_BIT + ch), 400);
   endtask
 
   task automatic ff_host_expect_state(input int ch, input int state, input bit active, input bit pending,
@@ -654,7 +647,7 @@
                     err, waits, clock_count - 1));
     ff_host_expect_state(CH, FF_IDLE, 1'b0, 1'b0, 1'b1, "after the second release");
     ff_host_write_reg(chan_addr(CH, REG_FF_CTRL), 32'h1 << FF_CTRL_ENABLE, "enable during the clear");
-    ff_host_commit(CH);
+    commit_and_wait(32'h1 << (COMMIT_CHAN_BIT + CH), 400);
 
     // TRIGGERS WHILE BUSY
     // A read that still shows busy after the accepting clock proves busy in that clock.
@@ -796,7 +789,7 @@
     ff_host_soft_trigger(accept);
     wait_clock(ff_host_frame_clock(accept, cfg.delay + 150));
     write_chan(CH, REG_RATIO, ratio_word(2, 2, 0));
-    ff_host_commit(CH);
+    commit_and_wait(32'h1 << (COMMIT_CHAN_BIT + CH), 400);
     ff_host_expect_state(CH, FF_PLAY, 1'b0, 1'b0, 1'b0, "play goes on after the ratio change");
     ff_host_expect_cause(CH, 32'h1 << FF_CAUSE_RATIO, "ratio change in play");
     ff_host_expect_events(CH, 1'b0, 1'b1, 1'b0, "ratio change in play");
@@ -814,7 +807,7 @@
     ff_host_expect_cause(CH, 32'h0, "cause cleared by the next trigger");
     wait_clock(ff_host_frame_clock(accept, cfg.delay + 200));
     write_chan(CH, REG_RATIO, ratio_word(2, 2, 1));
-    ff_host_commit(CH);
+    commit_and_wait(32'h1 << (COMMIT_CHAN_BIT + CH), 400);
     wait_clock(ff_host_end_clock(accept, cfg) + 8);
     ff_host_expect_state(CH, FF_IDLE, 1'b0, 1'b0, 1'b0, "after the alignment change");
     ff_host_expect_count(CH, 2, 0, "after the alignment change");
@@ -1374,7 +1367,7 @@
     // COMMIT IN MID-PULSE
     ff_host_soft_trigger(accept);
     ff_host_write_config(CH, second, "second fields in play");
-    ff_host_commit(CH);
+    commit_and_wait(32'h1 << (COMMIT_CHAN_BIT + CH), 400);
     check(clock_count < ff_host_frame_clock(accept, first.delay + 12), "second fields landed in play");
     wait_clock(ff_host_end_clock(accept, first) + 4);
     ff_host_expect_cause(CH, 32'h0, "commit of fields in play");

@@ -29,8 +29,7 @@
       ff_write_bank(ch, bank);
       banks[COMMIT_CHAN_BIT+ch] = 1'b1;
     end
-    apb.write_ok(global_addr(REG_COMMIT), banks);
-    wait_commit_landed(banks, 40);
+    commit_and_wait(banks, 40);
   endtask
 
   function automatic logic [17:0] ff_window_addr(input int unsigned ch, input int unsigned entry, input bit q_word);
@@ -263,8 +262,7 @@
       write_chan(ch, REG_KP_RE, 32'd8192);
       ff_write_bank(ch, bank);
     end
-    apb.write_ok(global_addr(REG_COMMIT), commit_all_channels());
-    wait_commit_landed(commit_all_channels(), 40);
+    commit_and_wait(commit_all_channels(), 40);
 
     // Same table in every entry, written once the reset clear is done
     for (int k = 0; k < FF_LAT_LENGTH; k++) begin

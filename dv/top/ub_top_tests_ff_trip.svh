@@ -389,8 +389,7 @@
       write_chan(forward_ch, REG_FWD_FRAMES, 32'd1);
       forward_tone[forward_ch] = forward_tone_for(FF_TRIP_FORWARD);
     end
-    apb.write_ok(global_addr(REG_COMMIT), banks);
-    wait_commit_landed(banks, 40);
+    commit_and_wait(banks, 40);
 
     pickup_tone[collapse_ch] = forward_tone_for(FF_TRIP_CAVITY);
     plant_on = 1'b1;
@@ -682,8 +681,7 @@
                   $sformatf("%s, first pulse after the stopped swap", what));
 
     write_chan(ch, REG_FF_CTRL, 32'h0);
-    apb.write_ok(global_addr(REG_COMMIT), 32'h1 << (COMMIT_CHAN_BIT + ch));
-    wait_commit_landed(32'h1 << (COMMIT_CHAN_BIT + ch), 40);
+    commit_and_wait(32'h1 << (COMMIT_CHAN_BIT + ch), 40);
   endtask
 
   task automatic test_ff_trip();
@@ -846,8 +844,7 @@
     for (int ch = 0; ch < NUM_CHANNELS; ch++) write_chan(ch, REG_SP_AMP, 32'(FF_TRIP_SP_AMP));
     write_chan(1, REG_CH_CTRL, 32'(MODE_AP));
     write_chan(2, REG_CH_CTRL, 32'(MODE_SEL));
-    apb.write_ok(global_addr(REG_COMMIT), banks);
-    wait_commit_landed(banks, 40);
+    commit_and_wait(banks, 40);
     for (int ch = 0; ch < NUM_CHANNELS; ch++) ff_wait_idle(ch, FF_TRIP_IDLE_LIMIT);
     ff_trip_mode_table(mode_i, mode_q);
     ff_write_table(0, 0, mode_i, mode_q);

@@ -306,15 +306,13 @@
     apb.write_ok(chan_addr(1, REG_CH_CTRL), 32'h0);
 
     // Only the shadow decides, whatever the active bank holds.
-    apb.write_ok(global_addr(REG_COMMIT), 32'h1 << COMMIT_CHAN_BIT);
-    wait_commit_landed(32'h1 << COMMIT_CHAN_BIT, 40);
+    commit_and_wait(32'h1 << COMMIT_CHAN_BIT, 40);
     apb.write_ok(chan_addr(0, MAP_PULSE_CTRL), 32'h0);
     apb.write_ok(chan_addr(0, REG_CH_CTRL), 32'h2);
     expect_read(chan_addr(0, REG_CH_CTRL), 32'h2, "CH_CTRL SEL with pulsed operation enabled only in the active bank");
     apb.write(chan_addr(0, MAP_PULSE_CTRL), 32'h1 << MAP_PULSE_ENABLE, err);
     check(err, "PULSE_CTRL enable with SEL only in the shadow: no pslverr");
-    apb.write_ok(global_addr(REG_COMMIT), 32'h1 << COMMIT_CHAN_BIT);
-    wait_commit_landed(32'h1 << COMMIT_CHAN_BIT, 40);
+    commit_and_wait(32'h1 << COMMIT_CHAN_BIT, 40);
     apb.read_ok(chan_addr(0, REG_CH_STATE), value);
     check(value[CH_STATE_MODE_HIGH] && !value[CH_STATE_MODE], $sformatf("CH_STATE %h after the commit of SEL", value));
     apb.write_ok(chan_addr(0, REG_CH_CTRL), 32'h0);
@@ -324,8 +322,7 @@
     check(err, "CH_CTRL SEL with pulsed operation enabled only in the shadow: no pslverr");
     expect_read(chan_addr(0, REG_CH_CTRL), 32'h0, "CH_CTRL after the refused SEL");
     apb.write_ok(chan_addr(0, MAP_PULSE_CTRL), 32'h0);
-    apb.write_ok(global_addr(REG_COMMIT), 32'h1 << COMMIT_CHAN_BIT);
-    wait_commit_landed(32'h1 << COMMIT_CHAN_BIT, 40);
+    commit_and_wait(32'h1 << COMMIT_CHAN_BIT, 40);
 
     // ERROR RESPONSES
     expect_error(1'b0, global_addr(12'h00C), 4'h0, "gap in the global registers");
@@ -393,8 +390,7 @@
     apb.write_ok(chan_addr(1, REG_CH_IRQ_ENABLE), 32'h1 << MAP_PULSE_REFUSED);
     apb.write_ok(chan_addr(0, REG_FF_CTRL), 32'h1 << FF_CTRL_ENABLE);
     apb.write_ok(chan_addr(1, MAP_PULSE_CTRL), 32'h1 << MAP_PULSE_ENABLE);
-    apb.write_ok(global_addr(REG_COMMIT), 32'h3 << COMMIT_CHAN_BIT);
-    wait_commit_landed(32'h3 << COMMIT_CHAN_BIT, 40);
+    commit_and_wait(32'h3 << COMMIT_CHAN_BIT, 40);
     apb.write_ok(global_addr(REG_FF_TRIGGER), 32'h1 << FF_TRIGGER_BIT);
     wait_clocks(2);
     expect_read(chan_addr(0, REG_CH_STATUS), 32'h1 << CH_STATUS_FF_REFUSED, "ff_refused while busy");
@@ -414,8 +410,7 @@
     apb.write_ok(chan_addr(1, REG_CH_IRQ_ENABLE), 32'h0);
     apb.write_ok(chan_addr(0, REG_FF_CTRL), 32'h0);
     apb.write_ok(chan_addr(1, MAP_PULSE_CTRL), 32'h0);
-    apb.write_ok(global_addr(REG_COMMIT), 32'h3 << COMMIT_CHAN_BIT);
-    wait_commit_landed(32'h3 << COMMIT_CHAN_BIT, 40);
+    commit_and_wait(32'h3 << COMMIT_CHAN_BIT, 40);
 
     // The tuners are disabled, so only the host moves TUNER_STEPS here.
     expect_read(chan_addr(NUM_CHANNELS - 1, REG_TUNER_STEPS), 32'h0, "TUNER_STEPS reset");
@@ -462,8 +457,7 @@
     expect_read(chan_addr(0, REG_CH_CTRL), 32'h1, "shadow holds the racing write");
     apb.read_ok(chan_addr(0, REG_CH_STATE), value);
     check(value[CH_STATE_MODE] == 1'b0, "active bank took the value from before the racing write");
-    apb.write_ok(global_addr(REG_COMMIT), 32'h1 << COMMIT_CHAN_BIT);
-    wait_commit_landed(32'h1 << COMMIT_CHAN_BIT, 40);
+    commit_and_wait(32'h1 << COMMIT_CHAN_BIT, 40);
     apb.read_ok(chan_addr(0, REG_CH_STATE), value);
     check(value[CH_STATE_MODE] == 1'b1, "second commit makes the mode active");
 
@@ -752,8 +746,7 @@
     apb.write_ok(chan_addr(0, MAP_PULSE_DELAY), 32'd1);
     apb.write_ok(chan_addr(0, MAP_PULSE_CTRL), 32'h1 << MAP_PULSE_ENABLE);
     apb.write_ok(chan_addr(0, REG_CH_IRQ_ENABLE), 32'h1 << MAP_PULSE_ENDED);
-    apb.write_ok(global_addr(REG_COMMIT), 32'h1 << COMMIT_CHAN_BIT);
-    wait_commit_landed(32'h1 << COMMIT_CHAN_BIT, 40);
+    commit_and_wait(32'h1 << COMMIT_CHAN_BIT, 40);
     apb.write_ok(chan_addr(0, MAP_PULSE_CMD), 32'h1 << MAP_PULSE_SWAP);
     expect_pulse_state(0, map_state_word(0, 0, 1'b0, 1'b0, 1'b1), "swap pending before the trigger");
     expect_read(chan_addr(0, REG_CH_STATUS), 32'h0, "CH_STATUS before the trigger");
@@ -791,8 +784,7 @@
     apb.write_ok(chan_addr(0, REG_CH_IRQ_ENABLE), 32'h0);
     apb.write_ok(chan_addr(0, MAP_PULSE_CTRL), 32'h0);
     apb.write_ok(chan_addr(0, MAP_PULSE_DELAY), 32'h0);
-    apb.write_ok(global_addr(REG_COMMIT), 32'h1 << COMMIT_CHAN_BIT);
-    wait_commit_landed(32'h1 << COMMIT_CHAN_BIT, 40);
+    commit_and_wait(32'h1 << COMMIT_CHAN_BIT, 40);
   endtask
 
   // RANDOM REGISTER TRAFFIC
@@ -1382,8 +1374,7 @@
     apb.write_ok(chan_addr(1, REG_CH_IRQ_ENABLE), 32'h1 << CH_STATUS_RATIO_REFUSED);
     write_chan(1, REG_RATIO, ratio_word(26, 9, 7));
     write_chan(1, REG_SP_AMP, 32'd1234);
-    apb.write_ok(global_addr(REG_COMMIT), 32'h1 << (COMMIT_CHAN_BIT + 1));
-    wait_commit_landed(32'h1 << (COMMIT_CHAN_BIT + 1), 400);
+    commit_and_wait(32'h1 << (COMMIT_CHAN_BIT + 1), 400);
     read_chan(1, REG_CH_STATUS, value);
     check(value[CH_STATUS_RATIO_REFUSED], $sformatf("ratio_refused set, CH_STATUS %h", value));
     read_chan(1, REG_CH_STATE, value);
@@ -1397,8 +1388,7 @@
 
     // A valid ratio then loads.
     write_chan(1, REG_RATIO, ratio_word(1, 9, 7));
-    apb.write_ok(global_addr(REG_COMMIT), 32'h1 << (COMMIT_CHAN_BIT + 1));
-    wait_commit_landed(32'h1 << (COMMIT_CHAN_BIT + 1), 400);
+    commit_and_wait(32'h1 << (COMMIT_CHAN_BIT + 1), 400);
     expect_read(chan_addr(1, REG_CH_STATUS), 32'h0, "valid ratio loads without refusal");
     wait_clocks(100);
   endtask
@@ -1457,8 +1447,7 @@
 
     // Saturation of the trimmed word at a gain of about two
     apb.write_ok(ctrl_addr(REG_FE_TRIM + 12'd4), 32'hFFFF_0000);
-    apb.write_ok(global_addr(REG_COMMIT), 32'h1 << COMMIT_CTRL_BIT);
-    wait_commit_landed(32'h1 << COMMIT_CTRL_BIT, 40);
+    commit_and_wait(32'h1 << COMMIT_CTRL_BIT, 40);
     pulse_input(1, {16'sd16000, 16'sd0});
     wait_clocks(12);
     expect_read(global_addr(REG_OVR_STATUS), 32'h0, "no flag below the trimmed rail");
@@ -1469,14 +1458,12 @@
 
     // Offset pushes a mid-scale word into saturation
     apb.write_ok(ctrl_addr(REG_FE_TRIM + 12'd4), 32'h8000_8000);  // offset -32768
-    apb.write_ok(global_addr(REG_COMMIT), 32'h1 << COMMIT_CTRL_BIT);
-    wait_commit_landed(32'h1 << COMMIT_CTRL_BIT, 40);
+    commit_and_wait(32'h1 << COMMIT_CTRL_BIT, 40);
     pulse_input(1, {16'sd100, 16'sd100});
     wait_clocks(12);
     expect_read(global_addr(REG_OVR_STATUS), 32'h2, "flag when the offset saturates the word");
     apb.write_ok(ctrl_addr(REG_FE_TRIM + 12'd4), 32'h8000_0000);
-    apb.write_ok(global_addr(REG_COMMIT), 32'h1 << COMMIT_CTRL_BIT);
-    wait_commit_landed(32'h1 << COMMIT_CTRL_BIT, 40);
+    commit_and_wait(32'h1 << COMMIT_CTRL_BIT, 40);
     wait_clocks(12);
     apb.write_ok(global_addr(REG_OVR_STATUS), 32'h2);
     expect_read(global_addr(REG_OVR_STATUS), 32'h0, "no flag once the trim is back at unity");

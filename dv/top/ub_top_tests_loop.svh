@@ -33,8 +33,7 @@
     write_chan(0, REG_AP_KI_AMP, 32'd8192);
     write_chan(0, REG_OUT_LIMIT, 32'd90000);
     write_chan(0, REG_INT_LIMIT, 32'd80000);
-    apb.write_ok(global_addr(REG_COMMIT), 32'h1 << COMMIT_CHAN_BIT);
-    wait_commit_landed(32'h1 << COMMIT_CHAN_BIT, 40);
+    commit_and_wait(32'h1 << COMMIT_CHAN_BIT, 40);
     wait_clocks(400);
     read_chan(0, REG_DRIVE_I, value);
     drive = sign18(value);
@@ -92,8 +91,7 @@
         write_chan(ch, REG_KP_RE, 32'd8192);
       end
     end
-    apb.write_ok(global_addr(REG_COMMIT), commit_all_channels());
-    wait_commit_landed(commit_all_channels(), 40);
+    commit_and_wait(commit_all_channels(), 40);
     record_dac = 1'b1;
 
     // The step reaches the last sample of the frame first.

@@ -172,11 +172,6 @@
     return bits;
   endfunction
 
-  task automatic pulse_commit(input logic [31:0] channels);
-    apb.write_ok(global_addr(REG_COMMIT), pulse_commit_bits(channels));
-    wait_commit_landed(pulse_commit_bits(channels), 60);
-  endtask
-
   function automatic logic [31:0] pulse_all_channels();
     return (32'h1 << NUM_CHANNELS) - 1;
   endfunction

@@ -206,7 +206,7 @@
       pulse_open_gains(ch, ap_mode, ap_phase);
       pulse_write_bank(ch, 1'b1, 1'b0, delay);
     end
-    pulse_commit(pulse_all_channels());
+    commit_and_wait(pulse_commit_bits(pulse_all_channels()), 60);
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
       pulse_wait_clear(ch);
       pulse_write_table(ch, 1'b1, segments, what);
@@ -349,7 +349,7 @@
     pulse_rows_t rows;
     rows = pulse_timing_rows(ap_mode);
     for (int ch = 0; ch < NUM_CHANNELS; ch++) pulse_write_bank(ch, 1'b1, 1'b0, delay);
-    pulse_commit(pulse_all_channels());
+    commit_and_wait(pulse_commit_bits(pulse_all_channels()), 60);
     for (int source = 0; source < 2; source++) begin
       for (int phase = 0; phase < 4; phase++) begin
         pulse_timing_pulse(ap_mode, source == 1, phase, delay, index, (phase + source) % 2 == 1, rows, worst);
@@ -393,7 +393,7 @@
     pulse_timing_run(1'b0, 0, index, pulses, seen, worst);
     pulse_timing_run(1'b0, PULSE_TIMING_LONG_DELAY, index, pulses, seen, worst);
     for (int ch = 0; ch < NUM_CHANNELS; ch++) pulse_open_gains(ch, 1'b1);
-    pulse_commit(pulse_all_channels());
+    commit_and_wait(pulse_commit_bits(pulse_all_channels()), 60);
     pulse_timing_run(1'b1, 0, index, pulses, seen, worst);
     pulse_timing_run(1'b1, PULSE_TIMING_LONG_DELAY, index, pulses, seen, worst);
     record_dac = 1'b0;
@@ -468,7 +468,7 @@
       end
       pulse_write_bank(ch, 1'b1, 1'b0, PULSE_LOOP_DELAY);
     end
-    pulse_commit(pulse_all_channels());
+    commit_and_wait(pulse_commit_bits(pulse_all_channels()), 60);
     segments = pulse_loop_table();
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
       pulse_wait_clear(ch);
@@ -951,7 +951,7 @@
 
     pulse_mode_loop_start();
     for (int ch = 0; ch < NUM_CHANNELS; ch++) write_chan(ch, REG_CH_IRQ_ENABLE, 32'h1 << CH_STATUS_TRIP);
-    pulse_commit(pulse_all_channels());
+    commit_and_wait(pulse_commit_bits(pulse_all_channels()), 60);
     record_dac = 1'b1;
     wait_clocks(1600);
     read_chan(0, REG_CAV_AMP, value);
@@ -976,7 +976,7 @@
 
     // On again, a pulse, and a mode change in it: the pulse stops and the loop is held
     for (int ch = 0; ch < NUM_CHANNELS; ch++) pulse_write_bank(ch, 1'b1, 1'b0, PULSE_LOOP_DELAY);
-    pulse_commit(pulse_all_channels());
+    commit_and_wait(pulse_commit_bits(pulse_all_channels()), 60);
     wait_clocks(1200);
     for (int ch = 0; ch < NUM_CHANNELS; ch++) pulse_clear_events(ch);
     s = pulse_next_edge(2, 8);
@@ -1015,7 +1015,7 @@
 
     // OFF IN THE DELAY: the pulse stops before S0 and the loop starts as after a re-arm
     for (int ch = 0; ch < NUM_CHANNELS; ch++) pulse_write_bank(ch, 1'b1, 1'b0, PULSE_MODE_HELD_DELAY);
-    pulse_commit(pulse_all_channels());
+    commit_and_wait(pulse_commit_bits(pulse_all_channels()), 60);
     wait_clocks(1200);
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
       pulse_clear_events(ch);
@@ -1052,7 +1052,7 @@
       write_chan(ch, REG_OUT_LIMIT, 32'(PULSE_AP_LIMIT));
       pulse_write_bank(ch, 1'b1, 1'b0, PULSE_LOOP_DELAY);
     end
-    pulse_commit(pulse_all_channels());
+    commit_and_wait(pulse_commit_bits(pulse_all_channels()), 60);
     wait_clocks(1200);
     pulse_mode_off_on_top(1'b1);
     record_dac = 1'b0;
@@ -1074,7 +1074,7 @@
 
     segments = pulse_loop_table();
     for (int ch = 0; ch < NUM_CHANNELS; ch++) pulse_write_bank(ch, 1'b1, 1'b0, PULSE_LOOP_DELAY);
-    pulse_commit(pulse_all_channels());
+    commit_and_wait(pulse_commit_bits(pulse_all_channels()), 60);
     s = pulse_next_edge(3, 8);
     pulse_trigger_input(s);
     s0 = pulse_s0(s, PULSE_LOOP_DELAY);
@@ -1138,7 +1138,7 @@
       dac_log[ch].delete();
       pulse_write_bank(ch, 1'b1, 1'b0, PULSE_LOOP_DELAY);
     end
-    pulse_commit(pulse_all_channels());
+    commit_and_wait(pulse_commit_bits(pulse_all_channels()), 60);
     segments = pulse_loop_table();
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
       pulse_write_table(ch, 1'b1, segments, "dropout table");

@@ -198,11 +198,6 @@
     return (32'(enable) << PULSE_CTRL_ENABLE) | (32'(capture) << PULSE_CTRL_CAPTURE);
   endfunction
 
-  task automatic ops_commit(input logic [31:0] banks);
-    apb.write_ok(global_addr(REG_COMMIT), banks);
-    wait_commit_landed(banks, 40);
-  endtask
-
   // Busy falls at the edge ending clock 510, so a read completing in 511 sees it clear.
   task automatic ops_wait_clear(input int ch);
     pulse_state_t st;
@@ -423,7 +418,7 @@
     for (int ch = 0; ch < NUM_CHANNELS; ch++) cavity[ch].set_detune(OPS_DETUNE_HZ);
     start_synth(HOLD_IQ_FREQ_WORD);
     for (int ch = 0; ch < NUM_CHANNELS; ch++) ops_write_channel(ch, pulse_ctrl, OPS_DELAY);
-    ops_commit(commit_all_channels());
+    commit_and_wait(commit_all_channels(), 40);
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
       pulse_state_t st;
       ops_wait_clear(ch);
@@ -456,7 +451,7 @@
     end
     wait_clock(p.e + 8);
     for (int ch = 0; ch < NUM_CHANNELS; ch++) write_chan(ch, REG_FWD_THRESHOLD, 32'(forward_threshold[ch]));
-    ops_commit(commit_all_channels());
+    commit_and_wait(commit_all_channels(), 40);
   endtask
 
   // A pulse that must run whole on every channel in `channels`: no trip, pulse_ended
@@ -603,7 +598,7 @@
     delay = (place == OPS_IN_DELAY) ? OPS_LONG_DELAY : OPS_DELAY;
     if (delay != OPS_DELAY) begin
       write_chan(ch, REG_PULSE_DELAY, 32'(delay));
-      ops_commit(32'h1 << (COMMIT_CHAN_BIT + ch));
+      commit_and_wait(32'h1 << (COMMIT_CHAN_BIT + ch), 40);
     end
     for (int k = 0; k < NUM_CHANNELS; k++) ops_clear_status(k);
     ops_clear_dac();
@@ -671,7 +666,7 @@
     ops_rearm(ch, what);
     if (delay != OPS_DELAY) begin
       write_chan(ch, REG_PULSE_DELAY, 32'(OPS_DELAY));
-      ops_commit(32'h1 << (COMMIT_CHAN_BIT + ch));
+      commit_and_wait(32'h1 << (COMMIT_CHAN_BIT + ch), 40);
     end
     ops_clear_status(ch);
     wait_clocks(200);
@@ -773,7 +768,7 @@
     wait_clocks(4 * 3 * OPS_COLLAPSE_FRAMES);
     expect_tripped(ch, 1'b0, $sformatf("%s, idle", what));
     write_chan(ch, REG_PULSE_DELAY, 32'(OPS_LONG_DELAY));
-    ops_commit(32'h1 << (COMMIT_CHAN_BIT + ch));
+    commit_and_wait(32'h1 << (COMMIT_CHAN_BIT + ch), 40);
     ops_trigger_at(ops_next_edge(40), p, OPS_LONG_DELAY);
     wait_clock(p.s0 - 8);
     expect_tripped(ch, 1'b0, $sformatf("%s, end of the delay", what));
@@ -782,7 +777,7 @@
     expect_tripped(ch, 1'b0, $sformatf("%s, pulse after it", what));
     ops_expect_events(ch, 1'b0, 1'b1, 1'b0, 1'b0, what);
     write_chan(ch, REG_PULSE_DELAY, 32'(OPS_DELAY));
-    ops_commit(32'h1 << (COMMIT_CHAN_BIT + ch));
+    commit_and_wait(32'h1 << (COMMIT_CHAN_BIT + ch), 40);
     for (int k = 0; k < NUM_CHANNELS; k++) ops_clear_status(k);
   endtask
 
@@ -918,7 +913,7 @@
 
     // Back to pulsed operation: the loop is held and the field decays without a trip.
     write_chan(ch, REG_PULSE_CTRL, ops_ctrl(1'b1, 1'b0));
-    ops_commit(32'h1 << (COMMIT_CHAN_BIT + ch));
+    commit_and_wait(32'h1 << (COMMIT_CHAN_BIT + ch), 40);
     wait_clocks(OPS_REARM_WAIT + 4 * 3 * OPS_COLLAPSE_FRAMES);
     expect_tripped(ch, 1'b0, $sformatf("%s, back in pulsed operation", what));
     read_chan(ch, REG_CH_STATE, value);
@@ -1058,7 +1053,7 @@
       check(real'(value[17:0]) > 0.9 * real'(OPS_AMP[2]), $sformatf("%s: CW field %0d after the stop", what,
                                                                   value[17:0]));
       write_chan(ch, REG_PULSE_CTRL, ops_ctrl(1'b1, 1'b0));
-      ops_commit(32'h1 << (COMMIT_CHAN_BIT + ch));
+      commit_and_wait(32'h1 << (COMMIT_CHAN_BIT + ch), 40);
       wait_clocks(OPS_REARM_WAIT);
       note($sformatf("%s: accepted in clock %0d and stopped, CW field %0d", what, p.t, value[17:0]));
     end else begin
@@ -1080,7 +1075,7 @@
             $sformatf("%s: PULSE_STATE %h in clock %0d after S0 %0d of the new delay", what, value, done, next.s0));
       wait_clock(next.e + 8);
       write_chan(ch, REG_PULSE_DELAY, 32'(OPS_DELAY));
-      ops_commit(32'h1 << (COMMIT_CHAN_BIT + ch));
+      commit_and_wait(32'h1 << (COMMIT_CHAN_BIT + ch), 40);
       note($sformatf("%s: S0 in clocks %0d and then %0d", what, p.s0, next.s0));
     end
     for (int k = 0; k < NUM_CHANNELS; k++) ops_clear_status(k);
@@ -1217,7 +1212,7 @@
       write_chan(ch, REG_PULSE_CTRL, ops_ctrl(1'b1, 1'b0));
       write_chan(ch, REG_PULSE_DELAY, 32'(OPS_DELAY));
     end
-    ops_commit(commit_all_channels());
+    commit_and_wait(commit_all_channels(), 40);
     for (int ch = 0; ch < NUM_CHANNELS; ch++) ops_swap(ch);
     fork
       ff_trigger_pulse(510 - OPS_INPUT_TO_ACCEPT, 1);
@@ -1466,7 +1461,7 @@
       write_chan(ch, REG_PULSE_DELAY, 32'(delay));
       write_chan(ch, REG_FF_DELAY, 32'(ff_delay));
     end
-    pulse_commit(pulse_all_channels());
+    commit_and_wait(pulse_commit_bits(pulse_all_channels()), 60);
 
     pulse_trigger_soft(phase, p.s);
     p.t = pulse_accept(p.s);
@@ -1759,7 +1754,7 @@
     string what;
 
     for (int ch = 0; ch < NUM_CHANNELS; ch++) pulse_write_bank(ch, 1'b1, 1'b0, OPS_EXIT_DELAY);
-    pulse_commit(pulse_all_channels());
+    commit_and_wait(pulse_commit_bits(pulse_all_channels()), 60);
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
       pulse_write_bank(ch, 1'b0, 1'b0, OPS_EXIT_DELAY);
       apb.write_ok(chan_addr(ch, REG_CH_STATUS), 32'hFFFF);
@@ -2024,7 +2019,7 @@
       tuner_couple(ch, base[ch], TUNER_HZ_PER_STEP);
     end
     tuner_monitor_reset();
-    ops_commit(commit_all_channels());
+    commit_and_wait(commit_all_channels(), 40);
     first_edge = ops_next_edge(40);
     for (int j = 0; j < OPS_TUNER_PULSES; j++) begin
       ops_trigger_at(first_edge + j * OPS_PULSE_CLOCKS, p);
@@ -2173,7 +2168,7 @@
     ops_start(ops_ctrl(1'b1, 1'b0));
     write_chan(0, REG_PULSE_CTRL, ops_ctrl(1'b1, 1'b1));
     write_chan(0, REG_CAPTURE_CTRL, capture_ctrl(CAPTURE_CAVITY, 0, OPS_CAPTURE_POST));
-    ops_commit(32'h1 << COMMIT_CHAN_BIT);
+    commit_and_wait(32'h1 << COMMIT_CHAN_BIT, 40);
     measure_latch(0, latch);
     capture_rearm_clear(0, CAPTURE_LATENCY_DDC, rearm_clock);
     first_frame = capture_first_frame(CAPTURE_LATENCY_DDC, rearm_clock);
@@ -2266,7 +2261,7 @@
       write_chan(leader, REG_PULSE_CTRL, ops_ctrl(1'b1, 1'b0));
       for (int j = 0; j < VSUM_MEMBERS; j++) write_chan(VSUM_GROUP_CHANNEL[g][j], REG_COLLAPSE_FRAMES, OPS_COLLAPSE_FRAMES);
     end
-    ops_commit(banks);
+    commit_and_wait(banks, 40);
     for (int g = 0; g < groups; g++) begin
       pulse_state_t st;
       leader = VSUM_GROUP_LEADER[g];
@@ -2602,7 +2597,7 @@
           banks[COMMIT_CHAN_BIT+ch] = 1'b1;
         end
         wait_clock(pulses[0].e + 8);
-        ops_commit(banks);
+        commit_and_wait(banks, 40);
       end
       wait_clock(OPS_VS_EDGES[j] + 8);
     end

@@ -100,8 +100,7 @@
     logic [31:0] bank;
     logic [31:0] value;
     bank = 32'h1 << (COMMIT_CHAN_BIT + ch);
-    apb.write_ok(global_addr(REG_COMMIT), bank);
-    wait_commit_landed(bank, 400);
+    commit_and_wait(bank, 400);
     read_chan(ch, REG_CH_STATUS, value);
     check(!value[CH_STATUS_RATIO_REFUSED], $sformatf("%s: ratio_refused set", what));
   endtask
@@ -459,14 +458,12 @@
 
     // Every channel commits its mode, a refused mode 3 changes nothing active
     bank = commit_all_channels();
-    apb.write_ok(global_addr(REG_COMMIT), bank);
-    wait_commit_landed(bank, 40);
+    commit_and_wait(bank, 40);
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
       apb.write(chan_addr(ch, REG_CH_CTRL), 32'h3, err);
       check(err, $sformatf("channel %0d: mode 3 refused before the commit", ch));
     end
-    apb.write_ok(global_addr(REG_COMMIT), bank);
-    wait_commit_landed(bank, 40);
+    commit_and_wait(bank, 40);
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
       read_chan(ch, REG_CH_STATE, value);
       check(sel_host_mode_of(value) == ch % 3,
@@ -636,8 +633,7 @@
       pickup_tone[ch] = SEL_HOST_TONE;
       pickup_tone_hz[ch] = (ch == 0) ? OFFSET_HZ : -OFFSET_HZ;
     end
-    apb.write_ok(global_addr(REG_COMMIT), 32'h3 << COMMIT_CHAN_BIT);
-    wait_commit_landed(32'h3 << COMMIT_CHAN_BIT, 40);
+    commit_and_wait(32'h3 << COMMIT_CHAN_BIT, 40);
     drive_gain = 0.0;
     plant_on = 1'b1;
     wait_clocks(600);
@@ -724,8 +720,7 @@
       write_chan(ch, REG_CH_CTRL, 32'(sel_host_min_amp_mode(ch)));
       write_chan(ch, REG_CH_IRQ_ENABLE, 32'h1 << CH_STATUS_SEL_IN_WINDOW);
     end
-    apb.write_ok(global_addr(REG_COMMIT), bank);
-    wait_commit_landed(bank, 40);
+    commit_and_wait(bank, 40);
 
     // Zero input at SEL_MIN_AMP = 0
     wait_clocks(100);
@@ -873,8 +868,7 @@
       pickup_tone[c] = SEL_HOST_TONE;
       pickup_tone_hz[c] = SEL_HOST_AVG_HZ[c];
     end
-    apb.write_ok(global_addr(REG_COMMIT), bank);
-    wait_commit_landed(bank, 40);
+    commit_and_wait(bank, 40);
     drive_gain = 0.0;
     plant_on = 1'b1;
 

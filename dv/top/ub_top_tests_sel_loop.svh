@@ -130,8 +130,7 @@
       write_chan(ch, REG_OUT_LIMIT, 32'd20000);
       write_chan(ch, REG_SEL_MIN_AMP, 32'd1000);
     end
-    apb.write_ok(global_addr(REG_COMMIT), commit_all_channels());
-    wait_commit_landed(commit_all_channels(), 40);
+    commit_and_wait(commit_all_channels(), 40);
     record_dac = 1'b1;
 
     // The tone jumps by a twelfth of a turn at the first sample of the step clock.

@@ -127,8 +127,7 @@
       write_chan(ch, REG_RAMP_AMP_STEP, 32'd0);
       write_chan(ch, REG_RAMP_PHASE_STEP, 32'd0);
     end
-    apb.write_ok(global_addr(REG_COMMIT), banks);
-    wait_commit_landed(banks, 40);
+    commit_and_wait(banks, 40);
     wait_clocks(200);
     clear_records();
     record_dac = 1'b1;
@@ -220,8 +219,7 @@
         write_chan(ch, REG_KP_RE, 32'd0);
       end
     end
-    apb.write_ok(global_addr(REG_COMMIT), banks);
-    wait_commit_landed(banks, 40);
+    commit_and_wait(banks, 40);
     wait_clocks(SEL_TRIP_EMPTY_CLOCKS);
 
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
@@ -846,8 +844,7 @@
       write_chan(ch, REG_SP_AMP, 32'd0);
       write_chan(ch, REG_KP_RE, 32'd0);
     end
-    apb.write_ok(global_addr(REG_COMMIT), banks);
-    wait_commit_landed(banks, 40);
+    commit_and_wait(banks, 40);
     wait_clocks(SEL_TRIP_EMPTY_CLOCKS);
     for (int i = 1; i < NUM_INPUTS; i++) adc_forced[i] = 1'b0;
     cavity[0].set_detune(SEL_TRIP_DETUNE_HZ);
@@ -857,8 +854,7 @@
     write_chan(0, REG_COLLAPSE_FRAMES, 32'(TRIP_COLLAPSE_FRAMES));
     sel_trip_write_sel(0);
     write_chan(0, REG_CH_CTRL, 32'(MODE_SEL));
-    apb.write_ok(global_addr(REG_COMMIT), 32'h1 << COMMIT_CHAN_BIT);
-    wait_commit_landed(32'h1 << COMMIT_CHAN_BIT, 40);
+    commit_and_wait(32'h1 << COMMIT_CHAN_BIT, 40);
     wait_clocks(SEL_TRIP_SETTLE_CLOCKS);
     sel_trip_expect_running(0, 1'b1, "SEL with the PLL locked");
     set_forward_limits(1);
@@ -1176,7 +1172,7 @@
     if (by_trip && rearm_phase < 0) what = {what, ", no re-arm"};
     if (by_trip && rearm_phase >= 0) what = $sformatf("%s, re-arm %0d clocks before a detector output", what, rearm_phase);
     write_chan(ch, REG_CAPTURE_CTRL, capture_ctrl(CAPTURE_DRIVE, decim_log2, post));
-    capture_commit(32'h1 << (COMMIT_CHAN_BIT + ch));
+    commit_and_wait(32'h1 << (COMMIT_CHAN_BIT + ch), 40);
     clear_records();
     record_dac = 1'b1;
     capture_rearm_clear(ch, SEL_TRIP_CAPTURE_LATENCY, rearm_clock);
@@ -1316,7 +1312,7 @@
     write_chan(0, REG_AP_KI_AMP, 32'd0);
     write_chan(0, REG_RAMP_AMP_STEP, 32'd0);
     write_chan(0, REG_SP_AMP, 32'(SEL_STEP_SP_AMP));
-    capture_commit(32'h1 << COMMIT_CHAN_BIT);
+    commit_and_wait(32'h1 << COMMIT_CHAN_BIT, 40);
     wait_clocks(600);
     sel_trip_read_freq(0, freq);
     check(abs_real(sel_trip_hz(freq)) < SEL_STEP_STEADY_HZ, $sformatf("SEL_FREQ %.1f Hz on a steady tone", sel_trip_hz(freq)));
@@ -1345,7 +1341,7 @@
     what = $sformatf("SEL drive on a tone, decimation 2^%0d, post %0d, trigger %0d clocks after a presentation, step %0d frames after a write",
                      decim_log2, post, phase, step_offset);
     write_chan(0, REG_CAPTURE_CTRL, capture_ctrl(CAPTURE_DRIVE, decim_log2, post));
-    capture_commit(32'h1 << COMMIT_CHAN_BIT);
+    commit_and_wait(32'h1 << COMMIT_CHAN_BIT, 40);
     sel_step_tone_turns = wrap_turns(sel_step_tone_turns + SEL_STEP_TURNS);
     sel_step_from = longint'(1) << 40;
     wait_clocks(600);

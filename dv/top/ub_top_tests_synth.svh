@@ -22,8 +22,7 @@
     reference.offset_hz = 0.0;
     start_synth(HOLD_IQ_FREQ_WORD);
     apb.write_ok(ctrl_addr(REG_CTRL), 32'h1);
-    apb.write_ok(global_addr(REG_COMMIT), 32'h1 << COMMIT_CTRL_BIT);
-    wait_commit_landed(32'h1 << COMMIT_CTRL_BIT, 40);
+    commit_and_wait(32'h1 << COMMIT_CTRL_BIT, 40);
 
     // Reference power is (I^2 + Q^2) / 2^4 with |z| = 4 A, within the image ripple
     wait_clocks(64);
@@ -191,8 +190,7 @@
       write_chan(ch, REG_SP_AMP, 32'd40000);
       write_chan(ch, REG_SP_PHASE, 32'(plan.sp_phase));
     end
-    apb.write_ok(global_addr(REG_COMMIT), commit_all_channels() | 32'h3);
-    wait_commit_landed(commit_all_channels() | 32'h3, 400);
+    commit_and_wait(commit_all_channels() | 32'h3, 400);
 
     // Lock within the model's time plus the pipeline and the lock count
     wait_lock(locked_at);
@@ -224,8 +222,7 @@
 
     // A reload of the 1/5 channel with alignment 3 moves its DAC by 3/5 turn
     write_chan(2, REG_RATIO, ratio_word(1, 5, 3));
-    apb.write_ok(global_addr(REG_COMMIT), 32'h1 << (COMMIT_CHAN_BIT + 2));
-    wait_commit_landed(32'h1 << (COMMIT_CHAN_BIT + 2), 300);
+    commit_and_wait(32'h1 << (COMMIT_CHAN_BIT + 2), 300);
     measure_relations(clock_count + 200, 400, residual, offset_after);
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
       moved = wrap_half(offset_after[ch] - offset_before[ch] - ((ch == 2) ? 3.0 / 5.0 : 0.0));
@@ -391,8 +388,7 @@
       apb.write_ok(synth_addr(REG_ROT_STEP), 32'(2 * step));
       apb.write_ok(synth_addr(REG_ROT_COUNT), 32'd1);
       apb.write_ok(synth_addr(REG_ROT_START), 32'h1);
-      apb.write_ok(global_addr(REG_COMMIT), 32'h1 << COMMIT_SYNTH_BIT);
-      wait_commit_landed(32'h1 << COMMIT_SYNTH_BIT, 300);
+      commit_and_wait(32'h1 << COMMIT_SYNTH_BIT, 300);
       apb.read_ok(global_addr(REG_STATUS), value);
       check(value[STATUS_ROT_REFUSED], $sformatf("%s: rot_refused for a start during the move", what));
       apb.read_ok(global_addr(REG_ROT_STATE), value);
@@ -430,8 +426,7 @@
       write_chan(ch, REG_SP_AMP, 32'd40000);
       write_chan(ch, REG_SP_PHASE, 32'(plan.sp_phase));
     end
-    apb.write_ok(global_addr(REG_COMMIT), commit_all_channels() | 32'h2);
-    wait_commit_landed(commit_all_channels() | 32'h2, 400);
+    commit_and_wait(commit_all_channels() | 32'h2, 400);
     wait_clocks(100);
 
     // 30 steps of about a degree of base phase, one every two slots
@@ -443,8 +438,7 @@
     apb.write_ok(global_addr(REG_STATUS), 32'h1F);
     apb.write_ok(synth_addr(REG_ROT_COUNT), 32'd0);
     apb.write_ok(synth_addr(REG_ROT_START), 32'h1);
-    apb.write_ok(global_addr(REG_COMMIT), 32'h1 << COMMIT_SYNTH_BIT);
-    wait_commit_landed(32'h1 << COMMIT_SYNTH_BIT, 300);
+    commit_and_wait(32'h1 << COMMIT_SYNTH_BIT, 300);
     wait_clocks(4);
     apb.read_ok(global_addr(REG_STATUS), value);
     check(value[STATUS_ROT_DONE], "rot_done at the start of a move of zero steps");
@@ -500,8 +494,7 @@
       write_chan(ch, REG_SP_AMP, 32'd40000);
       write_chan(ch, REG_SP_PHASE, 32'(PHASE_STEP * ch));
     end
-    apb.write_ok(global_addr(REG_COMMIT), banks);
-    wait_commit_landed(banks, 400);
+    commit_and_wait(banks, 400);
     for (int ch = 0; ch < 3; ch++) begin
       expect_read(chan_addr(ch, REG_CH_STATUS), 32'h0, $sformatf("%0d/%0d loads under the small word", p[ch], q[ch]));
     end
@@ -510,8 +503,7 @@
       word = (step == 0) ? small_word : large_word;
       if (step == 1) begin
         write_freq(large_word);
-        apb.write_ok(global_addr(REG_COMMIT), 32'h1 << COMMIT_SYNTH_BIT);
-        wait_commit_landed(32'h1 << COMMIT_SYNTH_BIT, 400);
+        commit_and_wait(32'h1 << COMMIT_SYNTH_BIT, 400);
       end
       wait_clocks(200);
       overflow_offsets(real'(word) / 281474976710656.0, p, q, offset, coherence);

@@ -166,8 +166,7 @@
       write_chan(ch, REG_COLLAPSE_FRAMES, 32'(TRIP_COLLAPSE_FRAMES));
       banks[COMMIT_CHAN_BIT+ch] = 1'b1;
     end
-    apb.write_ok(global_addr(REG_COMMIT), banks);
-    wait_commit_landed(banks, 40);
+    commit_and_wait(banks, 40);
 
     // A trip also freezes the capture. Freezing every buffer by a host trigger first
     // keeps the capture event out of CH_STATUS in the trip checks below, and the
@@ -209,8 +208,7 @@
       write_chan(ch, REG_FWD_THRESHOLD, 32'(forward_threshold[ch]));
       banks[COMMIT_CHAN_BIT+ch] = 1'b1;
     end
-    apb.write_ok(global_addr(REG_COMMIT), banks);
-    wait_commit_landed(banks, 40);
+    commit_and_wait(banks, 40);
   endtask
 
   // DETECTOR UPDATE PHASE
@@ -851,8 +849,7 @@
     apb.write_ok(chan_addr(0, REG_CH_STATUS), 32'h1F);
     write_chan(0, REG_RAMP_AMP_STEP, 32'd100);
     write_chan(0, REG_RAMP_PHASE_STEP, 32'd1000);
-    apb.write_ok(global_addr(REG_COMMIT), 32'h1 << COMMIT_CHAN_BIT);
-    wait_commit_landed(32'h1 << COMMIT_CHAN_BIT, 40);
+    commit_and_wait(32'h1 << COMMIT_CHAN_BIT, 40);
     clear_records();
     record_dac = 1'b1;
     rearm(0, rearm_done);
@@ -873,8 +870,7 @@
     read_trip_time(0, trip_time);
     write_chan(0, REG_CH_CTRL, 32'h1);
     write_chan(0, REG_RAMP_AMP_STEP, 32'd250);
-    apb.write_ok(global_addr(REG_COMMIT), 32'h1 << COMMIT_CHAN_BIT);
-    wait_commit_landed(32'h1 << COMMIT_CHAN_BIT, 40);
+    commit_and_wait(32'h1 << COMMIT_CHAN_BIT, 40);
     wait_clocks(40);
     expect_drive_zero(0, "A/P mode with the cavity input removed");
     read_chan(0, REG_CH_STATE, value);
@@ -893,8 +889,7 @@
     for (int unsigned phase = 0; phase < 4; phase++) short_trip(0, 1'b1, phase, 250.0, 1000.0);
     write_chan(0, REG_CH_CTRL, 32'h0);
     write_chan(0, REG_RAMP_AMP_STEP, 32'd100);
-    apb.write_ok(global_addr(REG_COMMIT), 32'h1 << COMMIT_CHAN_BIT);
-    wait_commit_landed(32'h1 << COMMIT_CHAN_BIT, 40);
+    commit_and_wait(32'h1 << COMMIT_CHAN_BIT, 40);
     wait_clocks(200);
     read_chan(0, REG_CH_STATE, value);
     check(value[CH_STATE_MODE] == 1'b0, "I/Q mode committed for the trips of one clock");

@@ -726,8 +726,7 @@
       tuner_write(ch, 1'b0, avg[ch], setpoint_deg[ch], EXACT_DEADBAND_DEG, width[ch], interval[ch],
                   int'(min_amp_ratio[ch] * amplitude));
     end
-    apb.write_ok(global_addr(REG_COMMIT), banks);
-    wait_commit_landed(banks, 40);
+    commit_and_wait(banks, 40);
     wait_clock(EXACT_ENABLE_CLOCK - 1200);
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
       read_chan(ch, REG_CAV_AMP, value);
@@ -982,8 +981,7 @@
     end
     if (!with_enable) begin
       for (int ch = 0; ch < NUM_CHANNELS; ch++) case_stage(ch, 0, two_values, deadband[ch][0], target[ch][0], 1'b0, avg[ch]);
-      apb.write_ok(global_addr(REG_COMMIT), banks);
-      wait_commit_landed(banks, 40);
+      commit_and_wait(banks, 40);
     end
     for (int j = 0; j < TUNER_CASES; j++) begin
       enable = TUNER_CASE_FIRST + j * TUNER_CASE_CLOCKS;
@@ -1110,8 +1108,7 @@
       tuner_interval_applied[ch] = EDGE_INTERVAL[ch];
       tuner_average_log2[ch] = EDGE_AVG_LOG2[ch];
     end
-    apb.write_ok(global_addr(REG_COMMIT), banks);
-    wait_commit_landed(banks, 40);
+    commit_and_wait(banks, 40);
     wait_clocks(300);
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
       case_read_phases(ch, 12, cav_values, fwd_values);
@@ -1164,8 +1161,7 @@
         case_write_tap(ch, REG_CAV_TAP, 1, 0, ROUND_TAP1_IM[ch] + ROUND_TAP_STEP * t);
       end
       if (searching == 0) break;
-      apb.write_ok(global_addr(REG_COMMIT), searching | (t == 0 ? banks : '0));
-      wait_commit_landed(searching | (t == 0 ? banks : '0), 40);
+      commit_and_wait(searching | (t == 0 ? banks : '0), 40);
       wait_clocks(120);
       for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
         if (!searching[COMMIT_CHAN_BIT+ch]) continue;

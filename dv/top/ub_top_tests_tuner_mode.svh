@@ -75,10 +75,6 @@
     mode_shadow[ch] = bank;
   endtask
 
-  task automatic mode_commit(input int ch);
-    capture_commit(32'h1 << (COMMIT_CHAN_BIT + ch));
-  endtask
-
   task automatic mode_setpoint(input int ch, input int error, input string what);
     logic [31:0] setpoint;
     setpoint = case_setpoint(ch, 1'b0, error);
@@ -100,7 +96,7 @@
     // The shadow starts from the reset values, except that an avg_log2 of -1
     // makes the first bank write TUNER_CTRL with the enable.
     mode_shadow[ch] = mode_bank(0, -1, 0, ch);
-    mode_commit(ch);
+    commit_and_wait(32'h1 << (COMMIT_CHAN_BIT + ch), 40);
     wait_clocks(300);
 
     case_read_phases(ch, 12, cav_values, fwd_values);
@@ -228,7 +224,7 @@
     // Windows off the slot grid
     mode_setpoint(ch, error, what);
     mode_write(ch, old_bank);
-    mode_commit(ch);
+    commit_and_wait(32'h1 << (COMMIT_CHAN_BIT + ch), 40);
     mode_restart(ch, old_bank, slot_phase, first_frame, rearm_clock, what);
     frames = 1 << old_bank.avg_log2;
     expected_before = mode_steps(error, old_bank.deadband) ? mode_first_pulse(first_frame, old_bank.avg_log2) : -1;
@@ -347,7 +343,7 @@
     entered = mode_bank(0, 3, 100, ch, 1'b1);
     mode_setpoint(ch, MODE_FAR_ERROR, what);
     mode_write(ch, old_bank);
-    mode_commit(ch);
+    commit_and_wait(32'h1 << (COMMIT_CHAN_BIT + ch), 40);
     mode_restart(ch, old_bank, 8, first_frame, rearm_clock, what);
     expected_before = mode_first_pulse(first_frame, old_bank.avg_log2);
     change = mode_inside(first_frame, 4, expected_before + 2, 1);

@@ -55,8 +55,7 @@
 
   task automatic steps_enable(input int ch, input bit enable);
     write_chan(ch, REG_TUNER_CTRL, 32'(enable) << TUNER_ENABLE_BIT);
-    apb.write_ok(global_addr(REG_COMMIT), 32'h1 << (COMMIT_CHAN_BIT + ch));
-    wait_commit_landed(32'h1 << (COMMIT_CHAN_BIT + ch), 40);
+    commit_and_wait(32'h1 << (COMMIT_CHAN_BIT + ch), 40);
   endtask
 
   task automatic steps_read(input int ch, input longint clock, input logic [31:0] expected, input string what);
@@ -162,8 +161,7 @@
       write_chan(ch, REG_TUNER_PULSE, 32'(STEPS_WIDTH) | (32'(STEPS_INTERVAL) << TUNER_INTERVAL_LSB));
       banks[COMMIT_CHAN_BIT+ch] = 1'b1;
     end
-    apb.write_ok(global_addr(REG_COMMIT), banks);
-    wait_commit_landed(banks, 40);
+    commit_and_wait(banks, 40);
     steps_monitor_on = 1'b1;
     wait_clock(600);
 

@@ -293,8 +293,7 @@
       end
     end
     banks = commit_all_channels();
-    apb.write_ok(global_addr(REG_COMMIT), banks);
-    wait_commit_landed(banks, 40);
+    commit_and_wait(banks, 40);
     record_dac = 1'b1;
 
     check(clock_count < VSUM_LAT_STEP_EDGE - 60, $sformatf("set-up ran until clock %0d", clock_count));
@@ -725,8 +724,7 @@
       write_chan(ch, REG_VS_CTRL, vsum_ctrl_word(0, 0));
     end
     banks = commit_all_channels();
-    apb.write_ok(global_addr(REG_COMMIT), banks);
-    wait_commit_landed(banks, 400);
+    commit_and_wait(banks, 400);
     vsum_expect_role(0, VS_LEADER, "detector group");
     for (int ch = 1; ch < NUM_CHANNELS; ch++) vsum_expect_role(ch, VS_FOLLOWER, "detector group");
 
@@ -737,8 +735,7 @@
         adc_force_word[1+2*ch] = {16'(VSUM_DET_INPUT[b][r][ch]), 16'(VSUM_DET_INPUT[b][r][ch])};
         for (int t = 0; t < 6; t++) write_chan(ch, REG_CAV_TAP + 10'(4 * t), 32'(VSUM_DET_TAP[b][r][ch][t]));
       end
-      apb.write_ok(global_addr(REG_COMMIT), banks);
-      wait_commit_landed(banks, 40);
+      commit_and_wait(banks, 40);
       wait_clocks(80);
       settled[r] = clock_count;
       for (int rep = 0; rep < 3; rep++) begin
@@ -839,8 +836,7 @@
     write_chan(0, REG_CAPTURE_CTRL, 32'(CAPTURE_SUM) << CAPTURE_SOURCE_LSB);
     apb.write_ok(chan_addr(leader, REG_CH_IRQ_ENABLE), 32'h1 << CH_STATUS_VS_OVERFLOW);
     banks = commit_all_channels();
-    apb.write_ok(global_addr(REG_COMMIT), banks);
-    wait_commit_landed(banks, 40);
+    commit_and_wait(banks, 40);
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
       vsum_expect_role(ch, ch == leader ? VS_LEADER : VS_FOLLOWER, "shift group");
       apb.write_ok(chan_addr(ch, REG_CH_STATUS), 32'hFFF);

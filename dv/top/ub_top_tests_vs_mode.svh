@@ -892,8 +892,7 @@
     start_synth(HOLD_IQ_FREQ_WORD);
     vs_ratio_groups();
     banks = commit_all_channels();
-    apb.write_ok(global_addr(REG_COMMIT), banks);
-    wait_commit_landed(banks, LAND_LIMIT + 200);
+    commit_and_wait(banks, LAND_LIMIT + 200);
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
       read_chan(ch, REG_CH_STATUS, value);
       check(!value[CH_STATUS_RATIO_REFUSED], $sformatf("channel %0d ratio accepted, CH_STATUS %h", ch, value));
@@ -963,8 +962,7 @@
     // The follower's own load lands and leaves its mixers on the leader's carrier.
     write_chan(1, REG_RATIO, ratio_word(3, 1, 0));
     pending = 32'h1 << (COMMIT_CHAN_BIT + 1);
-    apb.write_ok(global_addr(REG_COMMIT), pending);
-    wait_commit_landed(pending, LAND_LIMIT + 100);
+    commit_and_wait(pending, LAND_LIMIT + 100);
     read_chan(1, REG_CH_STATUS, value);
     check(!value[CH_STATUS_RATIO_REFUSED], $sformatf("follower's own ratio load accepted, CH_STATUS %h", value));
     wait_clocks(400);
@@ -988,8 +986,7 @@
     write_chan(1, REG_SP_AMP, 32'd40000);
     write_chan(1, REG_SP_PHASE, 32'(VS_LEAVE_SP_PHASE));
     pending = 32'h1 << (COMMIT_CHAN_BIT + 1);
-    apb.write_ok(global_addr(REG_COMMIT), pending);
-    wait_commit_landed(pending, 40);
+    commit_and_wait(pending, 40);
     vs_lead[1] = 1;
     vs_expect_roles("follower 1 left");
     wait_clocks(400);
@@ -1048,8 +1045,7 @@
       end
     end
     vs_write_membership(0);
-    apb.write_ok(global_addr(REG_COMMIT), banks);
-    wait_commit_landed(banks, LAND_LIMIT + 200);
+    commit_and_wait(banks, LAND_LIMIT + 200);
     vs_expect_roles("groups in the dropout set-up");
     wait_clocks(2000);
     vs_watch_start();

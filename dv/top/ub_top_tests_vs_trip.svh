@@ -348,8 +348,7 @@
       write_chan(ch, REG_VS_CTRL, vs_trip_ctrl_word(plan.leader[ch], plan.shift[ch]));
       vs_trip_expected[ch] = 1'b0;
     end
-    apb.write_ok(global_addr(REG_COMMIT), banks);
-    wait_commit_landed(banks, 40);
+    commit_and_wait(banks, 40);
     vs_trip_expect_roles(plan, "membership committed");
     vs_trip_freeze_captures();
     vs_trip_set_plant(plan);
@@ -361,8 +360,7 @@
       write_loop_gains(ch);
       write_chan(ch, REG_RAMP_AMP_STEP, 32'(TRIP_RAMP_STEP));
     end
-    apb.write_ok(global_addr(REG_COMMIT), banks);
-    wait_commit_landed(banks, 40);
+    commit_and_wait(banks, 40);
     wait_clocks(VS_TRIP_SETTLE_CLOCKS);
     vs_trip_expect_running("groups settled");
     check(trip === '0, "trip_o low before any trip");
@@ -383,8 +381,7 @@
       write_chan(ch, REG_VS_CTRL, vs_trip_ctrl_word(plan.leader[ch], plan.shift[ch]));
       vs_trip_expected[ch] = 1'b0;
     end
-    apb.write_ok(global_addr(REG_COMMIT), banks);
-    wait_commit_landed(banks, 40);
+    commit_and_wait(banks, 40);
     vs_trip_expect_roles(plan, "membership committed behind the PLL");
     vs_trip_freeze_captures();
     wait_clocks(2000);
@@ -400,8 +397,7 @@
       drop_p[ch] = 1;
       drop_q[ch] = 1;
     end
-    apb.write_ok(global_addr(REG_COMMIT), banks);
-    wait_commit_landed(banks, 400);
+    commit_and_wait(banks, 400);
     wait_clocks(VS_TRIP_SETTLE_CLOCKS);
     vs_trip_expect_running("groups settled behind the PLL");
   endtask
@@ -1183,8 +1179,7 @@
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
       write_chan(ch, REG_CAPTURE_CTRL, capture_ctrl(CAPTURE_SUM, 0, VS_TRIP_STEADY_POST));
     end
-    apb.write_ok(global_addr(REG_COMMIT), banks);
-    wait_commit_landed(banks, 40);
+    commit_and_wait(banks, 40);
     wait_clocks(160);
   endtask
 
@@ -1348,7 +1343,7 @@
     what = $sformatf("%s, channel %0d, decimation 2^%0d, post %0d, trigger %s the write edge", what, ch, decim_log2,
                      post, early ? "one clock before" : "on");
     write_chan(ch, REG_CAPTURE_CTRL, capture_ctrl(CAPTURE_SUM, decim_log2, post));
-    capture_commit(32'h1 << (COMMIT_CHAN_BIT + ch));
+    commit_and_wait(32'h1 << (COMMIT_CHAN_BIT + ch), 40);
     vs_trip_write(setting, banks);
     boundary = vs_trip_boundary(64);
     capture_rearm_clear(ch, CAPTURE_LATENCY_SUM, rearm_clock);
@@ -1391,7 +1386,7 @@
     check(steps > 0, $sformatf("%s: the sum does not step inside the record", what));
     check(bad == 0, $sformatf("%s: %0d of %0d words differ from the sums of their frames", what, bad, frames.size()));
     write_chan(ch, REG_CAPTURE_CTRL, capture_ctrl(CAPTURE_SUM, 0, VS_TRIP_STEADY_POST));
-    capture_commit(32'h1 << (COMMIT_CHAN_BIT + ch));
+    commit_and_wait(32'h1 << (COMMIT_CHAN_BIT + ch), 40);
     apb.write_ok(chan_addr(ch, REG_CH_STATUS), VS_TRIP_STATUS_ALL);
   endtask
 
@@ -1657,8 +1652,7 @@
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
       write_chan(ch, REG_VS_CTRL, vs_trip_ctrl_word(setting.leader[ch], setting.shift[ch]));
     end
-    apb.write_ok(global_addr(REG_COMMIT), banks);
-    wait_commit_landed(banks, 40);
+    commit_and_wait(banks, 40);
     vs_trip_watch_followers(setting);
     wait_clocks(200);
     vs_trip_expect_roles(setting, "before the reset");
