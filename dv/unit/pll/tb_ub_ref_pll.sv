@@ -698,9 +698,36 @@ module tb_ub_ref_pll;
     end
   endtask
 
+  // A loss with no set saved since the last qualification or disable keeps the integrator.
+  task automatic loss_without_saved_set(input int slot_error, input int slots, input string what);
+    longint held;
+    int     restores_before;
+    send_slot(slot_error);
+    send_frame(60000, 0);
+    held            = freq_corr;
+    restores_before = restores;
+    dropout(slots, held, -1, what);
+    if (restores != restores_before) fail($sformatf("%s: restore without a saved set", what));
+  endtask
+
+  // A loss after the loop has qualified again and saved the given number of sets
+  task automatic loss_after_requalify(input int slot_error, input int sets, input string what);
+    clear_saved();
+    send_slot(slot_error);
+    send_slot(-slot_error);
+    while (saved.size() < sets) run_qualified_slots(1);
+    dropout(1, saved[0], 0, what);
+  endtask
+
+  // Leaves the loop disabled at a slot boundary, with four empty frames after it
+  task automatic stop_loop();
+    wait_boundary();
+    ctrl.pll_enable <= 1'b0;
+    repeat (4) send_frame(0, 0);
+  endtask
+
   task automatic test_hold();
     longint previous_value;
-    int     restores_before;
 
     $display("hold");
     clear_expectations();
@@ -715,12 +742,7 @@ module tb_ub_ref_pll;
     ctrl.hold_history       <= 3'd3;
 
     // loss before anything was saved keeps the held integrator
-    send_slot(500);
-    send_frame(60000, 0);
-    previous_value  = freq_corr;
-    restores_before = restores;
-    dropout(2, previous_value, -1, "loss before qualification");
-    if (restores != restores_before) fail("restore without a saved set");
+    loss_without_saved_set(500, 2, "loss before qualification");
 
     // long qualified run, then a loss restores the set saved three slots before the newest
     clear_saved();
@@ -740,18 +762,10 @@ module tb_ub_ref_pll;
     dropout(2, previous_value, 3, "loss during re-lock");
 
     // one set saved since qualification is fewer than HOLD_HISTORY, so the newest is used
-    clear_saved();
-    send_slot(200);
-    send_slot(-200);
-    while (saved.size() == 0) run_qualified_slots(1);
-    dropout(1, saved[0], 0, "one set since qualification");
+    loss_after_requalify(200, 1, "one set since qualification");
 
     // as many sets as HOLD_HISTORY since qualification still take the newest
-    clear_saved();
-    send_slot(250);
-    send_slot(-250);
-    while (saved.size() < 3) run_qualified_slots(1);
-    dropout(1, saved[0], 0, "three sets since qualification");
+    loss_after_requalify(250, 3, "three sets since qualification");
 
     // HOLD_HISTORY of zero restores the newest set
     clear_saved();
@@ -777,16 +791,9 @@ module tb_ub_ref_pll;
     hold_drive <= 1'b0;
     wait_boundary();
     ctrl.pll_enable <= 1'b1;
-    send_slot(400);
-    send_frame(60000, 0);
-    previous_value  = freq_corr;
-    restores_before = restores;
-    dropout(1, previous_value, -1, "loss after a disable");
-    if (restores != restores_before) fail("restore of a set saved previous_value the disable");
+    loss_without_saved_set(400, 1, "loss after a disable");
 
-    wait_boundary();
-    ctrl.pll_enable <= 1'b0;
-    repeat (4) send_frame(0, 0);
+    stop_loop();
     recording = 1'b0;
     $display("hold: %0d restores", restores);
   endtask
@@ -835,9 +842,7 @@ module tb_ub_ref_pll;
     flight_case(0, 1, 1'b0, "hold only in the arrival clock");
     flight_case(-2, 3, 1'b0, "hold falls after the arrival clock");
     flight_case(-3, 3, 1'b1, "hold falls at the arrival edge");
-    wait_boundary();
-    ctrl.pll_enable <= 1'b0;
-    repeat (4) send_frame(0, 0);
+    stop_loop();
   endtask
 
   // LOSS FRAME
@@ -917,9 +922,7 @@ module tb_ub_ref_pll;
     // return, then hold back under the bench
     repeat (4) send_frame(LOSS_FULL_I, 0);
     if (hold) fail("loss frame: no return after four full frames");
-    wait_boundary();
-    ctrl.pll_enable <= 1'b0;
-    repeat (4) send_frame(0, 0);
+    stop_loop();
     monitor_holds = 1'b0;
   endtask
 
@@ -1099,9 +1102,7 @@ module tb_ub_ref_pll;
 
     repeat (8) send_frame(60000, -700);
     if (freq_corr == '0) fail("no correction after the reset");
-    wait_boundary();
-    ctrl.pll_enable <= 1'b0;
-    repeat (4) send_frame(0, 0);
+    stop_loop();
     $display("reset in traffic: outputs cleared, the loop restarts from zero");
   endtask
 
