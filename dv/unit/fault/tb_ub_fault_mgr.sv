@@ -556,6 +556,26 @@ module tb_ub_fault_mgr;
     rearm <= 1'b0;
   endtask
 
+  task automatic rearm_expect(input logic tripped, input string what);
+    pulse_rearm();
+    after_edge();
+    expect_value(trip, tripped, what);
+  endtask
+
+  // A group event of one clock
+  task automatic group_event();
+    group = 1'b1;
+    clocks(1);
+    group = 1'b0;
+  endtask
+
+  // Waits for the edge that brings the frame at the set cavity or forward level
+  task automatic wait_level_frame(input logic forward);
+    while (!(forward ? fwd_valid && fwd_amp == fwd_level : cav_valid && cav_amp == cav_level)) begin
+      after_edge();
+    end
+  endtask
+
   // Interlock change clear of both edges
   task automatic interlock_set(input logic level);
     real offset;
@@ -600,9 +620,7 @@ module tb_ub_fault_mgr;
     interlock_n = 1'b1;
     fwd_level   = '0;
     wait_frames(2);
-    pulse_rearm();
-    after_edge();
-    expect_value(trip, 1'b0, "trip after a clean re-arm");
+    rearm_expect(1'b0, "trip after a clean re-arm");
   endtask
 
   // Clear the established flag
@@ -646,14 +664,10 @@ module tb_ub_fault_mgr;
 
     // Refused and clean re-arm
     clocks($urandom_range(12));
-    pulse_rearm();
-    after_edge();
-    expect_value(trip, 1'b1, "trip after a re-arm with the interlock low");
+    rearm_expect(1'b1, "trip after a re-arm with the interlock low");
     interlock_set(1'b1);
     clocks(3);
-    pulse_rearm();
-    after_edge();
-    expect_value(trip, 1'b0, "trip after re-arm");
+    rearm_expect(1'b0, "trip after re-arm");
   endtask
 
   // Glitch between two edges
@@ -714,9 +728,7 @@ module tb_ub_fault_mgr;
     // Full run, frame by frame
     cav_level = bank.collapse_threshold - AMP_W'(1);
     for (int unsigned frame = 0; frame < needed; frame++) begin
-      while (!(cav_valid && cav_amp == cav_level)) begin
-        after_edge();
-      end
+      wait_level_frame(1'b0);
       if (frame + 1 < needed) begin
         after_edge();
         expect_value(trip, 1'b0, "trip before the last collapse frame");
@@ -732,9 +744,7 @@ module tb_ub_fault_mgr;
 
     // Re-arm with the field collapsed
     wait_frames(3);
-    pulse_rearm();
-    after_edge();
-    expect_value(trip, 1'b0, "trip after re-arm with the field collapsed");
+    rearm_expect(1'b0, "trip after re-arm with the field collapsed");
     expect_value(rearm_refused, 1'b0, "re-arm refused with the field collapsed");
     wait_frames(needed + 3);
     expect_value(trip, 1'b0, "trip on the collapsed field after re-arm");
@@ -756,9 +766,7 @@ module tb_ub_fault_mgr;
     end
     fwd_level = bank.fwd_threshold + AMP_W'(1);
     for (int unsigned frame = 0; frame < needed; frame++) begin
-      while (!(fwd_valid && fwd_amp == fwd_level)) begin
-        after_edge();
-      end
+      wait_level_frame(1'b1);
       if (frame + 1 < needed) begin
         after_edge();
         expect_value(trip, 1'b0, "trip before the last forward frame");
@@ -775,9 +783,7 @@ module tb_ub_fault_mgr;
 
     // Refused re-arm with forward high
     wait_frames(2);
-    pulse_rearm();
-    after_edge();
-    expect_value(trip, 1'b1, "trip after a re-arm with forward high");
+    rearm_expect(1'b1, "trip after a re-arm with forward high");
 
     // Added cause
     interlock_set(1'b0);
@@ -788,9 +794,7 @@ module tb_ub_fault_mgr;
     interlock_set(1'b1);
     fwd_level = bank.fwd_threshold;
     wait_frames(2);
-    pulse_rearm();
-    after_edge();
-    expect_value(trip, 1'b0, "trip after the forward amplitude fell");
+    rearm_expect(1'b0, "trip after the forward amplitude fell");
     wait_frames(2);
   endtask
 
@@ -818,15 +822,11 @@ module tb_ub_fault_mgr;
     count_frame_latency++;
 
     clocks($urandom_range(12));
-    pulse_rearm();
-    after_edge();
-    expect_value(trip, 1'b1, "trip after a re-arm blocked by a tripped follower");
+    rearm_expect(1'b1, "trip after a re-arm blocked by a tripped follower");
     group       = 1'b0;
     rearm_block = 1'b0;
     clocks(3);
-    pulse_rearm();
-    after_edge();
-    expect_value(trip, 1'b0, "trip after the follower was re-armed");
+    rearm_expect(1'b0, "trip after the follower was re-armed");
   endtask
 
   // A follower sees one clock after a trip event of another member
@@ -852,15 +852,11 @@ module tb_ub_fault_mgr;
     expect_record(CAUSE_GROUP, 4'b1000, "group trip at a re-arm");
     expect_value(trip_time == stamp, 1'b1, "time of the trip at the re-arm");
     clocks(3);
-    pulse_rearm();
-    after_edge();
-    expect_value(trip, 1'b0, "trip after a clean re-arm of a follower");
+    rearm_expect(1'b0, "trip after a clean re-arm of a follower");
 
     // A blocked re-arm while not tripped is flagged and changes nothing
     rearm_block = 1'b1;
-    pulse_rearm();
-    after_edge();
-    expect_value(trip, 1'b0, "trip after a blocked re-arm while not tripped");
+    rearm_expect(1'b0, "trip after a blocked re-arm while not tripped");
     rearm_block = 1'b0;
   endtask
 
@@ -869,34 +865,24 @@ module tb_ub_fault_mgr;
     interlock_set(1'b0);
     clocks(4);
     expect_record(CAUSE_INTERLOCK, 4'b0001, "interlock trip before the group event");
-    group = 1'b1;
-    clocks(1);
-    group = 1'b0;
+    group_event();
     expect_record(CAUSE_INTERLOCK, 4'b1001, "interlock trip after the group event");
     interlock_set(1'b1);
     clocks(3);
-    pulse_rearm();
-    after_edge();
-    expect_value(trip, 1'b0, "trip after re-arm");
+    rearm_expect(1'b0, "trip after re-arm");
   endtask
 
   // Forward and group in one clock report forward first
   task automatic group_with_forward_case();
     bank.fwd_frames = 16'd1;
     fwd_level       = bank.fwd_threshold + AMP_W'(1);
-    while (!(fwd_valid && fwd_amp == fwd_level)) begin
-      after_edge();
-    end
-    group = 1'b1;
-    clocks(1);
-    group = 1'b0;
+    wait_level_frame(1'b1);
+    group_event();
     expect_value(trip, 1'b1, "trip after forward and group in one clock");
     expect_record(CAUSE_FORWARD, 4'b1100, "forward and group trip");
     fwd_level = bank.fwd_threshold;
     wait_frames(2);
-    pulse_rearm();
-    after_edge();
-    expect_value(trip, 1'b0, "trip after the forward amplitude fell");
+    rearm_expect(1'b0, "trip after the forward amplitude fell");
   endtask
 
   // Collapse and group in one clock report collapse first
@@ -907,18 +893,12 @@ module tb_ub_fault_mgr;
     wait_frames(2);
     expect_value(established, 1'b1, "established before the collapse and group case");
     cav_level = bank.collapse_threshold - AMP_W'(1);
-    while (!(cav_valid && cav_amp == cav_level)) begin
-      after_edge();
-    end
-    group = 1'b1;
-    clocks(1);
-    group = 1'b0;
+    wait_level_frame(1'b0);
+    group_event();
     expect_value(trip, 1'b1, "trip after collapse and group in one clock");
     expect_record(CAUSE_COLLAPSE, 4'b1010, "collapse and group trip");
     wait_frames(2);
-    pulse_rearm();
-    after_edge();
-    expect_value(trip, 1'b0, "trip after re-arm with the field collapsed");
+    rearm_expect(1'b0, "trip after re-arm with the field collapsed");
     cav_level = bank.collapse_threshold + AMP_W'(1);
     wait_frames(2);
   endtask
@@ -1302,9 +1282,7 @@ module tb_ub_fault_mgr;
     expect_value(trip, 1'b1, "interlock trip with the field above");
     interlock_set(1'b1);
     clocks(3);
-    pulse_rearm();
-    after_edge();
-    expect_value(trip, 1'b0, "trip after a re-arm with the field above");
+    rearm_expect(1'b0, "trip after a re-arm with the field above");
     wait_frames(2);
     expect_value(established, 1'b1, "established after a re-arm with the field above");
     collapse_trips("collapse after a re-arm with the field above");
