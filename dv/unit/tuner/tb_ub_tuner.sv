@@ -74,25 +74,9 @@ module tb_ub_tuner;
       .steps_o      (steps)
   );
 
-  int unsigned clocks = 0;
-  int unsigned errors = 0;
+`include "ub_unit_check.svh"
+
   int unsigned scenarios = 0;
-
-  always @(posedge clk) begin
-    clocks <= clocks + 1;
-    if (clocks > WATCHDOG_CLOCKS) begin
-      $fatal(1, "watchdog: no end after %0d clocks", WATCHDOG_CLOCKS);
-    end
-  end
-
-  task automatic check(input logic ok, input string what);
-    if (!ok) begin
-      errors++;
-      if (errors < 20) begin
-        $error("%s", what);
-      end
-    end
-  endtask
 
   // DETECTOR FRAMES
   // The cavity frame comes at phase 1 and the forward frame of the same frame
@@ -250,7 +234,7 @@ module tb_ub_tuner;
     return (bank.tuner_interval > eff_width()) ? bank.tuner_interval : eff_width() + 1;
   endfunction
 
-  always @(negedge rst_n) begin
+  function automatic void monitor_reset();
     step_q         = 1'b0;
     dir_q          = 1'b0;
     last_rise      = -1;
@@ -258,18 +242,23 @@ module tb_ub_tuner;
     width_run      = 0;
     expected_steps = 0;
     step_due.delete();
-  end
+  endfunction
+
+  // A pulse or direction change at this edge must follow the earlier one, at clock since, by
+  // the interval in force at that one
+  task automatic check_spacing(input longint since, input string what, input string earlier);
+    if (since >= 0) begin
+      check(clocks - since >= last_period, $sformatf("%s %0d clocks after %s, interval %0d", what,
+                                                     clocks - since, earlier, last_period));
+    end
+  endtask
+
+  always @(negedge rst_n) monitor_reset();
 
   always @(posedge clk) begin
     #1;
     if (!rst_n) begin
-      step_q         = 1'b0;
-      dir_q          = 1'b0;
-      last_rise      = -1;
-      last_turn      = -1;
-      width_run      = 0;
-      expected_steps = 0;
-      step_due.delete();
+      monitor_reset();
       check(!step && !dir && steps == 0, "outputs during reset");
     end else begin
       // load and step due at the edge just passed, the load still as driven before it
@@ -284,20 +273,8 @@ module tb_ub_tuner;
 
       if (dir != dir_q) begin
         check(!step, "direction changed during a pulse");
-        if (last_rise >= 0) begin
-          check(clocks - last_rise >= last_period, $sformatf(
-                "direction changed %0d clocks after a pulse, interval %0d",
-                clocks - last_rise,
-                last_period
-                ));
-        end
-        if (last_turn >= 0) begin
-          check(clocks - last_turn >= last_period, $sformatf(
-                "direction changed %0d clocks after the last change, interval %0d",
-                clocks - last_turn,
-                last_period
-                ));
-        end
+        check_spacing(last_rise, "direction changed", "a pulse");
+        check_spacing(last_turn, "direction changed", "the last change");
         last_turn   = clocks;
         last_period = eff_period();
         turn_edges.push_back(clocks);
@@ -311,17 +288,8 @@ module tb_ub_tuner;
           pulses_down++;
           step_due[clocks+2] = -1;
         end
-        if (last_rise >= 0) begin
-          check(clocks - last_rise >= last_period, $sformatf(
-                "pulses %0d clocks apart, interval %0d", clocks - last_rise, last_period));
-        end
-        if (last_turn >= 0) begin
-          check(clocks - last_turn >= last_period, $sformatf(
-                "pulse %0d clocks after a direction change, interval %0d",
-                clocks - last_turn,
-                last_period
-                ));
-        end
+        check_spacing(last_rise, "pulse", "the last pulse");
+        check_spacing(last_turn, "pulse", "a direction change");
         last_rise   = clocks;
         last_period = eff_period();
         pulse_width = eff_width();
@@ -943,6 +911,20 @@ module tb_ub_tuner;
                                              steps, steps_expected, steps_before));
   endtask
 
+  // Enabled with four-frame windows, a deadband of 100 and pulses of 3 clocks every 20, a
+  // cavity above the minimum amplitude, no trip and both limits released
+  task automatic tuner_defaults();
+    bank.tuner_enable      = 1'b1;
+    bank.tuner_avg_log2    = 4'd2;
+    bank.tuner_deadband    = PHASE_W'(100);
+    bank.tuner_pulse_width = 16'd3;
+    bank.tuner_interval    = 16'd20;
+    bank.tuner_min_amp     = AMP_W'(1000);
+    cav_amp_next           = AMP_W'(5000);
+    trip                   = 1'b0;
+    limit_n                = 2'b11;
+  endtask
+
   initial begin
     int unsigned earlier;
     int unsigned earlier_up;
@@ -951,23 +933,15 @@ module tb_ub_tuner;
     logic        dir_seen;
     chan_bank_t  landing;
 
-    bank                   = '0;
-    bank.tuner_enable      = 1'b1;
-    bank.tuner_avg_log2    = 4'd2;
-    bank.tuner_setpoint    = PHASE_W'(18'h2_0000);
-    bank.tuner_deadband    = PHASE_W'(100);
-    bank.tuner_pulse_width = 16'd3;
-    bank.tuner_interval    = 16'd20;
-    bank.tuner_min_amp     = AMP_W'(1000);
-    cav_amp_next           = AMP_W'(5000);
-    trip                   = 1'b0;
-    follower               = 1'b0;
-    sel_valid              = 1'b0;
-    limit_n                = 2'b11;
-    load                   = 1'b0;
-    load_value             = '0;
-    cav_polar              = '0;
-    fwd_phase              = '0;
+    bank                = '0;
+    bank.tuner_setpoint = PHASE_W'(18'h2_0000);
+    tuner_defaults();
+    follower   = 1'b0;
+    sel_valid  = 1'b0;
+    load       = 1'b0;
+    load_value = '0;
+    cav_polar  = '0;
+    fwd_phase  = '0;
     set_error(0);
 
     #23 rst_n = 1'b1;
@@ -1267,17 +1241,9 @@ module tb_ub_tuner;
     // The estimate replaces the phase windows. The phase error is held far
     // outside the phase deadband, so any step that the phase windows caused
     // would show. With an interval of 20 clocks, 100 frames hold 20 pulse starts.
-    bank.mode               = MODE_SEL;
-    bank.tuner_enable       = 1'b1;
-    bank.tuner_avg_log2     = 4'd2;
-    bank.tuner_deadband     = PHASE_W'(100);
-    bank.tuner_pulse_width  = 16'd3;
-    bank.tuner_interval     = 16'd20;
-    bank.tuner_min_amp      = AMP_W'(1000);
+    bank.mode = MODE_SEL;
+    tuner_defaults();
     bank.sel_tuner_deadband = 32'd1000;
-    cav_amp_next            = AMP_W'(5000);
-    trip                    = 1'b0;
-    limit_n                 = 2'b11;
     sel_valid               = 1'b1;
     set_error(-5000);
     expect_sel_pulses(100, 0, 0, "SEL with no window, phase error outside the deadband");
@@ -1494,17 +1460,10 @@ module tb_ub_tuner;
     // a turn, so a frame counted against the flags turns the decision down.
     // Windows of eight frames span two pulses. With an interval of 20 clocks,
     // a decision held through 120 frames gives 24 pulse starts.
-    bank.mode              = MODE_IQ;
-    bank.tuner_enable      = 1'b1;
-    bank.tuner_avg_log2    = 4'd3;
-    bank.tuner_deadband    = PHASE_W'(100);
-    bank.tuner_pulse_width = 16'd3;
-    bank.tuner_interval    = 16'd20;
-    bank.tuner_min_amp     = AMP_W'(1000);
-    cav_amp_next           = AMP_W'(5000);
-    trip                   = 1'b0;
-    limit_n                = 2'b11;
-    gap_error              = -131000;
+    bank.mode = MODE_IQ;
+    tuner_defaults();
+    bank.tuner_avg_log2 = 4'd3;
+    gap_error           = -131000;
     for (int variant = 0; variant < 4; variant++) begin
       string name;
       // Variants 0 and 1 have an empty cavity between flat tops, which would
