@@ -66,9 +66,9 @@ module tb_ub_capture;
       .pointer_o     (pointer)
   );
 
+`include "ub_unit_check.svh"
+
   // COUNTERS
-  int unsigned clocks = 0;
-  int unsigned errors = 0;
   int unsigned freezes = 0;
   int unsigned change_freezes = 0;
   int unsigned words_checked = 0;
@@ -88,22 +88,6 @@ module tb_ub_capture;
   int unsigned replaced_freezes = 0;  // trips that re-armed a pulse freeze
   int unsigned rearms_in_trip_clock = 0;  // on a pulse count or freeze, no replacement
   int unsigned trips_ignored = 0;  // trips on counts and freezes of other triggers
-
-  always @(posedge clk) begin
-    clocks <= clocks + 1;
-    if (clocks > WATCHDOG_CLOCKS) begin
-      $fatal(1, "watchdog: no end after %0d clocks", WATCHDOG_CLOCKS);
-    end
-  end
-
-  task automatic check(input logic ok, input string what);
-    if (!ok) begin
-      errors++;
-      if (errors < 20) begin
-        $error("%s", what);
-      end
-    end
-  endtask
 
   // SOURCES
   // Each stream presents one word per frame at its own phase, counted from
@@ -249,6 +233,20 @@ module tb_ub_capture;
     end
   endtask
 
+  // Drops the kept words, the count or freeze, and a word written too near to trust
+  task automatic release_model(input int now);
+    forget_recent_write(now);
+    kept.delete();
+    skip                 = 0;
+    counting             = 1'b0;
+    model_pulse          = 1'b0;
+    after_trigger        = 0;
+    model_frozen         = 1'b0;
+    frozen_from_earliest = NEVER;
+    frozen_from_latest   = NEVER;
+    freeze_frame_clock   = NEVER;
+  endtask
+
   always @(posedge clk) begin
     int  now;
     int  gap;
@@ -259,23 +257,14 @@ module tb_ub_capture;
     edge_index++;
     now = edge_index;
     if (!rst_n) begin
-      forget_recent_write(now);
-      kept.delete();
-      since_offer          = OFFER_GAP;
-      since_presented      = OFFER_GAP;
-      previous_kind        = PRESENTED_OFFERED;
-      previous_stream      = -1;
-      previous_dropped     = 1'b0;
-      skip                 = 0;
-      counting             = 1'b0;
-      model_pulse          = 1'b0;
-      after_trigger        = 0;
-      model_frozen         = 1'b0;
-      frozen_from_earliest = NEVER;
-      frozen_from_latest   = NEVER;
-      freeze_frame_clock   = NEVER;
-      held_pointer         = '0;
-      held_pointer_known   = 1'b1;
+      release_model(now);
+      since_offer        = OFFER_GAP;
+      since_presented    = OFFER_GAP;
+      previous_kind      = PRESENTED_OFFERED;
+      previous_stream    = -1;
+      previous_dropped   = 1'b0;
+      held_pointer       = '0;
+      held_pointer_known = 1'b1;
     end else begin
       // Outputs of this clock
       if (frozen && now < frozen_from_earliest) begin
@@ -327,20 +316,11 @@ module tb_ub_capture;
       // Re-arm, then trigger, then the frame of this clock
       frozen_before = model_frozen;
       if (rearm_now) begin
-        forget_recent_write(now);
         if (model_frozen) begin
           held_pointer       = frozen_pointer;
           held_pointer_known = frozen_pointer_known;
         end
-        kept.delete();
-        skip                 = 0;
-        counting             = 1'b0;
-        model_pulse          = 1'b0;
-        after_trigger        = 0;
-        model_frozen         = 1'b0;
-        frozen_from_earliest = NEVER;
-        frozen_from_latest   = NEVER;
-        freeze_frame_clock   = NEVER;
+        release_model(now);
       end
 
       if ((trigger || trip_event || pulse_trigger) && !counting && !model_frozen) begin
@@ -455,13 +435,37 @@ module tb_ub_capture;
     do @(negedge clk); while (phase != (source_phase + 2) % FRAME_CLOCKS);
   endtask
 
-  // A re-arm at any phase drops the frame of its own clock.
-  task automatic rearm_buffer();
+  // Host, trip and pulse triggers and the host re-arm, together in one clock. No window read
+  // is near, so every word is written in the clock after its frame. A frame in the command
+  // clock is then written after it, so it counts, and a count of 0 leaves it out.
+  task automatic command(input logic host, input logic trip, input logic pulse_start,
+                         input logic host_rearm);
     wait_clear_phase();
     idle($urandom_range(0, FRAME_CLOCKS - 1));
-    rearm = 1'b1;
+    trigger       = host;
+    trip_event    = trip;
+    pulse_trigger = pulse_start;
+    rearm         = host_rearm;
     @(negedge clk);
-    rearm = 1'b0;
+    trigger       = 1'b0;
+    trip_event    = 1'b0;
+    pulse_trigger = 1'b0;
+    rearm         = 1'b0;
+  endtask
+
+  // Waits up to 100000 clocks for the freeze, then one clock more
+  task automatic wait_frozen(output int unsigned waited);
+    waited = 0;
+    while (!frozen && waited < 100000) begin
+      @(negedge clk);
+      waited++;
+    end
+    @(negedge clk);
+  endtask
+
+  // A re-arm at any phase drops the frame of its own clock.
+  task automatic rearm_buffer();
+    command(1'b0, 1'b0, 1'b0, 1'b1);
   endtask
 
   // Newest first, back over the ring or the words since the re-arm.
@@ -491,27 +495,8 @@ module tb_ub_capture;
   // Trigger in a clock clear of writes, then wait for the freeze and read the whole ring back.
   task automatic trigger_and_check(input logic by_trip);
     int unsigned waited;
-
-    // No window read is near, so every word is written in the clock after
-    // its frame. A frame in the trigger clock is then written after it, so it
-    // counts, and a count of 0 leaves it out.
-    wait_clear_phase();
-    idle($urandom_range(0, FRAME_CLOCKS - 1));
-    if (by_trip) begin
-      trip_event = 1'b1;
-    end else begin
-      trigger = 1'b1;
-    end
-    @(negedge clk);
-    trip_event = 1'b0;
-    trigger    = 1'b0;
-
-    waited = 0;
-    while (!frozen && waited < 100000) begin
-      @(negedge clk);
-      waited++;
-    end
-    @(negedge clk);
+    command(!by_trip, by_trip, 1'b0, 1'b0);
+    wait_frozen(waited);
     check(frozen, $sformatf("no freeze after %0d clocks with post count %0d", waited, post_count));
     check(after_trigger == post_count, $sformatf(
           "%0d words after the trigger, post count %0d", after_trigger, post_count));
@@ -523,30 +508,9 @@ module tb_ub_capture;
   endtask
 
   // PULSE TRIGGERS
-  // Commands go in one clock, placed as trigger_and_check places its trigger.
-  task automatic command(input logic host, input logic trip, input logic pulse_start,
-                         input logic host_rearm);
-    wait_clear_phase();
-    idle($urandom_range(0, FRAME_CLOCKS - 1));
-    trigger       = host;
-    trip_event    = trip;
-    pulse_trigger = pulse_start;
-    rearm         = host_rearm;
-    @(negedge clk);
-    trigger       = 1'b0;
-    trip_event    = 1'b0;
-    pulse_trigger = 1'b0;
-    rearm         = 1'b0;
-  endtask
-
   task automatic wait_freeze(input string what);
     int unsigned waited;
-    waited = 0;
-    while (!frozen && waited < 100000) begin
-      @(negedge clk);
-      waited++;
-    end
-    @(negedge clk);
+    wait_frozen(waited);
     check(frozen && model_frozen, $sformatf("%s: no freeze after %0d clocks", what, waited));
     check(after_trigger == count_target, $sformatf("%s: %0d words after the trigger, post count %0d",
                                                    what, after_trigger, count_target));
@@ -611,15 +575,20 @@ module tb_ub_capture;
     check_ring(1'b0);
   endtask
 
-  // A host re-arm in the trip clock releases the pulse record first
-  task automatic rearm_with_trip_on_pulse(input logic on_freeze);
-    pulse_setup($urandom_range(2, 12));
+  // A pulse record of at least the given post count, left frozen or still counting
+  task automatic start_pulse_record(input int unsigned shortest, input logic on_freeze);
+    pulse_setup($urandom_range(shortest, 12));
     command(1'b0, 1'b0, 1'b1, 1'b0);
     if (on_freeze) begin
       wait_freeze("pulse count");
     end else begin
       idle(FRAME_CLOCKS << decim_log2);
     end
+  endtask
+
+  // A host re-arm in the trip clock releases the pulse record first
+  task automatic rearm_with_trip_on_pulse(input logic on_freeze);
+    start_pulse_record(2, on_freeze);
     post_count = ADDR_W'($urandom_range(0, 12));
     command(1'b0, 1'b1, 1'b0, 1'b1);
     wait_freeze("trip count after a re-arm in the trip clock");
@@ -630,13 +599,7 @@ module tb_ub_capture;
   // The re-arm of a running count comes well before its last write, which a
   // re-arm in the same clock would not stop.
   task automatic rearm_then_trip(input logic on_freeze);
-    pulse_setup($urandom_range(4, 12));
-    command(1'b0, 1'b0, 1'b1, 1'b0);
-    if (on_freeze) begin
-      wait_freeze("pulse count");
-    end else begin
-      idle(FRAME_CLOCKS << decim_log2);
-    end
+    start_pulse_record(4, on_freeze);
     command(1'b0, 1'b0, 1'b0, 1'b1);
     idle($urandom_range(1, 8) * FRAME_CLOCKS);
     post_count = ADDR_W'($urandom_range(0, 12));
