@@ -92,18 +92,21 @@ def parse_package(path, strict, other=None):
     return values
 
 
-def struct_bits(path, name):
-    """Bit position of every single-bit field of a packed struct, the last field at bit 0."""
+def struct_lines(path, name):
+    """The field lines of a packed struct, without comments and blank lines."""
     with open(path) as handle:
         text = handle.read()
     match = re.search(r"typedef\s+struct\s+packed\s*\{([^}]*)\}\s*" + name + r"\s*;", text)
     if not match:
         raise Failure(f"struct {name} not found in {path}")
+    lines = (line.split("//")[0] for line in match.group(1).splitlines())
+    return [line for line in lines if line.strip()]
+
+
+def struct_bits(path, name):
+    """Bit position of every single-bit field of a packed struct, the last field at bit 0."""
     fields = []
-    for line in match.group(1).splitlines():
-        line = line.split("//")[0]
-        if not line.strip():
-            continue
+    for line in struct_lines(path, name):
         field_match = STRUCT_FIELD.match(line)
         if not field_match:
             raise Failure(f"{name}: field is not a single bit: {line.strip()}")
@@ -113,16 +116,8 @@ def struct_bits(path, name):
 
 def struct_layout(path, name, values):
     """(lsb, width) of every logic field of a packed struct, and the struct width."""
-    with open(path) as handle:
-        text = handle.read()
-    match = re.search(r"typedef\s+struct\s+packed\s*\{([^}]*)\}\s*" + name + r"\s*;", text)
-    if not match:
-        raise Failure(f"struct {name} not found in {path}")
     fields = []
-    for line in match.group(1).splitlines():
-        line = line.split("//")[0]
-        if not line.strip():
-            continue
+    for line in struct_lines(path, name):
         field_match = STRUCT_VECTOR.match(line)
         if not field_match:
             raise Failure(f"{name}: field is not a logic vector: {line.strip()}")
@@ -750,6 +745,37 @@ CH_CTRL_MODES = {"I/Q": "UB_CH_CTRL_MODE_IQ", "amplitude/phase": "UB_CH_CTRL_MOD
                  "SEL": "UB_CH_CTRL_MODE_SEL"}
 
 
+def register_cells(tables, titles):
+    """The field cell of every register named in the given specification tables."""
+    rows = {}
+    for title in titles:
+        for row in tables[title][1:]:
+            for name, _ in names_of(row[1]):
+                rows[name] = row[-1]
+    return rows
+
+
+class Comparison:
+    """Header macros compared with values from the specification, and the mismatches."""
+
+    def __init__(self, header):
+        self.header = header
+        self.problems = []
+        self.checked = 0
+
+    def compare(self, macro, want, what):
+        self.checked += 1
+        if macro not in self.header:
+            self.problems.append(f"{macro} missing for {what}")
+        elif self.header[macro] != want:
+            self.problems.append(f"{macro} is {self.header[macro]:#x}, specification {want:#x}")
+
+
+BANK_TABLES = ("Channel bank (0x04000 + 0x400 k), type BANK",
+               "Channel local registers (0x04100 + 0x400 k)")
+REGISTER_TABLES = ("Global registers (0x00000)",) + BANK_TABLES
+
+
 def bit_fields(cell):
     """(bit, text) for every single-bit field of a cell such as "[0] trip, [1] hold"."""
     return [(int(n), text.strip()) for n, text in re.findall(r"\[(\d+)\]\s*([^,\[]+)", cell)]
@@ -759,12 +785,7 @@ def check_fields(tables, header):
     """Compare the field cells of the status, state, mode and build registers."""
     problems = []
     checked = 0
-    rows = {}
-    for title in ("Global registers (0x00000)", "Channel bank (0x04000 + 0x400 k), type BANK",
-                  "Channel local registers (0x04100 + 0x400 k)"):
-        for row in tables[title][1:]:
-            for name, _ in names_of(row[1]):
-                rows[name] = row[-1]
+    rows = register_cells(tables, REGISTER_TABLES)
 
     revision = re.search(r"revision \((\d+)\)", rows.get("BUILD", ""))
     if not revision:
@@ -898,22 +919,10 @@ FF_CAUSE_NAMES = {"trip": "TRIP", "mode": "MODE", "hold": "HOLD", "error limit":
 
 def check_feedforward(path, all_tables, tables, header):
     """Compare the feedforward fields, causes, limits and wait states with the specification."""
-    problems = []
-    checked = 0
-    rows = {}
-    for title in ("Global registers (0x00000)", "Channel bank (0x04000 + 0x400 k), type BANK",
-                  "Channel local registers (0x04100 + 0x400 k)"):
-        for row in tables[title][1:]:
-            for name, _ in names_of(row[1]):
-                rows[name] = row[-1]
-
-    def compare(macro, want, what):
-        nonlocal checked
-        checked += 1
-        if macro not in header:
-            problems.append(f"{macro} missing for {what}")
-        elif header[macro] != want:
-            problems.append(f"{macro} is {header[macro]:#x}, specification {want:#x}")
+    comparison = Comparison(header)
+    compare = comparison.compare
+    problems = comparison.problems
+    rows = register_cells(tables, REGISTER_TABLES)
 
     # single-bit fields
     for register, prefix in (("FF_CTRL", "UB_FF_CTRL_"), ("FF_STATE", "UB_FF_STATE_")):
@@ -990,7 +999,7 @@ def check_feedforward(path, all_tables, tables, header):
     compare("UB_CAPTURE_WAIT_STATES", int(waits.group(1)), "capture windows")
     compare("UB_FF_TABLE_WAIT_STATES", int(waits.group(2)), "table windows")
     compare("UB_PULSE_TABLE_WAIT_STATES", int(waits.group(3)), "pulse table windows")
-    return problems, checked
+    return problems, comparison.checked
 
 
 NUMBER_WORDS = {"two": 2, "three": 3, "four": 4}
@@ -1021,22 +1030,10 @@ def section_text(path, title):
 def check_pulse(path, all_tables, tables, header):
     """Compare the pulsed-operation registers, the table window and its words with the
     specification."""
-    problems = []
-    checked = 0
-    rows = {}
-    for title in ("Channel bank (0x04000 + 0x400 k), type BANK",
-                  "Channel local registers (0x04100 + 0x400 k)"):
-        for row in tables[title][1:]:
-            for name, _ in names_of(row[1]):
-                rows[name] = row[-1]
-
-    def compare(macro, want, what):
-        nonlocal checked
-        checked += 1
-        if macro not in header:
-            problems.append(f"{macro} missing for {what}")
-        elif header[macro] != want:
-            problems.append(f"{macro} is {header[macro]:#x}, specification {want:#x}")
+    comparison = Comparison(header)
+    compare = comparison.compare
+    problems = comparison.problems
+    rows = register_cells(tables, BANK_TABLES)
 
     # registers
     fields = bit_fields(rows.get("PULSE_CTRL", ""))
@@ -1125,7 +1122,7 @@ def check_pulse(path, all_tables, tables, header):
             if name not in PULSE_WORD_FIELDS:
                 raise Failure(f"unknown field of pulse table word {w}: {name}")
             low = int(low) if low else int(high)
-            checked += 1
+            comparison.checked += 1
             if masks[PULSE_WORD_FIELDS[name]] != field(low, int(high) - low + 1):
                 problems.append(f"pulse table word {w} field {name} is [{high}:{low}] in the "
                                 f"specification, the header mask is "
@@ -1135,7 +1132,7 @@ def check_pulse(path, all_tables, tables, header):
                 compare("UB_PULSE_DURATION_LOW_BITS", int(bits.group(1)) + 1, "duration bits")
         if "written last" in row[2]:
             compare("UB_PULSE_LAST_WORD", w, "the landing word")
-    return problems, checked
+    return problems, comparison.checked
 
 
 def check_reset(name, text, header, used):
