@@ -223,6 +223,21 @@ class Dump:
                    for index, (clock, bank) in enumerate(self.banks))
 
 
+def verdict(failures, counts, minimum):
+    """Adds a failure for every count below its minimum, prints the failures and returns the
+    exit status."""
+    for key, count in minimum.items():
+        if counts.get(key, 0) < count:
+            failures.append(f"only {counts.get(key, 0)} {key}, expected at least {count}")
+    for message in failures[:40]:
+        print("FAIL:", message)
+    if failures:
+        print(f"{len(failures)} failures")
+        return 1
+    print("TEST PASSED")
+    return 0
+
+
 class Checker:
     def __init__(self, dump, segments):
         self.dump = dump
@@ -1243,16 +1258,7 @@ class Checker:
                         "OUT_LIMIT"] = 4
             minimum[f"I/Q frames before a landing, {part} anti-windup decided by OUT_LIMIT"] = 2
             minimum[f"I/Q frames before a landing, {part} over a changed INT_LIMIT"] = 2
-        for key, count in minimum.items():
-            if self.counts.get(key, 0) < count:
-                self.fail(f"only {self.counts.get(key, 0)} {key}, expected at least {count}")
-        for message in self.failures[:40]:
-            print("FAIL:", message)
-        if self.failures:
-            print(f"{len(self.failures)} failures")
-            return 1
-        print("TEST PASSED")
-        return 0
+        return verdict(self.failures, self.counts, minimum)
 
 
 def main():

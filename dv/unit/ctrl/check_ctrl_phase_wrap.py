@@ -10,7 +10,7 @@ HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parents[1] / "model"))
 sys.path.insert(0, str(HERE))
 from ub_model import ctrl  # noqa: E402
-from check_ctrl import Checker, Dump  # noqa: E402
+from check_ctrl import Checker, Dump, verdict  # noqa: E402
 from gen_ctrl_stim import BANK_FIELDS, PLANT_FIELDS  # noqa: E402
 
 TURN = 1 << 18
@@ -293,16 +293,7 @@ class PhaseWrapChecker:
             print(f"{key}: {value:.3f}" if isinstance(value, float) else f"{key}: {value}")
         minimum = {"settled moves": len(self.points), "A/P outputs compared": 1000,
                    "A/P drives compared": 1000, "ramp steps": 1000, "re-arms": 1}
-        for key, count in minimum.items():
-            if self.counts.get(key, 0) < count:
-                self.fail(f"only {self.counts.get(key, 0)} {key}, expected at least {count}")
-        for message in self.failures[:40]:
-            print("FAIL:", message)
-        if self.failures:
-            print(f"{len(self.failures)} failures")
-            return 1
-        print("TEST PASSED")
-        return 0
+        return verdict(self.failures, self.counts, minimum)
 
 
 def main():

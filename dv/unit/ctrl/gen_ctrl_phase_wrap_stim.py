@@ -5,8 +5,8 @@ import sys
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
-from gen_ctrl_stim import (BANK_FIELDS, GROUP_DEFAULTS, PLANT_FIELDS, PULSE_DEFAULTS,  # noqa: E402
-                           SEL_DEFAULTS, TABLE_DEFAULTS)
+from gen_ctrl_stim import (GROUP_DEFAULTS, PULSE_DEFAULTS, SEL_DEFAULTS, TABLE_DEFAULTS,  # noqa: E402
+                           expand, write_stimulus)
 
 TURN = 1 << 18
 HALF_SCALE = 1 << 16
@@ -47,11 +47,6 @@ def setpoint_phase(moves):
     return round(moves * MOVE_DEGREES * TURN / 360.0) % TURN
 
 
-def column(value):
-    # The testbench reads reals with %f, so never write an exponent
-    return f"{value:.9f}" if isinstance(value, float) else str(value)
-
-
 def scenario():
     # Each segment is (label, number of slots, changes from the previous slot)
     segments = []
@@ -77,34 +72,14 @@ def scenario():
             moves -= 1
             segments.append((f"{name}_down{index + 1}", MOVE_SLOTS,
                              {"sp_phase": setpoint_phase(moves), "ramp_phase_step": 0}))
-    slot = base_slot()
-    rows = []
-    labels = []
-    for label, count, changes in segments:
-        slot = dict(slot)
-        slot.update(changes)
-        for index in range(count):
-            row = dict(slot)
-            if index > 0:
-                row["trip_set"] = -1
-                row["trip_clear"] = -1
-            rows.append(row)
-            labels.append(label if index == 0 else "")
-        slot["trip_set"] = -1
-        slot["trip_clear"] = -1
-    return rows, labels
+    return expand(segments, base_slot())
 
 
 def main():
     parser = argparse.ArgumentParser(description="Write the phase wrap stimulus.")
     parser.add_argument("-o", "--output", type=Path, required=True)
     args = parser.parse_args()
-    rows, labels = scenario()
-    lines = [" ".join(column(row[name]) for name in BANK_FIELDS + PLANT_FIELDS) for row in rows]
-    args.output.parent.mkdir(parents=True, exist_ok=True)
-    args.output.write_text("\n".join(lines) + "\n")
-    segments = args.output.with_suffix(".segments")
-    segments.write_text("".join(f"{index} {label}\n" for index, label in enumerate(labels) if label))
+    write_stimulus(args.output, *scenario())
 
 
 if __name__ == "__main__":

@@ -406,7 +406,13 @@ def scenario():
         *group_segments(),
         *pulse_segments(),
     ]
-    slot = default_slot()
+    return expand(segments, default_slot())
+
+
+def expand(segments, slot):
+    """One row a slot from segments of (label, number of slots, changes from the previous
+    slot), and the label of the first row of each segment. A trip set or cleared in a
+    segment's first slot is not repeated in the slots after it."""
     rows = []
     labels = []
     for label, count, changes in segments:
@@ -429,19 +435,20 @@ def column(value):
     return f"{value:.9f}" if isinstance(value, float) else str(value)
 
 
+def write_stimulus(output, rows, labels):
+    """The stimulus file, one line a slot, and beside it the first slot of every segment."""
+    lines = [" ".join(column(row[name]) for name in BANK_FIELDS + PLANT_FIELDS) for row in rows]
+    output.parent.mkdir(parents=True, exist_ok=True)
+    output.write_text("\n".join(lines) + "\n")
+    segments = output.with_suffix(".segments")
+    segments.write_text("".join(f"{index} {label}\n" for index, label in enumerate(labels) if label))
+
+
 def main():
     parser = argparse.ArgumentParser(description="Write the controller unit stimulus.")
     parser.add_argument("-o", "--output", type=Path, required=True)
     args = parser.parse_args()
-    rows, labels = scenario()
-    lines = []
-    for row, label in zip(rows, labels):
-        values = [column(row[name]) for name in BANK_FIELDS + PLANT_FIELDS]
-        lines.append(" ".join(values))
-    args.output.parent.mkdir(parents=True, exist_ok=True)
-    args.output.write_text("\n".join(lines) + "\n")
-    segments = args.output.with_suffix(".segments")
-    segments.write_text("".join(f"{index} {label}\n" for index, label in enumerate(labels) if label))
+    write_stimulus(args.output, *scenario())
 
 
 if __name__ == "__main__":
