@@ -68,6 +68,20 @@ def _limit_part(integrator, increment, unclamped, out_limit, int_limit):
     return _clamp(integrator + increment, -int_limit, int_limit)
 
 
+def iq_update(e, integrator, kp, ki, out_limit, int_limit, feedforward=None):
+    """One update of the I/Q controller, with a feedforward value added before the output
+    clamp when one is given. Returns the drive, the sum before the clamp and the next
+    integrator."""
+    raw = kp * e + integrator
+    if feedforward is not None:
+        raw += feedforward
+    u = complex(_clamp(raw.real, -out_limit, out_limit), _clamp(raw.imag, -out_limit, out_limit))
+    increment = ki * e
+    integrator = complex(_limit_part(integrator.real, increment.real, raw.real, out_limit, int_limit),
+                         _limit_part(integrator.imag, increment.imag, raw.imag, out_limit, int_limit))
+    return u, raw, integrator
+
+
 class IqController:
     def __init__(self, kp, ki, int_limit=(1 << 17) - 1, out_limit=(1 << 17) - 1):
         self.kp = complex(kp)
@@ -83,16 +97,8 @@ class IqController:
         self.integrator = complex(u)
 
     def step(self, e):
-        e = complex(e)
-        raw = self.kp * e + self.integrator
-        u = complex(_clamp(raw.real, -self.out_limit, self.out_limit),
-                    _clamp(raw.imag, -self.out_limit, self.out_limit))
-        increment = self.ki * e
-        self.integrator = complex(
-            _limit_part(self.integrator.real, increment.real, raw.real,
-                        self.out_limit, self.int_limit),
-            _limit_part(self.integrator.imag, increment.imag, raw.imag,
-                        self.out_limit, self.int_limit))
+        u, _, self.integrator = iq_update(complex(e), self.integrator, self.kp, self.ki,
+                                          self.out_limit, self.int_limit)
         return u
 
 

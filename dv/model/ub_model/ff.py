@@ -227,17 +227,7 @@ def simulate(case, seed=1):
                 value = active[(f - delay) // n]
             if 4 * m + 3 >= start:
                 e = setpoint - z
-                raw = kp * e + integrator + value
-                u = complex(min(max(raw.real, -out_limit), out_limit),
-                            min(max(raw.imag, -out_limit), out_limit))
-                increment = ki * e
-                parts = []
-                for part_i, part_inc, part_raw in ((integrator.real, increment.real, raw.real),
-                                                   (integrator.imag, increment.imag, raw.imag)):
-                    if (part_raw > out_limit and part_inc > 0) or (part_raw < -out_limit and part_inc < 0):
-                        part_inc = 0.0
-                    parts.append(min(max(part_i + part_inc, -int_limit), int_limit))
-                integrator = complex(*parts)
+                u, raw, integrator = ctrl.iq_update(e, integrator, kp, ki, out_limit, int_limit, value)
                 drive_queue[dac_edge(m)] = u
                 clamped[m] = abs(raw.real) > out_limit or abs(raw.imag) > out_limit
                 if pulse is not None and delay <= f < observe_end:

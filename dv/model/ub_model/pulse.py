@@ -403,16 +403,7 @@ def simulate(case, latency, seed=1):
                 amp, phase = ramp.get(ramp_edge(FRAME * m + setpoint_offset), (0, 0))
                 if mode == "iq":
                     e = complex(ctrl.polar_to_iq(amp, phase)) - y
-                    raw = kp * e + integrator + value
-                    u = complex(min(max(raw.real, -out_limit), out_limit), min(max(raw.imag, -out_limit), out_limit))
-                    increment = ki * e
-                    parts = []
-                    for part_i, part_inc, part_raw in ((integrator.real, increment.real, raw.real),
-                                                       (integrator.imag, increment.imag, raw.imag)):
-                        if (part_raw > out_limit and part_inc > 0) or (part_raw < -out_limit and part_inc < 0):
-                            part_inc = 0.0
-                        parts.append(min(max(part_i + part_inc, -int_limit), int_limit))
-                    integrator = complex(*parts)
+                    u, raw, integrator = ctrl.iq_update(e, integrator, kp, ki, out_limit, int_limit, value)
                     if ff_pulse is not None and ff_delay <= f < observe_end:
                         sums[(f - ff_delay) // n] += e
                     if ff_pulse is not None and ff_delay <= f < play_end:
