@@ -434,7 +434,7 @@
     motors.set_limits(ch, -STEPPER_TRAVEL, STEPPER_TRAVEL);
     case_write_tap(ch, REG_CAV_TAP, 0, EDGE_CAV_TAP[ch][0], EDGE_CAV_TAP[ch][1]);
     case_write_tap(ch, REG_FWD_TAP, 0, EDGE_FWD_TAP[ch][0], EDGE_FWD_TAP[ch][1]);
-    capture_commit(32'h1 << (COMMIT_CHAN_BIT + ch));
+    commit_and_wait(32'h1 << (COMMIT_CHAN_BIT + ch), 40);
     wait_clocks(300);
 
     case_read_phases(ch, 12, cav_values, fwd_values);
