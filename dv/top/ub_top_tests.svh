@@ -44,6 +44,7 @@
         if (tuner_pulse_budget(name, group_budget)) return group_budget;
         if (rot_prep_budget(name, group_budget)) return group_budget;
         if (commit_edge_budget(name, group_budget)) return group_budget;
+        if (clock_pins_budget(name, group_budget)) return group_budget;
         return 1000;
       end
     endcase
@@ -92,6 +93,7 @@
         if (!known) run_tuner_pulse_test(name, known);
         if (!known) run_rot_prep_test(name, known);
         if (!known) run_commit_edge_test(name, known);
+        if (!known) run_clock_pins_test(name, known);
         if (!known) check(1'b0, $sformatf("unknown test %s", name));
       end
     endcase
@@ -152,3 +154,4 @@
   `include "ub_top_tests_tuner_pulse.svh"
   `include "ub_top_tests_rot_prep.svh"
   `include "ub_top_tests_commit_edge.svh"
+  `include "ub_top_tests_clock_pins.svh"
