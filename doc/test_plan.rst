@@ -750,6 +750,20 @@ pulses. The motor model fails the test on a step into a closed switch.
        first clock of the new bank), after a direction change whose interval
        spans the commit, and with a direction change in the copy clock
      - 2,000
+   * - ``tuner-trip-start``
+     - the held phases of ``tuner-pulse-start`` and a steady error, against
+       the same clock-by-clock model with the stops added. An interlock trip
+       is placed so that a pulse or direction change starts in the trip clock
+       L, the clock that ends with the latch edge (``TRIP_TIME`` must read
+       L), or in L + 1. The start in L shows from L + 1 at its full width, the
+       start in L + 1 never comes, and nothing starts again before the first
+       window whose first forward frame comes after the re-arm clock R, with
+       R at each frame phase. ``TUNER_MIN_AMP`` one above the held cavity
+       amplitude lands with a start in its copy clock, which shows at its full
+       width, or in the first clock of the bank, which must not start, and
+       ``TUNER_MIN_AMP`` equal to the amplitude lets the next window start
+       with the frame of its first clock
+     - 4,500
 
 The tests avoid reading words never written since power-up, which read as
 unknown. The skipped frame on a source or loop mode change is covered by
@@ -931,6 +945,19 @@ it in I/Q mode with zero gains.
        the counted-words rules
      - 26,000
      -
+   * - ``sel-tuner-start``
+     - a tone 80 to 500 kHz above or below the carrier on the last channel's
+       pickup and no drive to its cavity. Eight cases enter SEL with the
+       tuner enabled at boundary B, with ``SEL_AVG_LOG2`` 0 to 5, widths of 0
+       to 6 and intervals of 0 to 12, and leave it in one commit. The first
+       window ends with the frame m of clock 4m + 34 = B + 2 + 4 2^n.
+       ``sel_valid`` and ``SEL_FREQ`` are read either side of the edge ending
+       4m + 36 (``SEL_MIN_AMP`` at its largest between the cases holds the
+       last estimate), and the first pulse, or the direction change with the
+       pulse one interval later, must show from clock 4m + 39. The ports are
+       compared in every clock with the tuner model of ``tuner-trip-start``
+     - 4,000
+     -
 
 Feedforward tests
 -----------------
@@ -1097,11 +1124,27 @@ model's for the same pulse.
        goes on and the PLL re-locks as in the dropout tests
      - 60,000
      - ``c_cause_hold``
+   * - ``ff-stop-phase``
+     - zero inputs and loop gains, no synthesizer word and the ratio 1/8 with
+       alignment 1 or 3, so the carrier stands at 1/8 or 3/8 turn and the DAC
+       words of a frame with I and Q, with I alone and with neither differ.
+       Random tables of 20,000 to 90,000 drive LSB per component, one or four
+       frames per entry. An ``FF_CMD`` clear seen in clock 4m + 24, 25, 26
+       and 27 of a frame m in play leaves m neither component, I alone, I
+       alone and both. A disable is seen in a boundary clock, always 4m + 24,
+       and runs with the cut frame at each place of its entry. Every DAC word
+       from pulse frame 0 to the end of the tail within 2 LSB of the rule,
+       ``FF_STATE`` idle from the clock after the stop (busy after a clear),
+       the cause and ``ff_dropped``, and a whole pulse before and after
+     - 40,000
+     -
 
 The table value in the host tests' DAC checks is seen through its I component
 only, because the synthesizer word is zero there and the carrier phase stays
 at zero. The Q component is checked through window reads, and the learned law
-with a nonzero gain and error in ``test-ff-table``.
+with a nonzero gain and error in ``test-ff-table``. ``ff-stop-phase`` turns
+the carrier with the channel's alignment instead, so its DAC words show both
+components.
 
 Vector-sum tests
 ----------------
@@ -1339,6 +1382,17 @@ within 8 LSB plus 0.1%, far less than any step of the tables.
      - 12,586
      - ``ub_pulse_seq.c_refused_running``, ``c_source_to_segment``,
        ``c_pulse_hold_entry``, ``c_pulse_release``, ``c_segment_step``
+   * - ``pulse-period-phase``
+     - every channel pulsed with N of 8, 3 and 11 frames (``PULSE_DELAY`` 1,
+       0 and 5). A first trigger accepted in clock t1 at each frame phase and
+       a second 4 N - 4 to 4 N clocks after it, one from the input and the
+       other by software. The one 4 N - 4 clocks after is refused and the one
+       4 N after is accepted, and between the two it is accepted from clock
+       E + 1 of the running pulse. ``PULSE_STATE`` of one channel in t2 + 1,
+       and in t2 - 1 for an input trigger, then ``PULSE_COUNT``,
+       ``pulse_ended``, ``pulse_refused`` and the idle state on every channel
+     - 12,000
+     -
    * - ``pulse-swap``
      - five tables of 1 to 4 segments and 46 to 60 frames and six pulses,
        each at the shortest period of the pulse before. Channel 0 writes the
@@ -1975,7 +2029,7 @@ killed (``MUTANT_JOBS=2 bash dv/mutants/run.sh M128 M129``).
 Running
 -------
 
-``make test`` runs every unit and top-level target and summarizes them: 278
+``make test`` runs every unit and top-level target and summarizes them: 286
 targets. The vector-sum tests take 2 to 20 s each. The dropout tests take 5
 to 14 s each in the simulator, the capture tests 2 to 14 s, the tuner tests 1
 to 5 s, the SEL tests 1 to 8 s, the feedforward tests 1 to 11 s on the small

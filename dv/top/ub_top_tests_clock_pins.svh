@@ -424,7 +424,7 @@
     sel_host_write_taps(PIN_CHANNEL);
     write_chan(PIN_CHANNEL, REG_SEL_MIN_AMP, 32'(PIN_SEL_NOT_LIVE));
     write_chan(PIN_CHANNEL, REG_SEL_TUNER_DEADBAND, 32'(PIN_SEL_DEADBAND));
-    capture_commit(bank);
+    commit_and_wait(bank, 40);
     motors.set_limits(PIN_CHANNEL, -PIN_TRAVEL, PIN_TRAVEL);
     pickup_tone[PIN_CHANNEL] = SEL_HOST_TONE;
     pickup_tone_hz[PIN_CHANNEL] = 0.0;
@@ -556,7 +556,7 @@
     case_write_tap(ch, REG_CAV_TAP, 0, EDGE_CAV_TAP[ch][0], EDGE_CAV_TAP[ch][1]);
     case_write_tap(ch, REG_FWD_TAP, 0, EDGE_FWD_TAP[ch][0], EDGE_FWD_TAP[ch][1]);
     write_chan(ch, REG_TUNER_DEADBAND, 32'(PIN_DEADBAND));
-    capture_commit(32'h1 << (COMMIT_CHAN_BIT + ch));
+    commit_and_wait(32'h1 << (COMMIT_CHAN_BIT + ch), 40);
     wait_clocks(300);
 
     case_read_phases(ch, 12, cav_values, fwd_values);
@@ -781,7 +781,7 @@
   task automatic pin_ff_carrier(input int align, input string what);
     logic [31:0] value;
     write_chan(PIN_CHANNEL, REG_RATIO, ratio_word(1, 8, align));
-    ff_host_commit(PIN_CHANNEL);
+    commit_and_wait(32'h1 << (COMMIT_CHAN_BIT + PIN_CHANNEL), 400);
     read_chan(PIN_CHANNEL, REG_CH_STATUS, value);
     check(!value[CH_STATUS_RATIO_REFUSED], $sformatf("%s: ratio 1/8 with alignment %0d refused", what, align));
     pin_ff_align = align;
@@ -948,7 +948,7 @@
     ff_host_expect_count(PIN_CHANNEL, pin_ff_pulses, 0, what);
     pin_ff_check_dac(accept, cfg, boundary, cut, what);
     ff_host_write_reg(chan_addr(PIN_CHANNEL, REG_FF_CTRL), 32'h1 << FF_CTRL_ENABLE, what);
-    ff_host_commit(PIN_CHANNEL);
+    commit_and_wait(32'h1 << (COMMIT_CHAN_BIT + PIN_CHANNEL), 400);
   endtask
 
   task automatic test_ff_stop_phase();
@@ -1047,7 +1047,7 @@
         pulse_swap(ch, command);
         pulse_write_bank(ch, 1'b1, 1'b0, delay);
       end
-      pulse_commit(pulse_all_channels());
+      commit_and_wait(pulse_commit_bits(pulse_all_channels()), 60);
     end
     pin_period_delay = delay;
     pin_period_durations = durations;

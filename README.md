@@ -324,16 +324,11 @@ None of these is a loss of data, a hang or a missing feature.
   plays, because a table window answers every access after 6 wait states, so
   back-to-back reads come once every 8 clocks, every second frame.
   `ff-throughput` runs reads back to back at that rate.
-- The host tests stop feedforward pulses by a clear or a disable with the
-  carrier at phase zero, so no test observes at the DAC the Q component of a
-  frame that such a stop cuts. `pulse-ff-exit` sees both components around
-  the stop by leaving pulsed operation, and the Q component is checked
-  through the window and in `test-ff-table`.
 - The controller bench (`test-ctrl`) ties the table's stop input low, so the
   sum's drop of the component of a stopping clock is checked only at the top
-  level (`pulse-ff-exit`, `ff-clear-mid`, `ff-disable`) and by the
-  assertions of `ub_ctrl_iq`. `test-ff-table` checks the stop output itself
-  in every clock.
+  level (`ff-stop-phase`, `pulse-ff-exit`, `ff-clear-mid`, `ff-disable`) and
+  by the assertions of `ub_ctrl_iq`. `test-ff-table` checks the stop output
+  itself in every clock.
 - The floating-point model learns with real arithmetic, and the integer law,
   with its floors and rounding, is modelled only in `ff_law.py` for the unit
   bench.
