@@ -1769,7 +1769,7 @@ the segment that plays in clock ``4n + 1`` has its ``tuner`` flag set.
 - An unflagged frame neither counts nor clears, so a window can span several
   pulses. While the channel is tripped it clears the window and the decision
   as in CW.
-- The amplitude stop of the step pulses uses the cavity amplitude of the
+- The amplitude test of the step pulses uses the cavity amplitude of the
   latest flagged frame, so the motor can move between pulses on the last
   decision.
 - A frame follows these rules when the channel is in pulsed operation in
@@ -2222,10 +2222,16 @@ operation.
 - The direction changes only when an interval has passed since the last
   pulse start or direction change.
 - No pulse or direction change starts in a clock in which the channel is
-  tripped or the latest cavity amplitude is below ``TUNER_MIN_AMP``. One that
-  starts in the trip clock shows from the first tripped clock, a pulse at its
-  full width, and a pulse already started runs to its full width. A request
-  towards a low limit switch changes neither.
+  tripped, or in a clock after one that fails the amplitude test. A clock
+  fails it when the amplitude of the latest cavity frame, the last whose
+  cavity detector output came in an earlier clock, is below that clock's
+  ``TUNER_MIN_AMP``. A new ``TUNER_MIN_AMP`` therefore stops starts from the
+  clock after its landing clock, and a cavity frame whose detector output
+  comes in clock ``4n + 34`` stops them from clock ``4n + 36``. One that
+  starts in the trip clock or in the last clock before an amplitude stop
+  shows from the next clock, a pulse at its full width, and a pulse already
+  started runs to its full width. A request towards a low limit switch
+  changes neither.
 - ``TUNER_STEPS`` is a signed 32-bit count that wraps, so a step up from
   0x7FFFFFFF gives 0x80000000 and a step down from 0x80000000 gives
   0x7FFFFFFF. A step whose pulse rises at edge r is counted at edge r + 2.

@@ -759,10 +759,11 @@ pulses. The motor model fails the test on a step into a closed switch.
        start in L + 1 never comes, and nothing starts again before the first
        window whose first forward frame comes after the re-arm clock R, with
        R at each frame phase. ``TUNER_MIN_AMP`` one above the held cavity
-       amplitude lands with a start in its copy clock, which shows at its full
-       width, or in the first clock of the bank, which must not start, and
-       ``TUNER_MIN_AMP`` equal to the amplitude lets the next window start
-       with the frame of its first clock
+       amplitude lands with a start in its copy clock or in its landing
+       clock, which shows from the next clock at its full width, and nothing
+       starts from the clock after the landing clock. ``TUNER_MIN_AMP`` equal
+       to the amplitude lets the next window start with the frame of its
+       landing clock
      - 4,500
 
 The tests avoid reading words never written since power-up, which read as

@@ -669,11 +669,12 @@
     pin_direction = up;
   endtask
 
-  // TUNER_MIN_AMP above the held amplitude lands at boundary S, whose copy
-  // clock S - 1 holds a start (it shows from S at its full width) or which
-  // holds one itself (it never starts). TUNER_MIN_AMP equal to the amplitude
-  // lands at boundary A, and the next window starts with the forward frame of
-  // clock A, the first that is not below it.
+  // TUNER_MIN_AMP above the held amplitude lands at boundary S. Clock S is the
+  // first to fail the amplitude test, so starts stop from S + 1, and a start
+  // in the copy clock S - 1 or in S itself shows from the next clock at its
+  // full width. TUNER_MIN_AMP equal to the amplitude lands at boundary A, and
+  // the next window starts with the forward frame of clock A, the first that
+  // is not below it.
   task automatic pin_amp_case(input int avg_log2, input int error, input int width, input int interval,
                               input bit in_copy);
     longint enable;
@@ -692,7 +693,7 @@
     turn = up != pin_direction;
     gap = pin_gap_of(width, interval);
     what = $sformatf("TUNER_MIN_AMP, 2^%0d frames, error %0d, width %0d, interval %0d, %s", avg_log2, error, width,
-                     interval, in_copy ? "a start in the copy clock" : "a start in the first clock of the bank");
+                     interval, in_copy ? "a start in the copy clock" : "a start in the landing clock");
     pin_enable(avg_log2, error, width, interval, what, enable, first);
     stop = -1;
     for (longint boundary = pin_boundary(enable + PIN_LEAD); stop < 0 && boundary < enable + 64 * SLOT_CLOCKS;
@@ -704,11 +705,11 @@
     index = int'((start - first) / gap);
 
     pin_write(REG_TUNER_MIN_AMP, 32'(pin_amp + 1), what);
-    pin_stop(stop, PIN_OPEN);
+    pin_stop(stop + 1, PIN_OPEN);
     pin_commit(stop, {what, ", above the amplitude"});
     pin_write(REG_TUNER_MIN_AMP, 32'(pin_amp), what);
     restore = pin_boundary(clock_count + PIN_LEAD);
-    pin_stop_end(restore - 1);
+    pin_stop_end(restore);
     pin_commit(restore, {what, ", at the amplitude"});
     resumed = restore + FRAME_CLOCKS * ((longint'(1) << avg_log2) - 1) + PIN_DECIDE;
     pin_decide(resumed, up ? 1 : -1);
@@ -718,11 +719,12 @@
       pin_expect_start(stop, turn && index == 0, up, width, {what, ", started in the copy clock"});
       pin_expect_quiet(stop + 1, resumed, what);
     end else begin
-      pin_expect_quiet(stop + 1, resumed, what);
+      pin_expect_start(stop + 1, turn && index == 0, up, width, {what, ", started in the landing clock"});
+      pin_expect_quiet(stop + 2, resumed, what);
     end
-    pin_expect_start(resumed + 1, turn && index == 0 && !in_copy, up, width, {what, ", first start at the amplitude"});
+    pin_expect_start(resumed + 1, 1'b0, up, width, {what, ", first start at the amplitude"});
     note($sformatf("%s: enabled from clock %0d, start %0d in clock %0d, stop from %0d to %0d, then %s", what, enable,
-                   index, start, stop, restore - 1, pin_pulse_text(pin_next_rise(stop + 1, clock_count - 1))));
+                   index, start, stop + 1, restore, pin_pulse_text(pin_next_rise(stop + 2, clock_count - 1))));
     pin_compare(what);
     pin_read_steps(what);
     pin_direction = up;
