@@ -311,6 +311,13 @@ checks passed with the figures of release 1.4.1, and the reset checks covered
 5,252 and 6,020 clocks. ``make equiv`` itself was not run, and the other
 seventeen units keep their proofs of earlier releases.
 
+Release 1.4.3 has the RTL of release 1.4.2, so no unit was laid out again and
+no equivalence run was made, and every unit keeps its proof of an earlier
+release. ``make gate-sim`` and ``make gate-xcheck`` ran on the netlists of
+this release's ``make synth`` on a machine shared with simulation jobs. All
+sixteen gate-level targets and both reset checks passed with the figures of
+release 1.4.1, and the reset checks covered 5,252 and 6,020 clocks.
+
 Each unit with the cell instances of its routed netlist (the SRAM macros
 included) and the checker's run time, from ``make equiv-<unit>``. Rows of
 earlier releases are carried from those releases. The routed netlist leaves

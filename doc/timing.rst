@@ -727,6 +727,15 @@ for both builds, so those rows stand for release 1.4.2 as well.
 from ``rst_ni`` to ``pslverr_o``, port to port. The latest path of its layout
 estimate is the read path from the registered address to ``prdata_o``.
 
+Release 1.4.3
+-------------
+
+Release 1.4.3 changes no RTL. ``make synth`` on it, on eight threads of a
+machine shared with simulation jobs, in 40 s, gave the cells, area, estimate
+and netlist slack of the release 1.4.1 rows for both builds (+0.212 ns and
++0.204 ns at the slow corner, estimate 1.97 ns and 0.33 ns), so those rows
+stand for release 1.4.3 as well. No unit was laid out again.
+
 Channel controller area
 -----------------------
 
