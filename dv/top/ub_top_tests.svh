@@ -45,6 +45,7 @@
         if (rot_prep_budget(name, group_budget)) return group_budget;
         if (commit_edge_budget(name, group_budget)) return group_budget;
         if (clock_pins_budget(name, group_budget)) return group_budget;
+        if (rule_pins_budget(name, group_budget)) return group_budget;
         return 1000;
       end
     endcase
@@ -94,6 +95,7 @@
         if (!known) run_rot_prep_test(name, known);
         if (!known) run_commit_edge_test(name, known);
         if (!known) run_clock_pins_test(name, known);
+        if (!known) run_rule_pins_test(name, known);
         if (!known) check(1'b0, $sformatf("unknown test %s", name));
       end
     endcase
@@ -155,3 +157,4 @@
   `include "ub_top_tests_rot_prep.svh"
   `include "ub_top_tests_commit_edge.svh"
   `include "ub_top_tests_clock_pins.svh"
+  `include "ub_top_tests_rule_pins.svh"
