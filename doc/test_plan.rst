@@ -353,6 +353,66 @@ times.
        a step at boundary E, and one word earlier or later must not fit
      - 14,000
      -
+   * - ``ratio-load-edge``
+     - PLL disabled, every input at zero and every channel on a constant
+       drive, so two channels at one ratio and alignment give the same DAC
+       words. Channel 0 holds 1/2 alignment 1 and channel 1 3/4 alignment 2,
+       and the last channel is loaded with one and the other in turn, with
+       its ``COMMIT`` completing in each of the 16 phases of slot s four
+       times, then with 2/3 alignments 0 and 2 once per phase. ``COMMIT`` and
+       ``CH_STATE.ratio load pending`` are read in every clock over the
+       passes and must show the load from w + 1 to the copy clock E of the
+       boundary of s + 5 only. Every DAC word of the last channel from 24
+       words before that of edge E + 10 to 24 after must equal the word of the
+       reference at its ratio, and the references must differ on both sides
+       of edge E + 10. ``ratio_refused`` stays clear
+     - 14,000
+     -
+   * - ``ratio-refused-edge``
+     - the set-up of ``ratio-load-edge`` with 1/2 and 3/4. After two valid
+       loads, a load with SEL in the shadow mode and a load of 15/4, whose
+       15 F is at least 2^47 4, each with its ``COMMIT`` in slot phases 5 and
+       15 of slot s, four passes each. ``ratio_refused`` and ``COMMIT`` are
+       read in every clock over the passes. The bit reads 0 up to the copy
+       clock and 1 from the landing clock of the refusing boundary, which is
+       that of s + 1 for SEL (s + 2 for the last clock of the slot) and that
+       of s + 5 for the word limit, and the pending bit clears there. The
+       active mode stays I/Q, the last channel's DAC words stay those of 1/2,
+       and a W1C write clears the bit
+     - 3,000
+     -
+   * - ``ramp-first-step``
+     - no synthesizer word, so every DAC sample is the drive's I scaled by
+       (2^17 - 1) / 2^19, and every input at zero. Channel 0 runs I/Q with a
+       unit gain and channel 1 A/P with a unit amplitude gain and no phase
+       gain after a re-arm. Banks land in both: a ramp of 700 per frame, a
+       reversal at 1,100 per frame while it still moves, a step of 0 from
+       rest, a step of 500 from rest, and a phase ramp of 4,000 per frame
+       reversed at 2,500. Every DAC word must match a ramp model within 2 LSB
+       that steps at the edges ending clocks 4k + 3, first towards a bank
+       landing in clock 16j at edge 16j + 3, and shows a step of edge X in
+       the word of edge X + 22 (I/Q) or X + 23 (A/P). The words must not fit
+       a lag one edge shorter or longer, nor a bank's first step at its copy
+       edge or one step late
+     - 1,000
+     -
+   * - ``pll-freq-read``
+     - PLL disabled, four synthesizer commits between words that differ in
+       both halves. ``PLL_FREQ_LO`` read in every clock over two passes
+       returns the word of the read's slot, the new one from the landing
+       clock, and ``PLL_FREQ_HI`` read after ``PLL_FREQ_LO`` in the copy
+       clock or the landing clock returns that read's high half. Then the PLL
+       locks on a reference at exactly 9,445 2^32 per sample from a word
+       350 Hz below it. ``PLL_FREQ_LO`` read in every clock of 40 slots, over
+       two passes while it locks and two locked, must hold within each slot
+       and change at half of the boundaries or more. Locked, 64 pairs from the
+       last clock of a slot and the third of the next must each give a word
+       within 2^31 of the reference word, with the high half changing across
+       some of these boundaries. After two commits that clear ``pll_enable``
+       landing in clock 16j, the word is FREQ from clock 16 (j + 1) and not
+       before
+     - 12,000
+     -
    * - ``word-overflow``
      - ratios load under a small word, then a word change makes p F pass
        2^47 q (p F / q of about 2.2 and 15.25 turns per sample, with 31/2,
@@ -765,6 +825,19 @@ pulses. The motor model fails the test on a step into a closed switch.
        to the amplitude lets the next window start with the frame of its
        landing clock
      - 4,500
+   * - ``tuner-amp-start``
+     - with the plant off and the held phases of ``tuner-deadband`` on the
+       last channel, the first clock S of an amplitude stop falls one clock
+       after, on and one clock before a pulse start or a direction change.
+       The stop is the cavity word switched off from edge S - 34 for two to
+       four frames, so the frame of clock S is the first below
+       ``TUNER_MIN_AMP`` (83% of the held amplitude), or a ``TUNER_MIN_AMP``
+       of 125% landing in clock S for two slots. A bench model of the
+       specification's tuner with the stop gives both ports in every clock. A
+       start in S - 1 shows from S at its full width, none starts from S while
+       the amplitude is low, and the first start after the stop comes from a
+       whole new window, with averages over 2^0 to 2^2 frames
+     - 5,000
 
 The tests avoid reading words never written since power-up, which read as
 unknown. The skipped frame on a source or loop mode change is covered by
@@ -1288,6 +1361,18 @@ tuner cases of the tables above, so they take those bounds.
        the first clock after it, every channel standalone and every DAC zero
        afterwards
      - 3,000
+     -
+   * - ``vs-ff-disabled``
+     - channel 1 follows channel 0, and channel 2 runs standalone with its
+       feedforward enabled, so it accepts and counts every trigger. For the
+       ``ff_trigger_i`` input and for ``FF_TRIGGER``, triggers decided in
+       clock t with the follower's ``FF_CTRL.enable`` clear, set, and landing
+       set or clear with t its copy clock or its landing clock. The
+       follower's ``CH_STATUS`` is read in clocks t to t + 3: ``ff_refused``
+       stays clear when the enable is clear in clock t, and otherwise reads 0
+       in t and 1 from t + 1. The follower's ``FF_COUNT`` stays 0 and its
+       ``FF_STATE`` idle
+     - 5,500
      -
 
 Pulsed operation tests
