@@ -2192,11 +2192,12 @@ operation.
   enabled applies to the windows from the first frame after the copy clock, so
   the window under way averages errors of both setpoints. A new ``avg_log2`` or
   ``TUNER_DEADBAND`` applies from the next window.
-- A forward frame that comes while the channel is tripped, or while the latest
-  cavity amplitude is below ``TUNER_MIN_AMP``, clears the window and the
-  decision, and the next window starts with the first frame clear of both. The
-  phase of an empty cavity thus never reaches a decision, and after a trip or
-  a loss of field the tuner waits for a whole new window before it steps.
+- A forward frame that comes while the channel is tripped, or in a clock that
+  fails the amplitude test given below, clears the window, and the decision
+  from the next clock. The next window starts with the first frame clear of
+  both. The phase of an empty cavity thus never reaches a decision, and after
+  a trip or a loss of field the tuner waits for a whole new window before it
+  steps.
 - The average is the window sum divided by ``2^avg_log2`` and rounded towards
   minus infinity.
 - The decision made at the end of a window holds until the end of the next,

@@ -827,12 +827,13 @@ pulses. The motor model fails the test on a step into a closed switch.
      - 4,500
    * - ``tuner-amp-start``
      - with the plant off and the held phases of ``tuner-deadband`` on the
-       last channel, the first clock S of an amplitude stop falls one clock
-       after, on and one clock before a pulse start or a direction change.
-       The stop is the cavity word switched off from edge S - 34 for two to
-       four frames, so the frame of clock S is the first below
-       ``TUNER_MIN_AMP`` (83% of the held amplitude), or a ``TUNER_MIN_AMP``
-       of 125% landing in clock S for two slots. A bench model of the
+       last channel, the first clock S that an amplitude stop holds falls one
+       clock after, on and one clock before a pulse start or a direction
+       change. The stop is the cavity word switched off from edge S - 36 for
+       two to four frames, so the frame whose cavity output comes in clock
+       S - 2 is the first below ``TUNER_MIN_AMP`` (83% of the held
+       amplitude), or a ``TUNER_MIN_AMP`` of 125% whose landing clock is
+       S - 1, for two slots. A bench model of the
        specification's tuner with the stop gives both ports in every clock. A
        start in S - 1 shows from S at its full width, none starts from S while
        the amplitude is low, and the first start after the stop comes from a
