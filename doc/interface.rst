@@ -559,11 +559,15 @@ PI filter forms
 ``corr(m) = clamp(PLL_KP D(m) 2^8 + Ipll(m), L)``
 
 with ``L = PLL_CORR_LIMIT * 2^8``, in frequency-word LSBs, and with the same
-anti-windup as the channel controller. While ``CTRL.pll_enable`` is low,
-``Ipll`` and ``corr`` are zero and the synthesizer runs open loop on the
-nominal word. The word applied in slot j is ``FREQ + corr`` sampled during
-slot j - 1, with ``FREQ`` from the synthesizer bank that lands at the boundary
-of slot j where one does, and from the active bank otherwise. A read of
+anti-windup as the channel controller. ``Ipll`` and ``corr`` are zero from the
+clock after the first clock that shows ``CTRL.pll_enable`` low, and stay zero
+while it is low, so the synthesizer runs open loop on the nominal word. The
+word applied in slot j is ``FREQ + corr``, with ``corr`` as it is in clock
+``16 (j - 1)``, the first clock of slot j - 1, and ``FREQ`` from the
+synthesizer bank that lands at the boundary of slot j where one does, and from
+the active bank otherwise. A control commit that clears ``pll_enable`` with
+landing clock ``16j`` therefore leaves the correction of that clock in the
+word of slot j + 1, and slot j + 2 applies the nominal word. A read of
 ``PLL_FREQ_LO`` that completes in a clock of slot j returns the word applied in
 slot j.
 

@@ -409,7 +409,8 @@ times.
        last clock of a slot and the third of the next must each give a word
        within 2^31 of the reference word, with the high half changing across
        some of these boundaries. After two commits that clear ``pll_enable``
-       landing in clock 16j, the word is FREQ from clock 16 (j + 1) and not
+       landing in clock 16j, the word is FREQ from clock 16 (j + 2), the
+       slot after the one that carries the correction of clock 16j, and not
        before
      - 12,000
      -

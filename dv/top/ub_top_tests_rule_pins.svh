@@ -1323,8 +1323,9 @@
                     RULE_FREQ_PAIR_SLOTS));
   endtask
 
-  // PLL disabled from clock 16j: slot j still applies the correction of slot
-  // j - 1, and FREQ follows from clock 16 (j + 1).
+  // PLL disabled from landing clock 16j: slot j applies the correction of
+  // clock 16 (j - 1) and slot j + 1 that of clock 16j, the last before it
+  // clears, so FREQ follows from clock 16 (j + 2).
   task automatic rule_freq_disable_pass(input logic [47:0] word, input int parity);
     longint boundary;
     int wrong;
@@ -1354,10 +1355,10 @@
           note($sformatf("%s: PLL_FREQ_HI %h, expected %h", what, rule_freq_value[i], word[47:32]));
         end
       end else if (rule_freq_kind[i] == RULE_FREQ_LOW
-                   && (rule_freq_value[i] === word[31:0]) != (rule_freq_clock[i] >= boundary + SLOT_CLOCKS)) begin
+                   && (rule_freq_value[i] === word[31:0]) != (rule_freq_clock[i] >= boundary + 2 * SLOT_CLOCKS)) begin
         wrong++;
         note($sformatf("%s: PLL_FREQ_LO %h in clock %0d, FREQ %h %s", what, rule_freq_value[i], rule_freq_clock[i],
-                       word[31:0], (rule_freq_clock[i] >= boundary + SLOT_CLOCKS) ? "expected" : "not expected yet"));
+                       word[31:0], (rule_freq_clock[i] >= boundary + 2 * SLOT_CLOCKS) ? "expected" : "not expected yet"));
       end
     end
     text = "";
@@ -1369,7 +1370,7 @@
     end
     note($sformatf("%s: PLL_FREQ_LO by clock, at each slot's first read and each change:%s", what, text));
     check(wrong == 0, $sformatf("%s: the word is FREQ from clock %0d on and not before (%0d wrong)", what,
-                                boundary + SLOT_CLOCKS, wrong));
+                                boundary + 2 * SLOT_CLOCKS, wrong));
   endtask
 
   // Plan in clock order
