@@ -965,6 +965,64 @@ Findings
        through every clock from c - 4 to c + 10 of a deciding window, with a
        step and a turn, and checks every pulse start, turn and
        ``TUNER_STEPS`` value and the next window.
+       ``test-top-tuner-pulse-copy`` (both builds) checks the decision in
+       flight at the ports for a mode change and a disable.
+   * - DR-41
+     - medium
+     - The specification said that no tuner pulse starts in a clock that
+       shows a mode change or the enable low, but never tied the clock in
+       which a pulse starts to the clock in which ``tuner_step_o`` first
+       shows it, nor named the ``TUNER_PULSE`` that a pulse started in a copy
+       clock takes. Read as the first clock that shows the pulse, the rule
+       forbids the pulse that the design shows in the landing clock of a mode
+       change (large build, width 2, interval 5, mode change at edge 5471,
+       pulse from clock 5472).
+     - No change to the design. A pulse or direction change that starts in a
+       clock shows from the next, a first one starts in clock c + 5, and each
+       start takes its width and the interval after it from the bank of its
+       clock, so a pulse started in a copy clock keeps the earlier
+       ``TUNER_PULSE``. The SEL decision clock is given the same way.
+     - ``test-top-tuner-pulse-start``, ``tuner-pulse-copy`` and
+       ``tuner-pulse-width`` (both builds) compare both ports in every clock
+       with a model of these rules, with starts in and around the copy clock
+       of a mode change, a disable and a new ``TUNER_PULSE``.
+       ``test-top-sel-tuner-start`` pins the SEL start to clock 4m + 39.
+   * - DR-42
+     - medium
+     - The specification placed the tuner's amplitude stop in the clock of
+       the latest cavity amplitude and the PLL's disable in the clock that
+       shows ``pll_enable`` low. The design registers both: a raised
+       ``TUNER_MIN_AMP`` landing in clock L still lets a pulse start in L, and
+       after a disable landing in clock 16j the word of slot j + 1 still
+       carries the correction read in clock 16j. ``tuner-amp-start`` failed 12
+       of 299 checks and ``pll-freq-read`` 2 of 19 on both builds against
+       that wording.
+     - No change to the design, whose behaviour meets the requirements. The
+       specification states the registered amplitude test (a cavity frame
+       whose output comes in clock 4n + 34 stops starts from clock 4n + 36, a
+       new ``TUNER_MIN_AMP`` from the clock after its landing clock) and the
+       clock of the correction that a slot's word takes.
+     - ``test-top-tuner-amp-start``, ``tuner-trip-start`` and
+       ``pll-freq-read`` (both builds) hold the stops and the word to those
+       clocks.
+   * - DR-43
+     - medium
+     - Several rules named clocks loosely. "Copy clock" and "the clock a bank
+       lands" were used without a definition, the bank landing clock of a
+       synthesizer commit was not stated, the rule for a ``COMMIT`` completing
+       in the last clock of a slot read as if it held for every bank, and the
+       table of vector-sum requests said that a trigger on a follower is
+       always refused, while the trigger rules ignore it in a channel whose
+       feedforward is disabled, as the design does.
+     - No change to the design. The specification defines the copy edge,
+       copy clock, landing clock and trip clock and uses them throughout,
+       gives the landing at slot s + 2 of a synthesizer commit made in slot
+       s, limits the last-clock rule to the banks that copy at the next
+       boundary and gives both cases of the follower trigger.
+     - ``test-top-commit-edge-control``, ``-synth``, ``-channel``,
+       ``-again``, ``-race`` and ``-move``, ``ratio-load-edge``,
+       ``ratio-refused-edge`` and ``vs-ff-disabled`` (both builds) time every
+       landing, refusal and trigger to its clock.
 
 Sources
 -------
@@ -996,7 +1054,11 @@ a failing top-level pulse test. DR-35 came from a tuner assertion that failed
 in random runs, DR-36 from controller assertions that failed on a legal pulsed
 feedforward case, and DR-37 and DR-38 from a check of the other assertions on
 that case. DR-39 came from a slot-by-slot probe of the specification's
-preparation rule, and DR-40 from a case that the tuner bench avoided.
+preparation rule, and DR-40 from a case that the tuner bench avoided. DR-41
+came from a port-level case of a tuner pulse at a copy edge, DR-42 from the
+top-level tests that pin the amplitude stop and the applied word, and DR-43
+from a reading of the specification's clock terms and from the
+``commit-edge`` tests.
 
 The feature reviews also worked through the cases below and found no fault
 in them.

@@ -2117,7 +2117,7 @@ killed (``MUTANT_JOBS=2 bash dv/mutants/run.sh M128 M129``).
 Running
 -------
 
-``make test`` runs every unit and top-level target and summarizes them: 286
+``make test`` runs every unit and top-level target and summarizes them: 298
 targets. The vector-sum tests take 2 to 20 s each. The dropout tests take 5
 to 14 s each in the simulator, the capture tests 2 to 14 s, the tuner tests 1
 to 5 s, the SEL tests 1 to 8 s, the feedforward tests 1 to 11 s on the small

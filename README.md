@@ -1,4 +1,4 @@
-# Umbriel-LLRF 1.4.2
+# Umbriel-LLRF 1.4.3
 
 Umbriel-LLRF is a multi-channel digital low-level RF controller in
 SystemVerilog for IHP SG13G2, on one 80 MHz clock. Its 16-bit ADC inputs
@@ -75,31 +75,31 @@ the tests named beside it (`make test-top-<name>-small` and `-large`, or
 | Front end: two-sample words, offset and gain trim, saturation, per-sample overrange flags as sticky status with an interrupt | `overrange` |
 | DDC per input: two-sample-parallel mixer, third-order CIC by 8 aligned to the 4-clock frame, three complex compensator taps committed together | `latency`, `hold-iq`, `pll-lock`, `capture-latency` |
 | 14-iteration vectoring CORDIC per channel for the cavity, forward and drive streams | `hold-ap`, `ref-sweep`, `tuner-exact` |
-| Channel controller: I/Q mode (default) and amplitude/phase mode with a bumpless switch, PI with clamped integrator and anti-windup, ramped setpoints, output clamp, two shared gain multiplies, every field of a frame from the bank of one clock | `hold-iq`, `hold-ap`, `mode-switch`, `limit-change`, `ramp`, `latency`, `bank-split` |
+| Channel controller: I/Q mode (default) and amplitude/phase mode with a bumpless switch, PI with clamped integrator and anti-windup, ramped setpoints, output clamp, two shared gain multiplies, every field of a frame from the bank of one clock | `hold-iq`, `hold-ap`, `mode-switch`, `limit-change`, `ramp`, `ramp-first-step`, `latency`, `bank-split` |
 | Upconverter and DAC register with the trip gate | `latency`, `trip`, `trip-rearm` |
-| Reference PLL: multiplier detector with one stable zero in a turn, clamped PI filter, lock status | `ref-sweep`, `pll-lock` |
+| Reference PLL: multiplier detector with one stable zero in a turn, clamped PI filter, lock status | `ref-sweep`, `pll-lock`, `pll-freq-read` |
 | Reference monitor with loss and return thresholds and a return debounce, and track-and-hold of the PLL integrator, frequency word, channel steps, rotator and ratio state | `dropouts-1` to `-5`, `dropout-edge` and `dropout-reset` (small), `dropout-half`, `dropout-spark` |
-| Rational synthesizer: 48-bit PLL and base accumulators, wrap counters, exact p/q channel phases with a remainder for p and q up to 31, host choice of alignment, slot-scheduled loads | `pll-lock`, `ratio-refuse`, `word-overflow`, `dropout-ratio` (small) |
-| Global phase rotator with ramped steps | `rotator`, `rot-prep`, `dropout-rotator` (small) |
+| Rational synthesizer: 48-bit PLL and base accumulators, wrap counters, exact p/q channel phases with a remainder for p and q up to 31, host choice of alignment, slot-scheduled loads | `pll-lock`, `ratio-refuse`, `ratio-load-edge`, `ratio-refused-edge`, `word-overflow`, `dropout-ratio` (small) |
+| Global phase rotator with ramped steps | `rotator`, `rot-prep`, `commit-edge-move`, `dropout-rotator` (small) |
 | Interlock and fault manager: synchronized interlock input, cavity collapse and forward power trips, first cause, causes and timestamp, DAC zero within 4 clocks, re-arm and ramp from zero | `trip`, `trip-rearm`, `trip-commit`, `trip-mode`, `dropout-trip` (small) |
 | Capture buffer: 4,096 I/Q words per channel in two SRAM macros, cavity, forward or drive source with decimation, frozen a programmed count after a trip or host trigger, read through an APB window | `capture-trip`, `capture-host`, `capture-reset`, `capture-latency`, `capture-drive-trip`, `capture-window` |
-| Tuner: wrapped cavity-forward phase error averaged over 2^n frames, deadband, step and direction pulses, limit switches, trip and low-amplitude stops, a signed step count that the host can load, a new window with the new fields after a change of the mode, the follower role or pulsed operation | `tuner-move`, `tuner-half-turn`, `tuner-limits`, `tuner-stop`, `tuner-exact`, `tuner-deadband`, `tuner-deadband-enable`, `tuner-rounding`, `tuner-steps-wrap`, `tuner-mode-fields`, `tuner-mode-pulsed`, `tuner-mode-follower` |
-| APB4 register file: shadow and active banks, atomic commit at slot boundaries, pending bits, sticky status, interrupts, 64-bit read latches | `apb`, `apb-random`, `ratio-refuse`, `dropout-commit` (small) |
+| Tuner: wrapped cavity-forward phase error averaged over 2^n frames, deadband, step and direction pulses, limit switches, trip and low-amplitude stops, a signed step count that the host can load, a new window with the new fields after a change of the mode, the follower role or pulsed operation | `tuner-move`, `tuner-half-turn`, `tuner-limits`, `tuner-stop`, `tuner-exact`, `tuner-deadband`, `tuner-deadband-enable`, `tuner-rounding`, `tuner-steps-wrap`, `tuner-mode-fields`, `tuner-mode-pulsed`, `tuner-mode-follower`, `tuner-pulse-start`, `tuner-pulse-copy`, `tuner-pulse-width`, `tuner-trip-start`, `tuner-amp-start` |
+| APB4 register file: shadow and active banks, atomic commit at slot boundaries, pending bits, sticky status, interrupts, 64-bit read latches | `apb`, `apb-random`, `commit-edge-control`, `commit-edge-synth`, `commit-edge-channel`, `commit-edge-again`, `commit-edge-race`, `ratio-refuse`, `dropout-commit` (small) |
 | Self-excited mode: drive phase from the cavity phase with a ramped loop-phase offset and a delay term, held without field, the amplitude loop of A/P mode, the phase setpoint following the cavity for a bumpless handover, bumpless entry from both locked modes, trips and re-arm as in every mode | `sel-latency`, `sel-start-up`, `sel-start-down`, `sel-error`, `sel-detune-step`, `sel-handover-iq`, `sel-handover-ap`, `sel-entry-iq`, `sel-entry-ap`, `sel-trip`, `sel-trip-commit`, `sel-dropout`, `sel-reset` |
 | Frequency tracker per channel: windowed phase advance of the cavity without a divide, `SEL_FREQ` in 2^-32 turn per frame, estimate-valid bit, `sel_in_window` status and interrupt | `sel-freq`, `sel-avg`, `sel-min-amp`, `sel-window-poll` |
-| Tuner in SEL: steps on the frequency estimate with its own deadband, once per window | `sel-pull-in` |
+| Tuner in SEL: steps on the frequency estimate with its own deadband, once per window | `sel-pull-in`, `sel-tuner-start` |
 | SEL in the register file and capture: the reserved mode refused, ratio and alignment commits refused around SEL, the drive source at the A/P latency | `sel-mode-reserved`, `sel-ratio-refuse`, `sel-capture` |
 | Feedforward trigger: `ff_trigger_i` through a synchronizer and edge detect, or the `FF_TRIGGER` register, reaching every channel in one clock; refused while a pulse, clear or table write runs, when tripped or outside I/Q mode | `ff-trigger`, `ff-both-triggers`, `ff-period`, `ff-mode`, `ff-write-refused` |
 | Feedforward pulse per channel: delay, play of up to 1,024 entries of 2^0 to 2^7 frames, observation and an 8-frame tail, fields taken at the trigger, the table value joining the I/Q sum ahead of the output clamp with no added latency | `ff-latency`, `ff-trigger`, `ff-commit` |
 | Learning: entry averages of the loop error, [1 2 1]/4 smoothing, complex gain, rounded leak, clamp-flag hold against windup, `FF_LIMIT`, `FF_ERR_LIMIT`, learned half kept pending and swapped in at the next accepted trigger | `ff-learn`, `ff-learn-off`, `ff-stability`, `ff-clamp`, `ff-leak`, `ff-err-limit` |
-| Drop causes (trip, mode, hold, error limit, clear, disable, ratio change), stops, status, counters and events with interrupts | `ff-trip`, `ff-collapse-late`, `ff-dropout`, `ff-disable`, `ff-ratio`, `ff-clear-mid` |
+| Drop causes (trip, mode, hold, error limit, clear, disable, ratio change), stops, status, counters and events with interrupts | `ff-trip`, `ff-collapse-late`, `ff-dropout`, `ff-disable`, `ff-ratio`, `ff-clear-mid`, `ff-stop-phase` |
 | Table of 2,048 x 64 bits per channel in one SRAM macro, cleared after reset and on command, host window at 6 wait states with the Q word latched on the I read and writes landing in both halves | `ff-host-table`, `ff-reset-clear`, `ff-swap-read`, `ff-throughput`, `ff-fields`, `ff-reset-mid` |
 | Vector-sum groups from each channel's `VS_LEADER`: leader, followers, standalone and invalid roles decided every clock, a leader outside the build refused at the write | `vs-membership`, `vs-reset` |
 | Vector-sum stage for every channel: the group's calibrated cavity I/Q summed at full width, shifted by 0 to 3 with rounding and saturated in one registered stage, with an overflow event; the sum as loop measurement, detector stream, readback and capture source | `vs-latency`, `vs-loop`, `vs-shift`, `vs-capture`, `vs-detector` |
 | Loops on the sum: I/Q and A/P regulate it, SEL tracks the leader's own cavity with the sum's amplitude and phase setpoint, feedforward plays and learns on the leader | `vs-loop`, `vs-sel`, `vs-ff` |
-| Followers: loop held idle with the DAC at zero, triggers refused, tuner on the cavity-forward phase, both DDCs on the leader's oscillator, selected from the next phase with no added clock | `vs-ratio`, `vs-tuner`, `vs-dropout`, `vs-ff` |
+| Followers: loop held idle with the DAC at zero, triggers refused, tuner on the cavity-forward phase, both DDCs on the leader's oscillator, selected from the next phase with no added clock | `vs-ratio`, `vs-tuner`, `vs-dropout`, `vs-ff`, `vs-ff-disabled` |
 | Group trips: a level in the leader while any follower is tripped, an event in the followers, the leader's DAC gated by its followers' trips, the leader's re-arm refused while a follower is tripped | `vs-trip`, `vs-trip-commit`, `vs-rearm`, `vs-join-tripped` |
-| Pulse sequencer per channel: the feedforward trigger accepted or refused (pulse running, table clear busy, tripped, no valid table) with its event, `PULSE_DELAY` and a fixed first frame, up to 64 ramp segments with amplitude and phase targets, steps, durations and flags, ended by the `last` flag, segment 63 or a zero duration, status, pulse count and interrupts | `pulse-latency`, `pulse-period`, `pulse-loop-iq`, `pulse-loop-ap` |
+| Pulse sequencer per channel: the feedforward trigger accepted or refused (pulse running, table clear busy, tripped, no valid table) with its event, `PULSE_DELAY` and a fixed first frame, up to 64 ramp segments with amplitude and phase targets, steps, durations and flags, ended by the `last` flag, segment 63 or a zero duration, status, pulse count and interrupts | `pulse-latency`, `pulse-period`, `pulse-period-phase`, `pulse-loop-iq`, `pulse-loop-ap` |
 | Pulse table of 256 x 64 bits per channel in one SRAM macro, two halves, cleared after reset, host window at 5 wait states with the segment landing whole at its last word, writes to the active half and zero durations refused, a swap command applied at the next accepted trigger | `apb`, `apb-random`, `pulse-swap`, `pulse-mode` |
 | Controller in pulsed operation: the ramp takes its targets and steps from the playing segment, the loop held between pulses, pulsed operation on and off in idle and mid-pulse, SEL with pulsed operation refused, every feedback latency as in CW | `pulse-latency`, `pulse-loop-iq`, `pulse-loop-ap`, `pulse-mode` |
 | Trips in pulsed operation: collapse runs started in `collapse`-flagged frames lined up with the detector sample, the established flag kept clear, and after leaving pulsed operation or a group set again only once the ramp has settled | `pulse-trip` |
@@ -168,6 +168,8 @@ Each figure names the make target that measured it.
 | drive step when pulsed operation is left mid-pulse, I/Q / A/P, small build | `make test-top-pulse-mode-small` | the switch bound | 198 to 222 of 534 to 571 LSB / 82 to 139 of 350 to 417 LSB |
 | feedforward learning over 20 pulses: rms error of the flat top against the model, peak amplitude / phase error against the first pulse | `make test-top-pulse-ff-small` and `-large` | within 10%, 20% | rms 720 to 67 against the model's 720 to 65, peak 582 to 81 LSB (14%) and 4.14 to 0.44 deg (11%) |
 | first tuner step after a change of the mode, the follower role or pulsed operation inside a window, with a new `avg_log2` or `TUNER_DEADBAND` in the same commit or a slot before, 11 cases | `make test-top-tuner-mode-fields-small`, `-pulsed-small`, `-follower-small` and `-large` | 6 clocks after the last frame of the first window on the new fields, or no step where the new deadband forbids it | every case at that clock in both builds |
+| tuner pulse and direction change start clocks: after a phase window (`c + 6`) and a SEL window (`4m + 39`), around the copy clock of a mode change, a disable or a new `TUNER_PULSE`, and at trip and amplitude stops | `make test-top-tuner-pulse-start-small` and `-large`, the same for `tuner-pulse-copy`, `tuner-pulse-width`, `tuner-trip-start`, `tuner-amp-start`, `sel-tuner-start` | at the specified clock | every pulse and direction change at its clock in both builds, 3,190 checks |
+| `COMMIT` completing in each of the 16 slot phases for the control, synthesizer and a channel bank, a move start and a ratio load in the last clock of a slot | `make test-top-commit-edge-control-small` and `-large`, the same for `-synth`, `-channel`, `-again`, `-race`, `-move`, `ratio-load-edge` | landing at the specified boundary | every landing at its boundary in both builds |
 | drive step when pulsed operation is left while a feedforward table plays, the table ending on the first and the second frame of an entry, both builds | `make test-top-pulse-ff-exit-small test-top-pulse-ff-exit-large` | the switch bound (proportional term plus 0.1% of full scale, 131 LSB) | at most 2.6 LSB beyond the proportional term, no table value after the stop |
 | tuner pull-in over pulses with windows spanning pulses | `make test-top-pulse-tuner-small` and `-large` | no step in the wrong direction | none in 14 windows, cavity phase within 1.71 deg at the end |
 | one whole pulse captured on the pulse-start freeze, then a trip in a later pulse | `make test-top-pulse-capture-small` and `-large` | the frozen count exact, the trip's record with `capture_replaced` | frozen at the edge writing the 240th frame after S0, every frame within 1% of the model pulse, replaced with the pointer at 239 and the bit set |
@@ -178,7 +180,7 @@ Each figure names the make target that measured it.
 | layout of 19 units, each from its present RTL: nets routed, router DRC violations | `make pnr` (each unit run as `make pnr-<unit>`) | all, 0 | all, 0 |
 | least setup slack after layout, slow / fast corner | same | 0 ns | +2.718 / +4.656 ns (`ub_regfile_bank_chan`) |
 | least hold slack after layout, slow / fast corner | same | 0 ns | +0.187 (`ub_ref_pll`) / +0.160 ns (`ub_regfile_bank_chan`) |
-| routed netlist of every laid-out unit equal to its RTL | `make equiv-<unit>`, `make equiv-probe` | all, probe refused | 2 of 2 proved (`ub_chan_ctrl`, `ub_fault_mgr`) and the other 17 by the proofs of their unchanged layouts, the probe's planted difference reported not equivalent |
+| routed netlist of every laid-out unit equal to its RTL | `make equiv-<unit>`, `make equiv-probe` | all, probe refused | 19 of 19 by the proofs of their layouts, `ub_chan_ctrl` and `ub_fault_mgr` proved on the present RTL and the other 17 on RTL unchanged since their proof, the probe's planted difference reported not equivalent |
 | small and large build netlists, `latency`, `pll-lock`, `sel-latency`, `ff-latency`, `ff-trigger`, `vs-latency`, `vs-trip` and `pulse-latency` tests from unknown state | `make gate-sim` | pass | 16 of 16 passed, 30 / 51 / 51 / 30 clocks in both, 30 / 51 / 51 in every group configuration, trigger and group trip timing as specified, segment 0 and its first DAC word of all 32 pulses in the clocks of the RTL run |
 | outputs of the small / large build netlist known after reset from unknown state | `make gate-xcheck` | no unknown bit | none in 5,252 / 6,020 clocks |
 | line and branch coverage of `rtl/`, small build | `make coverage` | 90 % | 99.9 % lines, 99.6 % branches |
