@@ -168,8 +168,8 @@ Each figure names the make target that measured it.
 | drive step when pulsed operation is left mid-pulse, I/Q / A/P, small build | `make test-top-pulse-mode-small` | the switch bound | 198 to 222 of 534 to 571 LSB / 82 to 139 of 350 to 417 LSB |
 | feedforward learning over 20 pulses: rms error of the flat top against the model, peak amplitude / phase error against the first pulse | `make test-top-pulse-ff-small` and `-large` | within 10%, 20% | rms 720 to 67 against the model's 720 to 65, peak 582 to 81 LSB (14%) and 4.14 to 0.44 deg (11%) |
 | first tuner step after a change of the mode, the follower role or pulsed operation inside a window, with a new `avg_log2` or `TUNER_DEADBAND` in the same commit or a slot before, 11 cases | `make test-top-tuner-mode-fields-small`, `-pulsed-small`, `-follower-small` and `-large` | 6 clocks after the last frame of the first window on the new fields, or no step where the new deadband forbids it | every case at that clock in both builds |
-| tuner pulse and direction change start clocks: after a phase window (`c + 6`) and a SEL window (`4m + 39`), around the copy clock of a mode change, a disable or a new `TUNER_PULSE`, and at trip and amplitude stops | `make test-top-tuner-pulse-start-small` and `-large`, the same for `tuner-pulse-copy`, `tuner-pulse-width`, `tuner-trip-start`, `tuner-amp-start`, `sel-tuner-start` | at the specified clock | every pulse and direction change at its clock in both builds, 3,190 checks |
-| `COMMIT` completing in each of the 16 slot phases for the control, synthesizer and a channel bank, a move start and a ratio load in the last clock of a slot | `make test-top-commit-edge-control-small` and `-large`, the same for `-synth`, `-channel`, `-again`, `-race`, `-move`, `ratio-load-edge` | landing at the specified boundary | every landing at its boundary in both builds |
+| tuner pulse and direction change start clocks: after a phase window (`c + 6`) and a SEL window (`4m + 39`), around the copy clock of a mode change, a disable or a new `TUNER_PULSE`, and at trip and amplitude stops | `make test-top-tuner-pulse-start-small` and `-large`, the same for `tuner-pulse-copy`, `tuner-pulse-width`, `tuner-trip-start`, `tuner-amp-start`, `sel-tuner-start` | at the specified clock | every pulse and direction change at its clock, 1,900 checks in each build |
+| `COMMIT` completing in each of the 16 slot phases for the control, synthesizer and a channel bank, a move start and a ratio load in the last clock of a slot | `make test-top-commit-edge-control-small` and `-large`, the same for `-synth`, `-channel`, `-again`, `-race`, `-move`, `ratio-load-edge` | landing at the specified boundary | every landing at its boundary, 11,696 checks in each build |
 | drive step when pulsed operation is left while a feedforward table plays, the table ending on the first and the second frame of an entry, both builds | `make test-top-pulse-ff-exit-small test-top-pulse-ff-exit-large` | the switch bound (proportional term plus 0.1% of full scale, 131 LSB) | at most 2.6 LSB beyond the proportional term, no table value after the stop |
 | tuner pull-in over pulses with windows spanning pulses | `make test-top-pulse-tuner-small` and `-large` | no step in the wrong direction | none in 14 windows, cavity phase within 1.71 deg at the end |
 | one whole pulse captured on the pulse-start freeze, then a trip in a later pulse | `make test-top-pulse-capture-small` and `-large` | the frozen count exact, the trip's record with `capture_replaced` | frozen at the edge writing the 240th frame after S0, every frame within 1% of the model pulse, replaced with the pointer at 239 and the bit set |
@@ -277,9 +277,12 @@ None of these is a loss of data, a hang or a missing feature.
 - The tuner tests place detected phases by trying up to 20 tap settings until
   both parities of the phase sum appear, so a change of the detector's
   rounding can make that search fail (it fails with a message).
-- Apart from the `tuner-mode` tests, which time the first step to the clock,
-  the tuner tests accept a decision up to 44 clocks after a window's last
-  frame, so they do not check the specified decision clock.
+- The tuner tests of the motion itself (`tuner-move`, `tuner-half-turn`,
+  `tuner-limits`, `tuner-stop`, `tuner-exact`, `tuner-deadband` and the rest
+  of that group) accept a decision up to 44 clocks after a window's last
+  frame, because they check the direction and count of the steps. The
+  decision and start clocks are checked by `tuner-mode`, `tuner-pulse`,
+  `tuner-trip-start`, `tuner-amp-start` and `sel-tuner-start`.
 - `make equiv` proves the laid-out units only, with registers matched freely
   and no clock crossing signed off, so `interlock_ni` and `tuner_limit_ni` are
   proved as if synchronous. The glue of `ub_channel` and `ub_llrf` is covered
