@@ -281,8 +281,9 @@ None of these is a loss of data, a hang or a missing feature.
   `tuner-limits`, `tuner-stop`, `tuner-exact`, `tuner-deadband` and the rest
   of that group) accept a decision up to 44 clocks after a window's last
   frame, because they check the direction and count of the steps. The
-  decision and start clocks are checked by `tuner-mode`, `tuner-pulse`,
-  `tuner-trip-start`, `tuner-amp-start` and `sel-tuner-start`.
+  decision and start clocks are checked by the `tuner-mode` and
+  `tuner-pulse` tests, `tuner-trip-start`, `tuner-amp-start` and
+  `sel-tuner-start`.
 - `make equiv` proves the laid-out units only, with registers matched freely
   and no clock crossing signed off, so `interlock_ni` and `tuner_limit_ni` are
   proved as if synchronous. The glue of `ub_channel` and `ub_llrf` is covered
