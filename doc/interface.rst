@@ -1482,8 +1482,7 @@ other half the shadow half.
   of word 3 is also refused when the duration in the held words 0 and 1 is
   zero. A refused write returns ``pslverr_o`` and changes neither the RAM nor
   a held word. A write refused for its strobes never reaches the channel.
-- Every access to the window of a channel in the build takes exactly 5 wait
-  states, as given under Access rules.
+- Every access to the window takes the wait states given under Access rules.
 
 While a swap is pending the shadow half can become active at any trigger, so
 it takes no writes. The host therefore writes a whole table into the shadow

@@ -989,13 +989,11 @@ def check_feedforward(path, all_tables, tables, header):
     for macro in sorted(limits - named):
         problems.append(f"{macro} is not a range of the specification")
 
-    # wait states
-    with open(path) as handle:
-        text = " ".join(handle.read().split())
+    # window wait states under Access rules
     waits = re.search(r"Capture windows answer with (\d+), feedforward table windows with (\d+) "
-                      r"and pulse table windows with (\d+)", text)
+                      r"and pulse table windows with (\d+)", section_text(path, "Access rules"))
     if not waits:
-        raise Failure("window wait states not found in the specification")
+        raise Failure("window wait states not found under Access rules")
     compare("UB_CAPTURE_WAIT_STATES", int(waits.group(1)), "capture windows")
     compare("UB_FF_TABLE_WAIT_STATES", int(waits.group(2)), "table windows")
     compare("UB_PULSE_TABLE_WAIT_STATES", int(waits.group(3)), "pulse table windows")
@@ -1097,11 +1095,6 @@ def check_pulse(path, all_tables, tables, header):
     if not duration:
         raise Failure("segment duration range not found in the specification")
     compare("UB_PULSE_DURATION_MAX", (1 << int(duration.group(1))) - 1, "segment duration")
-    waits = re.search(r"Every access to the window of a channel in the build takes exactly (\d+) "
-                      r"wait states", text)
-    if not waits:
-        raise Failure("pulse window wait states not found in the specification")
-    compare("UB_PULSE_TABLE_WAIT_STATES", int(waits.group(1)), "pulse table access")
 
     words = table_by_header(all_tables, "word")
     if [int(row[0]) for row in words] != list(range(header["UB_PULSE_WORDS"])):
