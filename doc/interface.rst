@@ -350,12 +350,12 @@ and the drive phase is
 The delay term ``d(m) = floor(SEL_FREQ * SEL_DELAY / 2^22) mod 2^18`` turns the
 latest frequency estimate (2^-32 turn per frame) and the loop delay (2^-8
 frame) into the phase the cavity advances while a drive travels round the loop.
-It uses ``SEL_FREQ`` and ``SEL_DELAY`` as they are in clock ``4m + 31``, three
-clocks before the frame's cavity detector output. While ``CH_STATE.sel_valid``
-is clear in that clock the delay term is zero, so an estimate left over from
-before a clear (from a locked mode, from noise on an empty cavity or from a
-ring-down) never turns the drive. The first SEL windows therefore run without
-it. The drive is ``ub_polar_to_iq(ua(m), up(m))`` and carries the SEL tag.
+It uses ``SEL_FREQ`` as it is in clock ``4m + 31``, three clocks before the
+frame's cavity detector output. While ``CH_STATE.sel_valid`` is clear in that
+clock the delay term is zero, so an estimate left over from before a clear
+(from a locked mode, from noise on an empty cavity or from a ring-down) never
+turns the drive. The first SEL windows therefore run without it. The drive is
+``ub_polar_to_iq(ua(m), up(m))`` and carries the SEL tag.
 
 The loop-phase offset ``o(m)`` and the held phase ``h(m)`` start from one of
 three values, decided at the frame in this order:
@@ -402,12 +402,11 @@ The following rules fix what the equations above leave open.
   ``SEL_PHASE`` that a fresh frame takes, ``SEL_DELAY``, the ``SEL_MIN_AMP`` of
   the drive's live test (the frequency tracker's own is given under Frequency
   tracker) and the gains and limits of the amplitude loop, as in
-  amplitude/phase mode. The entry frame's clock ``4m + 31`` comes before the
-  copy edge, so the entry frame runs on the bank before the commit. An entry
-  frame that is not live by that bank's ``SEL_MIN_AMP`` takes that bank's
-  ``SEL_PHASE``, and the drive holds that phase until the field rises above
-  ``SEL_MIN_AMP``. A new ``SEL_MIN_AMP`` for the entry must therefore be
-  committed before the commit that enters SEL.
+  amplitude/phase mode. For the entry frame, that is the bank before the
+  commit. An entry frame that is not live by that bank's ``SEL_MIN_AMP`` takes
+  that bank's ``SEL_PHASE``, and the drive holds that phase until the field
+  rises above ``SEL_MIN_AMP``. A new ``SEL_MIN_AMP`` for the entry must
+  therefore be committed before the commit that enters SEL.
 - ``p_drive`` is the drive detector output held in the first clock of the new
   mode, so it is exactly the value that the amplitude/phase integrators take at
   the switch. A drive detector output between the switch and the entry frame
