@@ -391,9 +391,7 @@ phase setpoint therefore ramps at ``RAMP_PHASE_STEP`` from where the cavity was
 to ``SP_PHASE``.
 
 A commit into SEL, out of it, or between the locked modes follows the mode
-switch rules above. Entering SEL loads the amplitude integrator from the
-amplitude of the latest drive detector output, as entering amplitude/phase
-mode does, and an amplitude/phase to SEL switch does the same.
+switch rules above, with the integrator load given in the rules below.
 
 The following rules fix what the equations above leave open.
 
