@@ -1802,8 +1802,6 @@ trip's trigger frame. A ``CAPTURE_CMD`` re-arm in the trip clock acts first,
 as it does before any trigger, so the trip then starts an ordinary count in
 the re-armed buffer and ``capture_replaced`` stays clear.
 
-Trip and host freezes hold until a re-arm, as in CW.
-
 Feedforward on pulses
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -2004,11 +2002,11 @@ A trip or a ``CAPTURE_CMD`` trigger starts a count of ``CAPTURE_POST_COUNT``
 further writes, after which the buffer freezes, ``CH_STATUS.capture_frozen`` is
 set and ``CAPTURE_POINTER`` holds the address before the next write. That is
 the address of the last word written, or 4095 when nothing has been written
-since the reset or the last re-arm. A frozen buffer is never written again
-until ``CAPTURE_CMD`` re-arms it, or, when a pulse froze it, until a trip (see
-Pulsed operation). The host reads a buffer through its capture
-window. A capture write and a window read never use the RAM in the same clock,
-so a window read takes the fixed wait states given under Access rules.
+since the reset or the last re-arm. Apart from a pulse freeze (see the last
+item below), a frozen buffer is never written again until ``CAPTURE_CMD``
+re-arms it. The host reads a buffer through its capture window. A capture
+write and a window read never use the RAM in the same clock, so a window read
+takes the fixed wait states given under Access rules.
 
 - After reset the buffer is writing, the first word goes to address 0 and
   ``CAPTURE_POINTER`` reads 0 until the first freeze.
@@ -2043,9 +2041,8 @@ so a window read takes the fixed wait states given under Access rules.
   nor re-arm clears the buffer.
 - ``CH_STATUS.capture_frozen`` and ``CH_STATE.capture frozen`` are set at the
   freeze edge, and the ``CH_STATE`` bit falls at the re-arm edge.
-- In pulsed operation the first clock of segment 0 can trigger the buffer,
-  and a trip replaces the count or the freeze of such a trigger, as given
-  under Pulsed operation.
+- In pulsed operation a pulse can trigger the buffer, and such a count or
+  freeze follows the rules under Capture of a pulse.
 
 Source latency
 ~~~~~~~~~~~~~~
