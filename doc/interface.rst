@@ -725,8 +725,8 @@ when the last step applies, or at the start for a count of zero. A start that
 lands during a move, or at the boundary of the running move's last step, is
 refused: ``STATUS.rot_refused`` is set, the running move continues and the rest
 of the bank lands. Channel phase gives the boundary at which such a start
-lands. ``ROT_START`` reads back as zero once its commit has landed. A move
-pauses during hold.
+lands. ``ROT_START`` reads back as zero once its commit has landed. Where
+requests meet gives the effect of hold on a move.
 
 Interlocks and trips
 --------------------
