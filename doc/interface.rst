@@ -2358,7 +2358,7 @@ stable from the setup phase to the completion. These transfers return
 - a feedforward or pulse table window write that the channel does not accept
   (see Adaptive feedforward and Pulsed operation), which takes the window's
   wait states;
-- a shadow write to a bank whose commit is pending, outside its copy clock;
+- a shadow write that Banks and commit refuses while the bank is pending;
 - a ``COMMIT`` write that names a bank the build lacks or a channel whose
   shadow ratio is invalid;
 - an access phase without a setup phase of its own since the release of
