@@ -1192,9 +1192,6 @@ calibration factor; the taps keep their full scale, so each cavity's own
 detector, trips, tuner, capture and readback keep the accuracy of the
 requirements and work in calibrated units.
 
-``VS_AMP`` and ``VS_PHASE`` read the detector output of the channel's ``y``,
-and ``CAPTURE_CTRL.source`` 3 captures ``y``.
-
 Loop frame
 ~~~~~~~~~~
 
