@@ -314,10 +314,11 @@ Mode switch
 ~~~~~~~~~~~
 
 A commit that changes ``CH_CTRL.mode`` is bumpless in every direction. In the
-first frame of the new mode its integrators are loaded from the drive of the
-frame before: the I/Q integrator takes the last drive I/Q, and the
-amplitude/phase integrators take the detector amplitude and phase of the last
-drive. Every drive carries the tag of the mode that produced it, and drives of
+landing clock of the commit the new mode's integrators are loaded: the I/Q
+integrator takes the last drive I/Q, and the amplitude/phase integrators take
+the amplitude and phase of the drive detector output held in that clock. The
+drive detector lags the drive, so that output belongs to an earlier drive than
+the last one. Every drive carries the tag of the mode that produced it, and drives of
 the old mode still in the pipeline are dropped. With the loop settled, the
 first drive of the new mode differs from the last drive of the old mode by no
 more than the new mode's proportional term plus 0.1% of full scale.
@@ -414,8 +415,8 @@ The following rules fix what the equations above leave open.
   I/Q mode and a cavity detector output in amplitude/phase mode and SEL. A
   fresh first frame of SEL uses up the entry, so no entry frame follows it.
 - Every commit that changes the mode loads both amplitude/phase integrators
-  in the first clock of the new mode, and frames of the old mode still in the
-  amplitude/phase loop stop there. None of them writes an integrator after the
+  as given under Mode switch, and frames of the old mode still in the
+  amplitude/phase loop stop in the landing clock. None of them writes an integrator after the
   load or presents a drive.
 - The ramped phase setpoint is loaded at the edge that ends clock ``4m + 35``,
   where a step would apply, so it reads ``phi(m)`` from the next clock on.
