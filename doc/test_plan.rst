@@ -2125,15 +2125,13 @@ build and up to 64 s on the large one (``ff-host-table``), and
 ``test-ff-table`` about 12 s. A single test runs as, for example,
 ``make test-top-hold-iq-small``, with the seed in ``TOP_SEED`` (default 1).
 
-The table gives the times of ``bash .ci/run`` of release 1.4.2 from a fresh
-clone with an empty HOME on an otherwise idle machine, on all eight cores and
-pinned to two with ``taskset -c 0,1``, one run after the other. The two-core
-run lacks the last commits, which add the tuner bench's cases of a decision in
-flight (about half a second of simulation) and change documents only. Step
-times are read from the times their logs were last written, and the totals
-are those that ``.ci/run`` prints for the test command. Building the virtual
-environment and installing NumPy and SciPy into it comes first and takes
-about 10 s.
+The table gives the times of ``bash .ci/run`` of release 1.4.3 from a fresh
+clone with an empty HOME, on all eight cores of an otherwise idle machine and
+then pinned to two with ``taskset -c 0,1`` while other jobs ran on the other
+six cores. Step times are read from the times their logs were last written,
+and the totals are those that ``.ci/run`` prints for the test command.
+Building the virtual environment and installing NumPy and SciPy into it comes
+first and takes about 10 s.
 
 .. list-table::
    :header-rows: 1
@@ -2142,23 +2140,23 @@ about 10 s.
      - eight cores
      - two cores
    * - ``lint`` and ``elab``
-     - 19 s
-     - 28 s
+     - 27 s
+     - 26 s
    * - ``test``
-     - 3 min 19 s
-     - 10 min 47 s
+     - 4 min 24 s
+     - 12 min 58 s
    * - ``formal``
-     - 1 min 15 s
-     - 3 min 22 s
+     - 1 min 17 s
+     - 3 min 10 s
    * - ``mutants``
-     - 7 min 28 s
-     - 22 min 35 s
+     - 7 min 31 s
+     - 21 min 7 s
    * - ``coverage``
-     - 2 min 25 s
-     - 7 min 11 s
+     - 2 min 31 s
+     - 6 min 40 s
    * - all of ``.ci/run``
-     - 886 s
-     - 2,663 s
+     - 970 s
+     - 2,661 s
 
 The mutants step is the longest because of the proof of M67, whose
 partitions take about 4.5 minutes on eight cores and 12 minutes on two in
@@ -2201,6 +2199,14 @@ releases.
      - otherwise idle
      - 2
      - 2,170 s
+   * - 1.4.2
+     - otherwise idle
+     - 8
+     - 886 s
+   * - 1.4.2
+     - otherwise idle
+     - 2
+     - 2,663 s
 
 ``make coverage`` measures line and branch coverage of ``rtl/`` in Verilator
 and counts the cover points named in the cover-points columns of the

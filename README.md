@@ -201,10 +201,10 @@ SymbiYosys proofs), `mutants` (the one-line faults of
 and `coverage` (line and branch coverage of `rtl/` in Verilator with the test
 plan's cover points). CI runs `bash .ci/run`, which installs NumPy and SciPy
 into a virtual environment under `build/venv` and calls the test command above.
-From fresh clones with an empty HOME the test command of release 1.4.2 took
-886 s on all eight cores of an otherwise idle machine and 2,663 s pinned to
-two cores with `taskset -c 0,1`, the two runs one after the other, after
-about 10 s to build the virtual environment. The mutants step, at 117 rows,
+From fresh clones with an empty HOME the test command of release 1.4.3 took
+970 s on all eight cores of an otherwise idle machine and 2,661 s pinned to
+two cores with `taskset -c 0,1`, after about 10 s to build the virtual
+environment. The mutants step, at 117 rows,
 takes the longest, mostly for the equivalence proof of one mutant in the
 register file core. The test plan gives the step times.
 
